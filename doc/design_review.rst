@@ -1,0 +1,177 @@
+=======================================
+Sawyer-UWB Design Review Record
+=======================================
+
+1. Scope
+========
+
+The architecture plan was reviewed before design work by reviewers who had no
+part in it and were given only the requirements and the plan. Each finding is a
+concrete failing case worked through the plan. The plan was fixed before RTL
+was written, and the fixes are part of the specification. A second review of
+the fixed plan added the cases of section 3.
+
+2. First Review
+===============
+
+The findings of the first review are listed in the following table. The last
+column names the test or run that covers the case, or says that none does yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A 4-pulse exhaustive real-time job was admitted although its switch
+       cycles pushed it past Q, and its last pulse was abandoned. A job admitted
+       in coarse-then-fine mode kept real-time rank after the context was
+       switched to exhaustive.
+     - high
+     - Admission requires 32 + N x W_pulse <= Q. Mode and limits are latched at
+       acceptance. A real-time job is demoted after Q cycles of occupancy.
+     - ``make test-unit-ctx`` (admission at N and N + 1, mode change after
+       acceptance). No top-level test yet.
+   * - R2
+     - The 64-cycle slack assumed a single lag-group wait. A waiting real-time
+       job could wait for a background boundary and then for another job's
+       capped boundary, and the drain had no stage count.
+     - high
+     - The running real-time job is abandoned at whatever cycle keeps the
+       waiting job's first MAC within Q of ready. The drain is limited to 64
+       cycles with a stage count in the specification.
+     - ``make test-unit-sched`` (first MAC within Q). Drain measured by
+       ``make test-unit-xnorm``. Isolation test at the top not yet written.
+   * - R3
+     - The isolation test measured the flooding site's own real-time jobs,
+       which the borrowing limit holds back, so it could never pass.
+     - high
+     - The isolation test floods the fourth port and measures real-time jobs
+       of the three backlogged sites within their borrowing limit.
+     - Not yet written (test plan in the verification document).
+   * - R4
+     - The backlogged-site wait bound counted Q of borrowing per site, but a
+       site could borrow past -Q with a job admitted just above it.
+     - high
+     - The bound counts 2Q and one pulse per borrowing site, and demotion after
+       Q cycles caps the debt.
+     - Deficit-bound assertion in saw_sched, run by ``make test-unit-sched``.
+       Formal proof not yet run.
+   * - R5
+     - Under Selfish-LRU an idle real-time context's template was evicted
+       first, and its first pulses missed on 15 phases.
+     - high
+     - The cache touches every line of a real-time job's template at
+       acceptance.
+     - ``make test-unit-tc`` (touch sequence). Top-level latency test not yet
+       written.
+   * - R6
+     - With weights 16, 16, 16 and 1 the weight-1 site got 2.2 % less than its
+       share because turns end at pulse boundaries.
+     - medium
+     - Credit per visit is 8 x WEIGHT, and the 2 % target is stated for weights
+       summing to at most 256 with every share at least 8/256.
+     - ``make test-unit-sched`` (equal and skewed weights over 10^6 cycles).
+   * - R7
+     - Contexts of two sites merged on one miss register that kept only the
+       last requester. A reset of that site dropped the fill and stalled the
+       other site's read.
+     - high
+     - Each miss register keeps a requester bit per context. The site is now
+       part of the tag, so two sites never merge at all.
+     - ``make test-unit-tc`` (two sites on one address, invalidate in mid-fill
+       with OKAY and SLVERR).
+   * - R8
+     - A template swap probe ran while a fill of the old template was in
+       flight, and the stale fill was installed afterwards.
+     - high
+     - Misses in flight for the old template are marked to be dropped before
+       the probe, and SWAP_PENDING clears only after it.
+     - ``make test-unit-tc`` (swap with a fill outstanding).
+   * - R9
+     - The fine pass cannot start until the coarse peak leaves the normalizer,
+       so a coarse-then-fine pulse could not take 160 cycles.
+     - medium
+     - A fixed turnaround T_CF of at most 16 cycles is part of the pulse work
+       and of admission.
+     - T_CF measured by ``make test-unit-xcor`` and ``make test-unit-xnorm``.
+   * - R10
+     - The next pulse's phase 0 was prefetched from the old template base and
+       later phases from the new one, so the result mixed two templates.
+     - high
+     - A pulse latches base and generation at its first reference fetch,
+       including a prefetch.
+     - ``make test-unit-xcor`` (base latched at prefetch). Top-level swap test
+       not yet written.
+   * - R11
+     - A preempting context that hit a shared line took its ownership, and the
+       preempted context then missed once more than the bound on lines brought
+       in allowed.
+     - medium
+     - The bound counts distinct lines accessed by the preempting context, hits
+       included.
+     - ``make test-unit-tc`` (preemption traces with a shared line). Formal
+       proof not yet run.
+
+3. Second Review
+================
+
+The cases of the second review are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A real-time touch and a later fetch merged into a miss that a template
+       swap had marked to be dropped. The fill was discarded and the fetch
+       never answered, so the shared correlator stalled.
+     - high
+     - A request never merges into a drop-marked miss, and a dropped fill is
+       reissued for every requester bit still set.
+     - ``make test-unit-tc`` (swap with a fill outstanding and a live
+       requester).
+   * - S2
+     - A touch sequence of the old template continued after the swap purge and
+       reinstalled stale lines, which a later pulse hit.
+     - high
+     - A touch sequence counts as a user of its base. A swap cancels it, the
+       purge waits for it to stop, and it restarts on the new base.
+     - ``make test-unit-tc`` (touch then swap).
+   * - S3
+     - With three sites holding real-time jobs, the Q limit of the third forced
+       the second to be abandoned although it had been admitted.
+     - high
+     - A waiting job's Q limit restarts whenever a real-time job ahead of it
+       finishes, which gives Q with one other real-time site and k x Q with k.
+     - ``make test-unit-sched``. Top-level test with three real-time sites not
+       yet written.
+   * - S4
+     - Windows that arrived after the active job held its count but before the
+       pending job became active had no claimant and were freed silently.
+     - medium
+     - The pending job claims as soon as the active job holds its full count,
+       and FIFO entries carry their job.
+     - ``make test-unit-ctx`` (pending job claiming).
+   * - S5
+     - Another site's misses blocked a real-time job's hits, because beats were
+       returned in request order across all requesters.
+     - high
+     - Order is kept within a request stream only, and touches that find no
+       free miss register wait outside the lookup pipeline.
+     - ``make test-unit-tc`` (hit on one stream passing a miss on another).
+   * - S6
+     - A timeout on one site invalidated template lines that another site was
+       using, because ownership had moved to the aborting context.
+     - high
+     - The site is part of the cache tag, so sites never share a line.
+     - ``make test-unit-tc`` (two sites on one template, invalidate one).

@@ -1,0 +1,703 @@
+=======================================
+Sawyer-UWB Interface Specification
+=======================================
+
+1. Function
+===========
+
+Sawyer-UWB measures the transmit modulation accuracy of ultra-wideband ranging
+transmitters on a multi-site production tester. Every pulse captured on one of
+its ports is correlated against a reference pulse loaded by software, over 64
+integer lags and NUM_PHASES fractional phases. The normalized correlation peak,
+its lag and phase, the worst side lobe and a pass/fail verdict are written to a
+completion ring in host memory.
+
+One correlator is shared by all sites. A site owns exactly one capture port,
+so the number of sites equals NUM_PORTS. Each site is guaranteed a share of
+correlator cycles, its real-time jobs complete within a bounded number of
+cycles, and its faults stay inside the site.
+
+The block runs in one clock domain at 360 MHz. The data flow is shown below.
+
+.. code-block:: text
+
+   AXIS port s --> saw_cap[s] --rows--> saw_seg (256 KiB window buffer)
+                       | commit              | window rows
+                       v                     v
+   AXI4 (rings) <-> saw_q <--> saw_ctx <--> saw_sched --> saw_xcor <-- saw_frac <-- saw_tc <-> AXI4 (templates)
+                                  ^                           |
+                                  +-------- results ------ saw_norm
+   AXI4-Lite --> saw_regs (global window and one window per site)
+
+2. Build Parameters
+===================
+
+The build parameters are listed in the following table. They are set per build
+by the macros ``SAW_NUM_PORTS``, ``SAW_NUM_CTX``, ``SAW_WIN_LEN`` and
+``SAW_NUM_PHASES``.
+
+=============  =======  ===============================  ===================================
+Parameter      Default  Legal range                      Notes
+=============  =======  ===============================  ===================================
+NUM_PORTS      4        1 to 8                           equals the number of sites
+NUM_CTX        16       4 to 32                          NUM_CTX / NUM_PORTS a power of two
+WIN_LEN (W)    64       32 to 128 in steps of 16         samples per window
+NUM_PHASES (P) 16       4, 8 or 16                       fractional phases of the reference
+=============  =======  ===============================  ===================================
+
+The derived values of the following table are used throughout this document.
+
+================  ===========================  =================================
+Name              Value                        Default build
+================  ===========================  =================================
+CTX_PER_SITE      NUM_CTX / NUM_PORTS          4
+Q (quantum)       2,048 cycles                 2,048
+W_EXH             4 x P x W / 8                512
+T_CF              16 cycles                    16
+W_CF              4 x W / 8 + T_CF + P x W / 8  176
+TMPL_BYTES        4 x P x W                    4,096
+D (drain)         at most 64 cycles            see section 9.4
+================  ===========================  =================================
+
+Site s owns contexts s x CTX_PER_SITE to (s + 1) x CTX_PER_SITE - 1. Software
+names a context by its site-local index c, from 0 to CTX_PER_SITE - 1.
+
+3. Ports
+========
+
+All ports are synchronous to ``i_clk``. Inputs are sampled and outputs are
+driven at its rising edge. Every output is driven from a flop, except the
+``ready`` outputs of the AXI4-Stream ports, which are flops too. The ports are
+listed in the following table.
+
+=====================  ======  ==========================  ==========================================
+Port                   Dir     Width                       Function
+=====================  ======  ==========================  ==========================================
+i_clk                  in      1                           clock, 360 MHz
+i_rst_n                in      1                           synchronous reset, active low
+i_cap_tvalid           in      NUM_PORTS                   capture stream valid, one bit per port
+o_cap_tready           out     NUM_PORTS                   capture stream ready
+i_cap_tdata            in      NUM_PORTS x 192             eight complex samples per beat
+i_axil_awvalid         in      1                           AXI4-Lite write address
+o_axil_awready         out     1
+i_axil_awaddr          in      16
+i_axil_wvalid          in      1                           AXI4-Lite write data
+o_axil_wready          out     1
+i_axil_wdata           in      32
+i_axil_wstrb           in      4
+o_axil_bvalid          out     1                           AXI4-Lite write response
+i_axil_bready          in      1
+o_axil_bresp           out     2
+i_axil_arvalid         in      1                           AXI4-Lite read address
+o_axil_arready         out     1
+i_axil_araddr          in      16
+o_axil_rvalid          out     1                           AXI4-Lite read data
+i_axil_rready          in      1
+o_axil_rdata           out     32
+o_axil_rresp           out     2
+o_mq_aw*               out     id 4, addr 40, len 8,       ring master write address (awid, awaddr,
+                               size 3, burst 2             awlen, awsize, awburst, awvalid)
+i_mq_awready           in      1
+o_mq_w*                out     data 128, strb 16, last 1   ring master write data
+i_mq_wready            in      1
+i_mq_b*                in      id 4, resp 2                ring master write response (bid, bresp,
+                                                           bvalid)
+o_mq_bready            out     1
+o_mq_ar*               out     id 4, addr 40, len 8,       ring master read address
+                               size 3, burst 2
+i_mq_arready           in      1
+i_mq_r*                in      id 4, data 128, resp 2,     ring master read data (rid, rdata, rresp,
+                               last 1                      rlast, rvalid)
+o_mq_rready            out     1
+o_mt_ar*               out     id 2, addr 40, len 8,       template master read address
+                               size 3, burst 2
+i_mt_arready           in      1
+i_mt_r*                in      id 2, data 128, resp 2,     template master read data
+                               last 1
+o_mt_rready            out     1
+o_irq                  out     NUM_PORTS                   level interrupt, one per site
+=====================  ======  ==========================  ==========================================
+
+The AXI4 masters issue INCR bursts of 16-byte beats only, and the signals
+AxCACHE, AxPROT, AxLOCK, AxQOS and AxREGION are not provided. The integrator
+ties them to their defaults at the interconnect. Read data may return out of
+order across IDs and interleaved. The template master uses one ID per miss
+status register. The ring master uses the site index as its ID.
+
+While ``i_rst_n`` is low no port accepts a transfer: every ready and every
+valid output is low. The first transfer after reset is served normally,
+including one presented in the first cycle after ``i_rst_n`` rises.
+
+4. Data Formats
+===============
+
+4.1 Capture Samples
+-------------------
+
+A sample is a 12-bit two's complement I and Q pair. Beat lane i (bits 24i + 23
+to 24i of ``i_cap_tdata``) carries I in its low 12 bits and Q in its high 12
+bits, and lane 0 is the earliest sample. Each port accepts one beat per cycle
+while it is enabled and out of reset, and never applies backpressure. The
+sample index n counts the samples accepted on the port since the end of the
+global reset, so a beat accepted as the k-th transfer holds samples 8k to
+8k + 7. A cycle without a transfer does not advance the index. Samples with a
+negative index are zero.
+
+4.2 Pulse Detection and Windows
+-------------------------------
+
+The detector forms E8[n] = sum of I^2 + Q^2 over samples n - 7 to n. A trigger
+fires at sample n when E8[n] is at least CAP_THRESHOLD and no trigger fired at
+samples n - H + 1 to n - 1, where H = max(CAP_HOLDOFF, W). The timestamp of the
+pulse is n. Its window holds samples n - PRE to n - PRE + W - 1, where
+PRE = min(CAP_PRE, W - 1). Triggers are counted whether or not the window is
+stored.
+
+At the trigger the port requests a segment of the window buffer. A refused
+request drops the window and counts it in CAP_DROP_NOSEG. A window whose rows
+cannot be written before the port's staging buffer overflows is dropped and
+counted in CAP_DROP_DRAIN. A stored window is committed once its header is
+written, counted in CAP_COMMITTED, and given the next value of the port's
+sequence number, which counts committed windows from 0 after reset.
+
+The window buffer holds 256 segments of 1 KiB. Allocation for site s succeeds
+only when s holds fewer than QUOTA_s segments and either holds fewer than
+RESERVE_s or the number of free segments exceeds the sum over the other sites
+t of max(0, RESERVE_t - USED_t).
+
+4.3 Templates
+-------------
+
+A template is P phases of W reference samples, stored phase-major in host
+memory, so phase p starts at byte offset 4pW from TMPL_BASE. A reference sample
+is a 32-bit little-endian word with I in bits 15:0 and Q in bits 31:16, each a
+12-bit two's complement value sign-extended to 16 bits. The hardware uses bits
+11:0 and 27:16. A template is 64-byte aligned and TMPL_BYTES long. Software
+must resample phase p as the reference pulse delayed by p/P samples.
+
+4.4 Descriptors
+---------------
+
+A descriptor is 32 bytes, eight 32-bit little-endian words w0 to w7. Its fields
+are listed in the following table. Every bit not listed is reserved and must
+be zero.
+
+======  ======  ==========  ====================================================
+Word    Bits    Field       Meaning
+======  ======  ==========  ====================================================
+w0      4:0     CTX         site-local context index
+w0      8       RT          run as a real-time job
+w0      9       PULSE_REC   write a pulse record for each pulse
+w1      15:0    PULSES      pulse count N, 1 to 65,535
+w2      15:0    WATCHDOG    limit in units of 1,024 cycles, 0 disables
+w3      31:0    TAG         opaque, copied to every record of the job
+======  ======  ==========  ====================================================
+
+A descriptor with CTX at or above CTX_PER_SITE, PULSES of zero or a nonzero
+reserved bit completes at once with a job record of status BAD_DESCRIPTOR. It
+occupies no context.
+
+4.5 Completion Records
+----------------------
+
+A completion record is 32 bytes, eight 32-bit words. Bit 31 of w7 is the ring
+phase bit, which is 1 on the first pass through the ring after the ring is
+enabled and flips on every wrap. Every bit not listed is zero. The pulse
+record is given in the following table.
+
+======  ======  ============  ====================================================
+Word    Bits    Field         Meaning
+======  ======  ============  ====================================================
+w0      7:0     TYPE          0x01
+w0      12:8    CTX           site-local context
+w0      23:16   GEN           template generation used by the pulse
+w0      24      VALID         the result is valid (section 5.4)
+w0      25      EDGE          the peak lies at lag -32 or +31
+w0      26      PASS          verdict
+w0      27      MODE          1 for coarse-then-fine
+w1      31:0    TAG           job tag
+w2      31:0    TS_LO         timestamp bits 31:0
+w3      31:0    TS_HI         timestamp bits 63:32
+w4      15:0    RHO           rho of the peak, unsigned Q1.15
+w4      31:16   RHO_SIDE      rho of the side lobe, unsigned Q1.15
+w5      30:0    RHO2          rho squared of the peak, 1.0 is 2^30
+w6      7:0     LAG           peak lag, two's complement
+w6      11:8    PHASE         peak phase
+w6      31:16   INDEX         pulse index within the job, from 0
+w7      30:0    SEQ           window sequence number, bits 30:0
+w7      31      PHASE_BIT     ring phase
+======  ======  ============  ====================================================
+
+The job record is given in the following table.
+
+======  ======  ==============  ====================================================
+Word    Bits    Field           Meaning
+======  ======  ==============  ====================================================
+w0      7:0     TYPE            0x02
+w0      12:8    CTX             site-local context (the descriptor's CTX field)
+w0      23:16   STATUS          0 OK, 1 BAD_DESCRIPTOR, 2 TIMEOUT, 3 POISONED
+w0      24      RT_OVERRUN      requested real-time but ran, or finished, as background
+w0      25      WINDOW_SKIPPED  a window was not claimed because the context FIFO was full
+w0      26      RT              admitted as real-time
+w1      31:0    TAG             job tag
+w2      15:0    DONE            pulses with a result
+w2      31:16   PASSED          pulses that passed
+w3      15:0    FAILED          valid pulses that failed
+w3      31:16   INVALID         invalid pulses
+w4      31:0    READY_CYCLE     CYCLE bits 31:0 when the job became ready
+w5      31:0    DONE_CYCLE      CYCLE bits 31:0 when the record was handed to the ring
+w6      15:0    OVERRUNS        windows skipped while the job was claiming
+w7      31      PHASE_BIT       ring phase
+======  ======  ==============  ====================================================
+
+A job becomes ready when it is accepted and its first window has been
+committed. For a job that never became ready, READY_CYCLE is its acceptance
+cycle. A BAD_DESCRIPTOR record carries zero counts.
+
+5. Measurement
+==============
+
+5.1 Correlation
+---------------
+
+The window is x[k] for k = 0 to W - 1, and x[k] is zero outside that range.
+Phase p of the reference is r_p[m] for m = 0 to W - 1. For each lag l from -32
+to +31 and each phase p the correlator forms
+
+   C(l, p) = sum over m of x[m + l] x conj(r_p[m]).
+
+C is exact in 32-bit signed real and imaginary parts. The energies are
+Ex = sum of |x[k]|^2 over the window and Er_p = sum of |r_p[m]|^2, each exact
+in 31 bits. The power P(l, p) = |C(l, p)|^2 is exact in 63 bits.
+
+5.2 Evaluation Order
+--------------------
+
+The lags are evaluated in lag groups of 16, each starting at a multiple of 8
+from -32. In exhaustive mode every phase is evaluated at the four groups
+starting at -32, -16, 0 and 16, phase outer and group inner, which takes W_EXH
+correlator cycles.
+
+In coarse-then-fine mode the coarse pass evaluates phase 0 at the four groups.
+Its coarse peak l_c is the lag with the largest P(l, 0), ties to the lower lag.
+The fine pass then evaluates all P phases, in order, at the one group starting
+at
+
+   l_f = -32 + 8 x clamp(floor((l_c + 28) / 8), 0, 6).
+
+The fine group always contains l_c. From the last coarse MAC cycle to the first
+fine MAC cycle at most T_CF cycles pass, so a coarse-then-fine pulse takes at
+most W_CF correlator cycles.
+
+5.3 Peak and Side Lobe
+----------------------
+
+The peak is the evaluated (l, p) with the largest P(l, p) / Er_p. Phases with
+Er_p of zero are skipped. All comparisons are exact: within a phase the best
+lag is found by comparing P, and phases are compared by cross-multiplication
+(P_a x Er_b against P_b x Er_a). Ties go to the lower phase, then to the lower
+lag. In coarse-then-fine mode the evaluated set holds both passes.
+
+The side lobe of a phase is the largest P of that phase at evaluated lags l
+with |l - l_best| greater than SPAN, where l_best is the best lag of that phase,
+and it is zero when no such lag exists. In exhaustive mode the side lobe of the
+pulse is the side lobe of the peak phase. In coarse-then-fine mode it is the
+larger of the peak phase's side lobe within the fine group and the side lobe of
+phase 0 over the 64 coarse lags measured against the peak lag, compared by
+cross-multiplication with their own Er. The side lobe carries the Er of the
+phase it was measured at (Er_side). Ties go to the peak phase.
+
+5.4 Results and Verdict
+-----------------------
+
+A result is invalid when Ex is zero or every evaluated Er_p is zero. An invalid
+result reports zero in LAG, PHASE, RHO, RHO_SIDE and RHO2, clears EDGE and PASS,
+and never reaches the divider. For a valid result
+
+   RHO2     = floor(P_peak x 2^30 / (Ex x Er_peak))
+   RHO      = floor(sqrt(RHO2))
+   RHO_SIDE = floor(sqrt(floor(P_side x 2^30 / (Ex x Er_side))))
+
+so RHO and RHO_SIDE are unsigned Q1.15 values (1.0 is 0x8000), and RHO_SIDE is
+zero when P_side is zero. Every value is exact, so a model computes it with
+integers. EDGE is set when the peak lag is -32 or +31, and no interpolation is
+done. PASS is set when the result is valid, EDGE is clear, RHO is at least
+MAIN_MIN and RHO_SIDE is at most SIDE_MAX.
+
+The mode, SPAN, MAIN_MIN and SIDE_MAX of a job are latched when the job is
+accepted.
+
+6. Registers
+============
+
+6.1 Access
+----------
+
+The registers are 32 bits wide on an AXI4-Lite slave with a 16-bit address.
+The global window is at 0x0000 and site s has its own 4 KiB window at
+0x1000 x (s + 1). A site window decodes only the state of its own site. An
+address with no register, a site window above NUM_PORTS, and a write with
+WSTRB other than 0xF are answered with SLVERR and change nothing. An access to a
+site window while that site is in reset is answered with SLVERR, except an
+access to SITE_CTRL. Read-only registers ignore writes and answer OKAY. A read and a
+write accepted in the same cycle are ordered write first.
+
+6.2 Global Window
+-----------------
+
+The global registers are listed in the following table. Site-indexed registers
+exist for s from 0 to NUM_PORTS - 1.
+
+=============  ==========  ======  ===================  ======================================
+Offset         Name        Access  Reset                Fields
+=============  ==========  ======  ===================  ======================================
+0x000          ID          RO      0x5357_0100          block identification
+0x004          BUILD       RO      build                [3:0] NUM_PORTS, [9:4] NUM_CTX,
+                                                        [17:10] WIN_LEN, [22:18] NUM_PHASES
+0x008          CTRL        RW      0                    [0] ENABLE, the scheduler dispatches
+                                                        only while set
+0x00C          FAULT       RO      0                    [s] site s has a nonzero ERR_CAUSE
+0x010          CYCLE_LO    RO      0                    cycle counter bits 31:0, a read latches
+                                                        bits 63:32
+0x014          CYCLE_HI    RO      0                    latched cycle counter bits 63:32
+0x018          SEG_FREE    RO      256                  [8:0] free segments
+0x100 + 4s     WEIGHT_s    RW      min(255, 256 / NP)   [7:0] share weight, 0 acts as 1
+0x140 + 4s     RESERVE_s   RW      256 / (4 x NP)       [8:0] reserved segments
+0x180 + 4s     QUOTA_s     RW      256 / NP             [8:0] segment quota
+0x1C0 + 4s     SEG_USED_s  RO      0                    [8:0] segments held by site s
+=============  ==========  ======  ===================  ======================================
+
+NP stands for NUM_PORTS. CYCLE counts clock cycles from the end of the global
+reset.
+
+6.3 Site Window
+---------------
+
+The registers of site s are listed in the following table, at offsets within
+the site window. Context registers exist for c from 0 to CTX_PER_SITE - 1.
+
+================  =============  ======  ==========  ===========================================
+Offset            Name           Access  Reset       Fields
+================  =============  ======  ==========  ===========================================
+0x000             SITE_CTRL      RW      0           [0] ENABLE, [1] RESET (write 1 to start a
+                                                     site reset, reads 1 until it completes)
+0x004             SITE_STATUS    RO      0           [0] IN_RESET, [1] HALTED, [2] ERROR
+0x008             IRQ_STATUS     W1C     0           [0] CPL, [1] ERR
+0x00C             IRQ_ENABLE     RW      0           [1:0] enables of IRQ_STATUS
+0x010             ERR_CAUSE      W1C     0           [0] DESC_FETCH, [1] CPL_WRITE, [2] TIMEOUT,
+                                                     [3] POISON, [4] BAD_DESC
+0x020             DQ_BASE_LO     RW      0           [31:5] descriptor ring base bits 31:5
+0x024             DQ_BASE_HI     RW      0           [7:0] base bits 39:32
+0x028             DQ_SIZE        RW      0           [15:0] entries
+0x02C             DQ_PROD        RW      0           [15:0] producer index, written by software
+0x030             DQ_CONS        RO      0           [15:0] consumer index
+0x040             CQ_BASE_LO     RW      0           [31:5] completion ring base bits 31:5
+0x044             CQ_BASE_HI     RW      0           [7:0] base bits 39:32
+0x048             CQ_SIZE        RW      0           [15:0] entries
+0x04C             CQ_PROD        RO      0           [15:0] producer index
+0x050             CQ_CONS        RW      0           [15:0] consumer index, written by software
+0x080             CAP_CTRL       RW      0           [0] ENABLE capture on the site's port
+0x084             CAP_THRESHOLD  RW      0x7FF_FFFF  [26:0] trigger threshold on E8
+0x088             CAP_HOLDOFF    RW      W           [15:0] trigger holdoff in samples
+0x08C             CAP_PRE        RW      W / 2       [6:0] pre-trigger samples
+0x090             CAP_TRIGGERS   RO      0           triggers seen
+0x094             CAP_DROP_NOSEG RO      0           windows dropped for want of a segment
+0x098             CAP_DROP_DRAIN RO      0           windows dropped for want of write cycles
+0x09C             CAP_COMMITTED  RO      0           windows committed
+0x100 + 0x20c     TMPL_BASE_LO   RW      0           [31:6] template base bits 31:6
+0x104 + 0x20c     TMPL_BASE_HI   RW      0           [7:0] template base bits 39:32
+0x108 + 0x20c     CTX_CFG        RW      0           [0] MODE (1 coarse-then-fine), [12:8] SPAN
+0x10C + 0x20c     MAIN_MIN       RW      0           [15:0] Q1.15 minimum rho of the peak
+0x110 + 0x20c     SIDE_MAX       RW      0x8000      [15:0] Q1.15 maximum rho of the side lobe
+0x114 + 0x20c     CTX_STATUS     RO      0           [0] SWAP_PENDING, [1] JOB_ACTIVE,
+                                                     [2] JOB_PENDING, [15:8] GEN
+0x118 + 0x20c     CTX_OVERRUN    RO      0           [15:0] windows skipped by the context
+0x800 + 0x40c     STAT_PULSES    RO      0           pulses measured by the context
+0x804 + 0x40c     STAT_PASSED    RO      0           pulses passed
+0x808 + 0x40c     STAT_FAILED    RO      0           valid pulses failed
+0x80C + 0x40c     STAT_INVALID   RO      0           invalid pulses
+0x810 + 0x40c     STAT_EDGE      RO      0           pulses with the edge flag
+0x814 + 0x40c     STAT_RHO_SUM   RO      0           sum of RHO over valid pulses, bits 31:0
+0x818 + 0x40c     STAT_RHO_MIN   RO      0xFFFF      [15:0] smallest RHO of a valid pulse
+0x81C + 0x40c     STAT_RHO_MAX   RO      0           [15:0] largest RHO of a valid pulse
+0x820 + 0x40c     STAT_HIST_k    RO      0           k = 0 to 7, pulses whose peak lag lies in
+                                                     -32 + 8k to -25 + 8k
+================  =============  ======  ==========  ===========================================
+
+A write of TMPL_BASE_HI is held until the next write of TMPL_BASE_LO, which
+installs both halves, increments GEN and raises SWAP_PENDING. A write of
+TMPL_BASE_LO while SWAP_PENDING is set is answered with SLVERR and changes
+nothing. Software must write the new template to memory before it writes
+TMPL_BASE_LO. A register of the statistics block counts across jobs and is
+cleared by a site reset.
+
+7. Rings and Interrupts
+=======================
+
+Each site has a descriptor ring and a completion ring in host memory, each an
+array of SIZE entries of 32 bytes from its base. A ring with SIZE below 2 is
+off. An index runs from 0 to SIZE - 1 and wraps to 0. A ring is empty when its
+producer and consumer indices are equal and full when the producer index is one
+entry behind the consumer index.
+
+While ENABLE of the site is set, the block reads the descriptor at DQ_CONS
+whenever DQ_PROD differs from DQ_CONS, and advances DQ_CONS once the read has
+completed. It holds at most one fetched descriptor per site, which is accepted
+as soon as its context has a free job slot and the completion ring has room
+for the job record. A site's intake stalls only while the context named by its
+next descriptor is full.
+
+The block writes each completion record at CQ_PROD as one 32-byte write, and
+advances CQ_PROD and sets IRQ_STATUS.CPL only after the write response of that
+record has returned OKAY. Records of one site are posted in the order they were
+produced. Records of one context keep pulse order, and a job record follows the
+last pulse record of its job. Room in the completion ring is reserved for every
+record before the work that produces it starts, so a full completion ring
+delays the site's own work and never the work of another site.
+
+The interrupt of site s is the OR of the bits of IRQ_STATUS that are set in
+IRQ_ENABLE. IRQ_STATUS.ERR is set together with any bit of ERR_CAUSE.
+
+8. Scheduling
+=============
+
+8.1 Jobs and Windows
+--------------------
+
+Each context holds one active and one pending job, filled in ring order. A job
+claims every window committed on its site's port after it became the claiming
+job of its context, until it holds its pulse count. A context's pending job
+becomes the claiming job as soon as the active job holds its full count. Each
+context keeps a FIFO of 16 claimed windows. A context whose FIFO is full does
+not claim the window, counts an overrun and marks the job WINDOW_SKIPPED. A
+window with no claimant is freed at once.
+
+A pulse of a job is ready when it has a claimed window, its site has room in
+the completion ring for its pulse record (if the job asks for pulse records),
+and the site is enabled and not in reset. Pulses of one context run in window
+order.
+
+8.2 Sharing
+-----------
+
+Correlator cycles are shared among sites by deficit round robin. Each visit
+adds 8 x WEIGHT_s cycles of credit to site s, so weights that sum to 256 make a
+round of Q cycles. Every cycle a pulse of site s occupies the correlator is
+charged to s, including switch, turnaround, recompute and stall cycles. A site
+runs background pulses during its turn while its deficit is positive. Turns
+change only at pulse boundaries, and the overshoot is carried as negative
+deficit. The deficit of a site with no ready pulse is clamped to at most zero.
+Within a site real-time jobs go first, then contexts are served round robin.
+
+Over 10^6 cycles the share of a backlogged site is within 2 % of
+WEIGHT_s / sum of WEIGHT when the weights sum to at most 256 and every share is
+at least 8/256. Outside this range the error is bounded by one credit and one
+pulse per round.
+
+8.3 Real-Time Jobs
+------------------
+
+A job is real-time when its descriptor sets RT and 32 + N x W_pulse <= Q, where
+W_pulse is W_EXH or W_CF in its latched mode. With the default build that
+admits up to 3 exhaustive or 11 coarse-then-fine pulses. Otherwise it runs as
+background work and its job record carries RT_OVERRUN.
+
+A real-time job preempts background work at the next lag-group boundary when
+its site's deficit is above -Q. The preempted pulse is suspended and later
+resumes at the first lag group of the phase it was in (exhaustive) or at the
+start of its coarse pass (coarse-then-fine), and produces the result of an
+unpreempted run. A running real-time job is not preempted by another, and sites
+with real-time work take turns round robin at job boundaries.
+
+A real-time job that waits behind another site's real-time job must see its
+first MAC cycle within Q cycles of becoming ready. That limit restarts whenever
+a real-time job ahead of it finishes. When the limit would otherwise be
+missed, the running real-time job is abandoned at once, its partial pulse is
+discarded and rerun later, and it continues as background work with RT_OVERRUN.
+A real-time job that has occupied the correlator for Q cycles is demoted in the
+same way, even when nothing waits. A job admitted as real-time with a resident
+template is never abandoned or demoted when at most one other site has
+real-time work.
+
+The switch from a preemption point to the first MAC cycle of the new pulse
+takes at most 16 cycles when its template is resident and its window has been
+committed.
+
+8.4 Bounds
+----------
+
+The latency of a real-time job runs from the cycle it becomes ready to the
+handoff of its job record to the ring (DONE_CYCLE - READY_CYCLE). With its
+template resident, later windows committed before they are needed, its site's
+deficit above -Q and k other sites holding real-time work, it is at most
+
+   L_RT = max(1, k) x Q + N x W_pulse + D
+
+which for k of 0 or 1 is within the required N x W_pulse + 2,048 + 64.
+
+A backlogged site s waits for the correlator no longer than
+
+   T_wait(s) = sum over t != s of (8 x WEIGHT_t + W_EXH) + B x (2Q + W_EXH)
+
+where B is the number of other sites that may borrow through real-time
+preemption. The debt of a site stays within 2Q plus one pulse.
+
+9. Template Cache
+=================
+
+9.1 Organisation
+----------------
+
+Templates are read through a 64 KiB cache of 1,024 lines of 64 bytes in 128
+sets of 8 ways. A line is tagged with its address and with the site of the
+context that brought it in, so two sites never share a line or a fill. Each
+line is owned by one context. Misses take one of four miss status registers
+and are filled by 4-beat INCR bursts on the template master, with the register
+index as ARID. A line is installed only when all four beats have returned OKAY.
+
+9.2 Replacement
+---------------
+
+Replacement follows Selfish-LRU, from the paper "Selfish-LRU: Preemption-Aware
+Caching for Predictability and Performance", section III-B. Each valid line of
+a set has an age from 0 (most recent) to 7. The victim key of a way is its age
+extended by a most significant bit that is set when the line's owner differs
+from the requesting context, and invalid ways rank above all valid ones. The
+victim is the way with the largest key, ties to the lower way index, chosen
+when the line is installed. An access makes its line age 0, ages every younger
+line by one and moves ownership to the accessing context.
+
+As a consequence, a context that is never preempted sees exactly LRU hits,
+misses and victims, and after a preemption the extra misses of the preempted
+context in a set do not exceed the number of distinct lines the preempting
+context accessed in that set, hits included.
+
+9.3 Misses
+----------
+
+A miss to a line that already has a live miss status register merges into it.
+The fill is installed for the most recent live requester. A fill answered with
+SLVERR or DECERR is not installed, every job whose context requested the line
+is aborted with status POISONED, and the waiting reads are answered so that no
+read stalls. A fill whose requesters have all been aborted is discarded.
+
+9.4 Template Replacement
+------------------------
+
+Software replaces a template by writing the new template to a different buffer
+and then writing TMPL_BASE. A pulse latches the template base and generation
+when its first reference fetch is issued, including a prefetch, so a pulse
+never mixes two templates and reports the generation it used. Pulses whose
+first fetch came before the write finish with the old template. A real-time
+prefetch of the old template counts as a user of it, and is cancelled and
+restarted on the new base.
+
+When the old base has no user left, the cache marks every miss in flight for a
+line of the old template to be dropped, invalidates every line of the old
+template of the context's site, and then clears SWAP_PENDING. A dropped fill
+is never installed, and a read still waiting for it is issued again. The old
+buffer may be reused once SWAP_PENDING is clear. Rewriting a template in place
+is a software error, whose only effect is wrong results for the contexts that
+use that template.
+
+When a real-time job is accepted, every line of its template is touched on
+behalf of its context, so the template is resident before its first window
+commits.
+
+10. Latencies
+=============
+
+The latencies that the tests measure are listed in the following table.
+
+=================================  ==========  ===========================================
+Interval                           Limit       Notes
+=================================  ==========  ===========================================
+last MAC cycle to job record (D)   64          stage count in section 10.1
+preemption point to first MAC      16          template resident, window committed
+last coarse MAC to first fine MAC  16          T_CF
+=================================  ==========  ===========================================
+
+10.1 Drain Stage Count
+----------------------
+
+The drain D runs from a pulse's last MAC cycle to the handoff of its pulse
+record and, for the last pulse of a job, its job record to the ring writer. Its
+stages are counted in the following table.
+
+==============================  ======
+Step                            Cycles
+==============================  ======
+MAC pipeline and accumulate     6
+group handoff to normalizer     1
+power and side-lobe search      12
+phase compare                   6
+divider                         17
+square root                     9
+verdict and result              2
+records to the ring writer      2
+total                           55
+==============================  ======
+
+11. Errors, Aborts and Resets
+=============================
+
+11.1 Global Reset
+-----------------
+
+The global reset (``i_rst_n`` low) resets all control state and every
+register. No port accepts a transfer while it is asserted. RAM contents are
+not cleared and are never read before they are written.
+
+11.2 Job Abort
+--------------
+
+A job is aborted when its watchdog expires (status TIMEOUT), or when a fill it
+requested returns an error (status POISONED). The watchdog counts cycles from
+the job becoming active. An aborted job's pulses are dropped at once, its claims
+are released after its pulses have left the datapath, its context's lines are
+invalidated, a job record with the status and the counts so far is written, the
+matching bit of ERR_CAUSE is set, and the pending job of the context becomes
+active. A BAD_DESCRIPTOR descriptor sets ERR_CAUSE.BAD_DESC.
+
+11.3 Site Reset and Site Errors
+-------------------------------
+
+A site reset is started by writing 1 to SITE_CTRL.RESET. While it runs,
+SITE_STATUS.IN_RESET is set, the site's capture port holds TREADY low, every
+job of the site is aborted without a record, results of its pulses still in the
+datapath are discarded, its outstanding ring transfers complete without effect,
+every segment it holds is freed, and every cache line and miss request of its
+contexts is dropped. When all of this is done, the site's registers return to
+their reset values, its statistics are cleared and RESET reads 0. The first
+access after that is served normally.
+
+A descriptor read error (ERR_CAUSE.DESC_FETCH) or a completion write error
+(ERR_CAUSE.CPL_WRITE) aborts the site in the same way, except that its
+registers and statistics keep their values, SITE_STATUS.HALTED is set and
+SITE_CTRL.ENABLE is cleared. Writing ENABLE to 1 clears HALTED and restarts
+the rings at the current index values.
+
+No other site loses a segment, a cache line, a claim, a record or more than
+one lag group of correlator time to a job abort, a site reset or a site error.
+
+12. Ordering of Meeting Requests
+================================
+
+Where two requests meet on one address or resource in one cycle, the outcome is
+given in the following table.
+
+=========================================  ====================================================
+Meeting                                    Outcome
+=========================================  ====================================================
+claim answer and release of one segment    the claim is applied first, then the release
+release and site flush of one segment      the segment is freed once
+cache install and read of one set and way  the read already matched returns the old data, or
+                                           is replayed after the install, and never mixes the two
+two misses to one line                     merged into one fill, a request bit per context
+register write and job acceptance          the job latches the value held before the write
+statistics update and register read        the read returns the value before the update
+completion write and CQ_PROD               CQ_PROD and the interrupt change only after the
+                                           write response returns
+AXI4-Lite read and write in one cycle      the write is applied first
+reservations of several sites              independent, each site has its own count
+=========================================  ====================================================

@@ -1,0 +1,275 @@
+=======================================
+Sawyer-UWB Microarchitecture
+=======================================
+
+1. Unit Structure
+=================
+
+The block is split into the units of the following table. Every unit is one
+clock domain (``i_clk``) with a synchronous active-low reset (``i_rst_n``).
+Types named here are defined in ``saw_pkg``.
+
+=========  =========  ==========================================================
+Unit       Instances  Function
+=========  =========  ==========================================================
+saw_cap    NUM_PORTS  stream ingress, energy trigger, timestamp, window staging
+saw_seg    1          window buffer, free list, reserve and quota, references
+saw_xcor   1          16 x 8 complex MAC array, window slots, lag-group sequencer
+saw_frac   1          reference phase buffers, template addressing
+saw_norm   1          energies, powers, peak and side-lobe search, divide, root
+saw_tc     1          template cache, Selfish-LRU replacement, MSHRs, AXI4 fills
+saw_ctx    1          job table, window claims, records, watchdog
+saw_sched  1          deficit round robin, dispatch, real-time preemption
+saw_q      1          descriptor and completion rings on a 128-bit AXI4 master
+saw_regs   1          AXI4-Lite register file, global and per-site windows
+=========  =========  ==========================================================
+
+2. Handshake Conventions
+========================
+
+A channel named ``x`` with ``_valid`` and ``_ready`` transfers when both are
+high in the same cycle, and the payload is stable while valid is high and
+ready is low. A channel with ``_valid`` only is a strobe, and the receiver
+must take it in that cycle. Every strobe channel below states why the
+receiver can always take it. All unit outputs are registered unless the
+table says otherwise.
+
+3. Unit Interfaces
+==================
+
+3.1 Capture to Window Buffer
+----------------------------
+
+Each capture port owns one allocation channel and one write channel into
+saw_seg. The signals are listed in the following table (arrays are indexed
+by port).
+
+=====================  ===========  ======  ======================================
+Signal (saw_seg side)  Type         Dir     Meaning
+=====================  ===========  ======  ======================================
+i_alloc_req[p]         logic        in      request a segment, held until ack
+o_alloc_ack[p]         logic        out     answer strobe for the request
+o_alloc_ok[p]          logic        out     segment granted (else refused)
+o_alloc_seg[p]         seg_id_t     out     granted segment
+i_wr_valid[p]          logic        in      row write request
+o_wr_ready[p]          logic        out     write granted this cycle
+i_wr[p]                seg_wr_t     in      kind, segment, row, data
+=====================  ===========  ======  ======================================
+
+A write of kind ``WR_DATA`` stores a sample row (rows 1 to W/8). A write of
+kind ``WR_HEADER`` stores row 0 and commits the segment. A request of kind
+``WR_CANCEL`` returns a segment that was allocated but will never be
+committed, and stores nothing. The buffer grants at most one write per cycle,
+after the window loader, round robin over the ports.
+
+3.2 Window Buffer to Job Table
+------------------------------
+
+A commit is announced to saw_ctx, which answers with the number of jobs that
+claim the window. Releases decrement the reference count. The signals are
+listed in the following table.
+
+=====================  ===========  ======  ======================================
+Signal (saw_seg side)  Type         Dir     Meaning
+=====================  ===========  ======  ======================================
+o_commit_valid         logic        out     strobe, a segment was committed
+o_commit               commit_t     out     owning site and segment
+i_claim_valid          logic        in      strobe, answer to one commit
+i_claim                claim_t      in      segment and reference count
+i_release_valid        logic        in      strobe, one claim released
+i_release_seg          seg_id_t     in      segment
+i_site_flush[s]        logic        in      level, free every segment of site s
+o_site_flushed[s]      logic        out     level, site s holds no segment
+o_free_count           [8:0]        out     free segments
+o_site_used[s]         [8:0]        out     segments held by site s
+=====================  ===========  ======  ======================================
+
+A segment between its commit and its claim answer is in state
+``SEG_CLAIMING``. The answer may come in any later cycle, and answers may come
+in any order because each names its segment. A count of zero frees the
+segment. At most one commit and one claim answer occur per cycle, and one
+free is taken per cycle. A release may meet a claim answer or a flush on the
+same segment in one cycle, and the outcome is fixed: the claim answer is
+applied first, then the release. A release of a segment in any state other
+than ``SEG_COMMITTED`` with a count above zero is an assertion failure.
+
+During a site flush, allocation for that site is refused, and every segment
+owned by the site is freed at one per cycle, whatever its count. saw_ctx
+raises ``i_site_flush`` only after the site's pulses have left the window
+loader and the datapath, and it drops its own claims for the site without
+releasing them.
+
+3.3 Window Loader
+-----------------
+
+saw_xcor reads window rows through the loader channel, which has absolute
+priority on the buffer port. The signals are listed in the following table.
+
+=====================  ===========  ======  ======================================
+Signal (saw_seg side)  Type         Dir     Meaning
+=====================  ===========  ======  ======================================
+i_ld_valid             logic        in      strobe, read one row
+i_ld                   seg_rd_t     in      segment and row
+o_ld_data_valid        logic        out     strobe, SEG_RD_LAT cycles later
+o_ld_data              row_t        out     row contents
+=====================  ===========  ======  ======================================
+
+3.4 Dispatch and Correlator Events
+----------------------------------
+
+saw_sched hands pulses to saw_xcor. The correlator reports, every cycle,
+which context occupies it, so that the scheduler can charge the owning site.
+The signals are listed in the following table.
+
+=====================  ===========  ======  ======================================
+Signal (saw_xcor side) Type         Dir     Meaning
+=====================  ===========  ======  ======================================
+i_disp_valid           logic        in      pulse offered
+o_disp_ready           logic        out     the next-pulse slot is free
+i_disp                 pulse_t      in      context, segment, mode, limits
+i_abandon_valid        logic        in      strobe, drop every pulse of a context
+i_abandon_ctx          ctx id       in      context to drop
+o_occ_valid            logic        out     correlator occupied this cycle
+o_occ_ctx              ctx id       out     context charged for this cycle
+o_start_valid          logic        out     strobe, first MAC cycle of a pulse
+o_start_ctx            ctx id       out     its context
+o_end_valid            logic        out     strobe, last MAC cycle of a pulse
+o_end_ctx              ctx id       out     its context
+o_boundary             logic        out     a lag-group boundary is this cycle
+o_slot_busy            [2:0]        out     running, next and suspended slots
+=====================  ===========  ======  ======================================
+
+A pulse with ``rt`` set preempts a running pulse that has ``rt`` clear at the
+next lag-group boundary, once its window and first phase are ready. The
+preempted pulse moves to the suspended slot, or is abandoned and rerun when
+that slot is taken. At a pulse boundary the correlator runs, in order of
+preference, a real-time pulse in the next slot, the suspended pulse, then any
+pulse in the next slot. A suspended exhaustive pulse resumes at the first lag
+group of the phase it was in, and a suspended coarse-fine pulse restarts its
+coarse pass. The cycles it recomputes are charged to its own context.
+
+``o_occ_valid`` is high from the first MAC cycle of a pulse to its last,
+including stall cycles and the switch cycles before its first MAC cycle.
+Abandoned pulses produce no result. saw_ctx rewinds its dispatch pointer to
+the oldest unfinished claim of the context, so an abandoned pulse is
+dispatched again.
+
+3.5 Correlator to Reference Presenter and Cache
+-----------------------------------------------
+
+The interface between saw_xcor and saw_frac is internal to the datapath and
+is described in the source of those units. saw_frac reads the template cache
+through the channel of the following table.
+
+=====================  ===========  ======  ======================================
+Signal (saw_tc side)   Type         Dir     Meaning
+=====================  ===========  ======  ======================================
+i_rd_valid             logic        in      read one 32-byte beat
+o_rd_ready             logic        out     request taken
+i_rd                   tc_req_t     in      stream, context, beat address
+o_rsp_valid            logic        out     strobe, one beat
+o_rsp                  tc_rsp_t     out     stream, error, 256-bit data
+i_slot_base_valid[3]   logic        in      slot holds a latched template base
+i_slot_base[3]         line_addr_t  in      that base
+=====================  ===========  ======  ======================================
+
+Beats of one stream return in request order. Beats of different streams may
+return in any order, so a hit on one stream never waits behind a miss on
+another. saw_frac uses stream 0 for the running and next pulses, stream 1 for
+the first phase of a pending switch target, and stream 2 is reserved. saw_frac
+takes every response in the cycle it is offered, because it issues a request
+only when the phase buffer that will hold its beat has room.
+
+3.6 Correlator to Normalizer
+----------------------------
+
+saw_xcor sends the normalizer four strobe channels in the order the work is
+done. saw_norm takes every token in the cycle it is offered, because the
+tokens of one lag group come at most once per W/8 cycles. The channels are
+listed in the following table.
+
+==================  ==============  =============================================
+Signal (norm side)  Type            Meaning
+==================  ==============  =============================================
+i_begin_valid       norm_begin_t    a pulse in a slot, with header fields, before
+                                    any of its other tokens
+i_win_valid         norm_win_t      one window row for Ex, rows 1 to W/8 in order
+i_ref_valid         norm_ref_t      one reference beat for Er of a phase
+i_group_valid       norm_group_t    16 correlations of one lag group
+i_abandon_valid     slot_t          discard the state of a slot
+o_lc_valid          logic           coarse peak of a slot is known
+o_lc_slot, o_lc     slot, lag_t     slot and coarse peak lag
+==================  ==============  =============================================
+
+Reference beats of a phase are sent the first time the phase is evaluated in
+a pass, from ``first`` to ``last``. A phase restarted after a suspension is
+sent again, and the normalizer overwrites its Er. The fine pass sends the
+beats of phase 0 again. Group tokens of a phase come in lag order, the first
+one flagged ``first_of_phase``. A group whose slot differs from the previous
+group, or flagged ``first_of_phase``, discards any partial phase of that
+slot.
+
+3.7 Normalizer to Job Table
+---------------------------
+
+saw_norm emits one ``result_t`` per completed pulse on the strobe
+``o_res_valid``. saw_ctx takes it in that cycle. saw_ctx then releases the
+claim and forms the pulse record and, for the last pulse of a job, the job
+record.
+
+3.8 Job Table to Rings
+----------------------
+
+The channels between saw_ctx and saw_q are listed in the following table.
+
+=====================  ===========  ======  ======================================
+Signal (saw_q side)    Type         Dir     Meaning
+=====================  ===========  ======  ======================================
+o_desc_valid[s]        logic        out     a fetched descriptor of site s
+i_desc_ready[s]        logic        in      taken
+o_desc[s]              [255:0]      out     raw descriptor, word 0 in bits 31:0
+i_cpl_valid            logic        in      a completion record
+o_cpl_ready            logic        out     taken
+i_cpl                  cpl_t        in      site and record (phase bit zero)
+i_cpl_reserve[s]       [1:0]        in      ring entries reserved this cycle
+o_cpl_credit[s]        [15:0]       out     free ring entries not yet reserved
+o_site_err_valid       logic        out     strobe, a site-level ring error
+o_site_err_site        site id      out     its site
+o_site_err_code        [1:0]        out     1 descriptor fetch, 2 completion write
+=====================  ===========  ======  ======================================
+
+Every record consumes one reservation of its site. A site reserves one entry
+for the job record when a job is accepted and one for each pulse record when
+the pulse is dispatched, so saw_q never has to refuse a record for want of
+ring space and a full ring never stalls the correlator.
+
+3.9 Template Cache Maintenance
+-----------------------------
+
+saw_ctx issues maintenance operations to saw_tc, and saw_regs announces
+template swaps. The signals are listed in the following table.
+
+=====================  ===========  ======  ======================================
+Signal (saw_tc side)   Type         Dir     Meaning
+=====================  ===========  ======  ======================================
+i_maint_valid          logic        in      operation offered
+o_maint_ready          logic        out     taken
+i_maint                tc_maint_t   in      invalidate context, invalidate site,
+                                            touch a template
+i_swap_valid           logic        in      strobe, TMPL_BASE of a context written
+i_swap_ctx             ctx id       in      the context
+i_swap_old_base        line_addr_t  in      base before the write
+o_swap_pending[c]      logic        out     SWAP_PENDING of each context
+o_poison_valid         logic        out     strobe, an errored fill
+o_poison_ctx[c]        logic        out     contexts whose requests it served
+o_site_clean[s]        logic        out     no valid line or MSHR bit of site s
+=====================  ===========  ======  ======================================
+
+3.10 Register Outputs
+---------------------
+
+saw_regs drives configuration as flops and takes status back as flops. Each
+unit reads only the fields it needs. The configuration types are
+``ctx_cfg_t`` (per context) and ``cap_cfg_t`` (per port), plus the global
+enable, weights, reserves, quotas, site enables and site reset requests, and
+the free-running cycle counter ``o_cycle``.

@@ -1,0 +1,5 @@
++define+SAW_NUM_PORTS=4
++define+SAW_NUM_CTX=16
++define+SAW_WIN_LEN=64
++define+SAW_NUM_PHASES=16
+-f rtl/saw_files.f
