@@ -1,0 +1,395 @@
+// =============================================================================
+// saw_norm.sv : correlation normalizer, peak search and verdicts
+// =============================================================================
+
+module saw_norm
+  import saw_pkg::*;
+  import saw_norm_pkg::*;
+(
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    input  logic        i_begin_valid,
+    input  norm_begin_t i_begin,
+    input  logic        i_win_valid,
+    input  norm_win_t   i_win,
+    input  logic        i_ref_valid,
+    input  norm_ref_t   i_ref,
+    input  logic        i_group_valid,
+    input  norm_group_t i_group,
+    input  logic        i_abandon_valid,
+    input  slot_t       i_abandon_slot,
+    output logic        o_lc_valid,
+    output slot_t       o_lc_slot,
+    output lag_t        o_lc,
+    output logic        o_res_valid,
+    output result_t     o_res
+);
+
+  localparam int unsigned ENTRY_TAG_W = $bits(slot_t) + 1;
+  localparam int unsigned PHASE_TAG_W = $bits(slot_t) + PHASE_W;
+
+  // ---------------------------------------------------------------------------
+  // Pulse entries
+  // ---------------------------------------------------------------------------
+  // Each slot has two entries. The live entry belongs to the pulse whose
+  // groups are arriving or suspended, and the staged entry to a pulse that
+  // has sent its header but no group yet. A new pulse can be staged in a slot
+  // before the last group of the previous one arrives, and the previous
+  // pulse's result still reads its own entry after the swap.
+  logic        [NUM_SLOTS-1:0]      live_id_r;
+  logic        [NUM_SLOTS-1:0]      live_id_nxt;
+  logic        [NUM_SLOTS-1:0]      staged_r;
+  logic        [NUM_SLOTS-1:0]      staged_nxt;
+  logic        [NUM_SLOTS-1:0]      open_r;
+  logic        [NUM_SLOTS-1:0]      open_nxt;
+  logic        [NUM_SLOTS-1:0][1:0] alive_r;
+  logic        [NUM_SLOTS-1:0][1:0] alive_nxt;
+  logic        [NUM_SLOTS-1:0]      row_first_r;
+  logic        [NUM_SLOTS-1:0]      row_first_nxt;
+  logic        [NUM_SLOTS-1:0]      row_entry_r;
+  pulse_meta_t                      meta_r            [NUM_SLOTS][2];
+  logic        [   SPAN_W-1:0]      span_r            [NUM_SLOTS][2];
+  pulse_meta_t                      begin_meta;
+
+  slot_t                            group_slot;
+  logic                             group_start;
+  logic                             group_take_staged;
+  logic                             group_id;
+  logic                             group_accept;
+  mode_e                            group_mode;
+  logic        [   SPAN_W-1:0]      group_span;
+
+  // A pulse starts with phase 0 of its first pass at the lowest lag group.
+  // The same shape also restarts a suspended pulse, which is told apart by
+  // the absence of a staged entry.
+  always_comb begin
+    group_slot = i_group.slot;
+    group_start       = (i_group.pass == PASS_MAIN) && (i_group.phase == '0)
+        && i_group.first_of_phase && (i_group.lag_start == lag_t'(LAG_MIN));
+    group_take_staged = group_start && staged_r[group_slot];
+    group_id = live_id_r[group_slot] ^ group_take_staged;
+    group_accept = i_group_valid && (group_take_staged || open_r[group_slot]);
+    group_mode = meta_r[group_slot][group_id].mode;
+    group_span = span_r[group_slot][group_id];
+  end
+
+  always_comb begin
+    live_id_nxt   = live_id_r;
+    staged_nxt    = staged_r;
+    open_nxt      = open_r;
+    alive_nxt     = alive_r;
+    row_first_nxt = row_first_r;
+
+    if (i_group_valid && group_take_staged) begin
+      live_id_nxt[group_slot]         = group_id;
+      staged_nxt[group_slot]          = 1'b0;
+      open_nxt[group_slot]            = 1'b1;
+      alive_nxt[group_slot][group_id] = 1'b1;
+    end
+    if (group_accept && i_group.last_of_pulse) begin
+      open_nxt[group_slot] = 1'b0;
+    end
+
+    // Abandon hits the staged pulse if there is one, else the open live
+    // pulse. A pulse whose last group has arrived still gives its result.
+    if (i_abandon_valid) begin
+      if (staged_nxt[i_abandon_slot]) begin
+        staged_nxt[i_abandon_slot] = 1'b0;
+      end else if (open_nxt[i_abandon_slot]) begin
+        open_nxt[i_abandon_slot] = 1'b0;
+        alive_nxt[i_abandon_slot][live_id_nxt[i_abandon_slot]] = 1'b0;
+      end
+    end
+
+    if (i_win_valid) begin
+      row_first_nxt[i_win.slot] = 1'b0;
+    end
+    if (i_begin_valid) begin
+      staged_nxt[i_begin.slot]    = 1'b1;
+      row_first_nxt[i_begin.slot] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_id_r   <= '0;
+      staged_r    <= '0;
+      open_r      <= '0;
+      alive_r     <= '0;
+      row_first_r <= '0;
+    end else begin
+      live_id_r   <= live_id_nxt;
+      staged_r    <= staged_nxt;
+      open_r      <= open_nxt;
+      alive_r     <= alive_nxt;
+      row_first_r <= row_first_nxt;
+    end
+  end
+
+  always_comb begin
+    begin_meta.ticket    = i_begin.ticket;
+    begin_meta.ctx       = i_begin.ctx;
+    begin_meta.seg       = i_begin.seg;
+    begin_meta.mode      = i_begin.mode;
+    begin_meta.main_min  = i_begin.main_min;
+    begin_meta.side_max  = i_begin.side_max;
+    begin_meta.timestamp = i_begin.timestamp;
+    begin_meta.seq       = i_begin.seq;
+    begin_meta.gen       = i_begin.gen;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_begin_valid) begin
+      meta_r[i_begin.slot][!live_id_r[i_begin.slot]] <= begin_meta;
+      span_r[i_begin.slot][!live_id_r[i_begin.slot]] <= i_begin.span;
+      row_entry_r[i_begin.slot]                      <= !live_id_r[i_begin.slot];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window energy
+  // ---------------------------------------------------------------------------
+  logic                           win_done;
+  logic    [ENTRY_TAG_W-1:0]      win_done_tag;
+  energy_t                        win_energy;
+  energy_t                        ex_r         [NUM_SLOTS][2];
+  logic    [  NUM_SLOTS-1:0][1:0] ex_ok_r;
+  logic    [  NUM_SLOTS-1:0][1:0] ex_ok_nxt;
+
+  saw_norm_energy #(
+      .TAG_W(ENTRY_TAG_W)
+  ) u_win_energy (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (i_win_valid),
+      .i_beat  (i_win.data),
+      .i_first (row_first_r[i_win.slot]),
+      .i_last  (i_win.last),
+      .i_tag   ({i_win.slot, row_entry_r[i_win.slot]}),
+      .o_valid (win_done),
+      .o_tag   (win_done_tag),
+      .o_energy(win_energy)
+  );
+
+  always_comb begin
+    ex_ok_nxt = ex_ok_r;
+    if (win_done) begin
+      ex_ok_nxt[win_done_tag[ENTRY_TAG_W-1:1]][win_done_tag[0]] = 1'b1;
+    end
+    if (i_begin_valid) begin
+      ex_ok_nxt[i_begin.slot][!live_id_r[i_begin.slot]] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ex_ok_r <= '0;
+    end else begin
+      ex_ok_r <= ex_ok_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (win_done) begin
+      ex_r[win_done_tag[ENTRY_TAG_W-1:1]][win_done_tag[0]] <= win_energy;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference energies
+  // ---------------------------------------------------------------------------
+  logic                                      ref_done;
+  logic    [PHASE_TAG_W-1:0]                 ref_done_tag;
+  energy_t                                   ref_energy;
+  energy_t                                   er_r         [NUM_SLOTS][NUM_PHASES];
+  logic    [  NUM_SLOTS-1:0][NUM_PHASES-1:0] er_ok_r;
+  logic    [  NUM_SLOTS-1:0][NUM_PHASES-1:0] er_ok_nxt;
+
+  saw_norm_energy #(
+      .TAG_W(PHASE_TAG_W)
+  ) u_ref_energy (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (i_ref_valid),
+      .i_beat  (i_ref.data),
+      .i_first (i_ref.first),
+      .i_last  (i_ref.last),
+      .i_tag   ({i_ref.slot, i_ref.phase}),
+      .o_valid (ref_done),
+      .o_tag   (ref_done_tag),
+      .o_energy(ref_energy)
+  );
+
+  // A phase sent again (fine pass phase 0, a resumed phase) keeps its old
+  // value until the new one is complete, which is the same value. The flag
+  // therefore only records that the phase was measured once.
+  always_comb begin
+    er_ok_nxt = er_ok_r;
+    if (ref_done) begin
+      er_ok_nxt[ref_done_tag[PHASE_TAG_W-1:PHASE_W]][ref_done_tag[PHASE_W-1:0]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      er_ok_r <= '0;
+    end else begin
+      er_ok_r <= er_ok_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ref_done) begin
+      er_r[ref_done_tag[PHASE_TAG_W-1:PHASE_W]][ref_done_tag[PHASE_W-1:0]] <= ref_energy;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase search
+  // ---------------------------------------------------------------------------
+  logic       rec_valid;
+  phase_rec_t rec;
+  logic       side_valid;
+  power_t     side_fine;
+  power_t     side_coarse;
+
+  saw_norm_search u_search (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_group_valid(i_group_valid),
+      .i_group_take (group_accept),
+      .i_group      (i_group),
+      .i_group_id   (group_id),
+      .i_group_mode (group_mode),
+      .i_group_span (group_span),
+      .i_alive      (alive_r),
+      .o_rec_valid  (rec_valid),
+      .o_rec        (rec),
+      .o_side_valid (side_valid),
+      .o_side_fine  (side_fine),
+      .o_side_coarse(side_coarse),
+      .o_lc_valid   (o_lc_valid),
+      .o_lc_slot    (o_lc_slot),
+      .o_lc         (o_lc)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Cross-phase peak and side lobe
+  // ---------------------------------------------------------------------------
+  logic         final_valid;
+  slot_t        final_slot;
+  logic         final_id;
+  pulse_final_t final_pulse;
+
+  saw_norm_peak u_peak (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rec_valid  (rec_valid),
+      .i_rec        (rec),
+      .i_rec_energy (er_r[rec.slot][rec.phase]),
+      .i_side_valid (side_valid),
+      .i_side_fine  (side_fine),
+      .i_side_coarse(side_coarse),
+      .o_final_valid(final_valid),
+      .o_final_slot (final_slot),
+      .o_final_id   (final_id),
+      .o_final      (final_pulse)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Division and verdict
+  // ---------------------------------------------------------------------------
+  // A pulse whose last group was taken can no longer be abandoned, so every
+  // finished pulse gives a result.
+  logic final_take;
+
+  assign final_take = final_valid;
+
+  saw_norm_finish u_finish (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (final_take),
+      .i_final    (final_pulse),
+      .i_meta     (meta_r[final_slot][final_id]),
+      .i_ex       (ex_r[final_slot][final_id]),
+      .o_res_valid(o_res_valid),
+      .o_res      (o_res)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic ref_open_r;
+  slot_t ref_slot_r;
+  logic [PHASE_W-1:0] ref_phase_r;
+  logic win_open_r;
+  slot_t win_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_open_r <= 1'b0;
+      win_open_r <= 1'b0;
+    end else begin
+      if (i_ref_valid) begin
+        ref_open_r  <= !i_ref.last;
+        ref_slot_r  <= i_ref.slot;
+        ref_phase_r <= i_ref.phase;
+      end
+      if (i_win_valid) begin
+        win_open_r <= !i_win.last;
+        win_slot_r <= i_win.slot;
+      end
+    end
+  end
+
+  a_ref_contiguous :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ref_valid && !i_ref.first |-> ref_open_r && ref_slot_r == i_ref.slot
+      && ref_phase_r == i_ref.phase);
+
+  a_win_contiguous :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_win_valid && !row_first_r[i_win.slot] |-> win_open_r && win_slot_r == i_win.slot);
+
+  a_win_staged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_win_valid && !(i_abandon_valid && i_abandon_slot == i_win.slot) |-> staged_r[i_win.slot]);
+
+  a_start_after_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_group_valid && group_take_staged |-> !open_r[group_slot]);
+
+  a_slot_change_starts_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_group_valid && group_accept && $past(
+      group_accept
+  ) && group_slot != $past(
+      group_slot
+  ) |-> i_group.first_of_phase);
+
+  a_begin_not_with_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_begin_valid && i_group_valid |-> !(group_take_staged && i_begin.slot == group_slot));
+
+  a_begin_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_begin_valid && !(i_abandon_valid && i_abandon_slot == i_begin.slot)
+      |-> !staged_r[i_begin.slot]);
+
+  a_energy_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rec_valid && alive_r[rec.slot][rec.id] |-> er_ok_r[rec.slot][rec.phase]);
+
+  a_final_alive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      final_valid |-> alive_r[final_slot][final_id]);
+
+  a_window_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      final_take |-> ex_ok_r[final_slot][final_id]);
+
+  a_outputs_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_res_valid, o_lc_valid}));
+`endif
+
+endmodule
