@@ -1,0 +1,533 @@
+// =============================================================================
+// saw_tc.sv : reference-template cache with Selfish-LRU replacement
+// =============================================================================
+
+module saw_tc
+  import saw_pkg::*;
+  import saw_tc_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_rd_valid,
+    output logic                        o_rd_ready,
+    input  tc_req_t                     i_rd,
+    output logic                        o_rsp_valid,
+    output tc_rsp_t                     o_rsp,
+    input  logic       [     SLOTS-1:0] i_slot_base_valid,
+    input  line_addr_t                  i_slot_base      [  SLOTS],
+    input  ctx_cfg_t                    i_ctx_cfg        [NUM_CTX],
+    input  logic                        i_maint_valid,
+    output logic                        o_maint_ready,
+    input  tc_maint_t                   i_maint,
+    input  logic                        i_swap_valid,
+    input  logic       [     CTX_W-1:0] i_swap_ctx,
+    input  line_addr_t                  i_swap_old_base,
+    output logic       [   NUM_CTX-1:0] o_swap_pending,
+    output logic                        o_poison_valid,
+    output logic       [   NUM_CTX-1:0] o_poison_ctx,
+    output logic       [ NUM_SITES-1:0] o_site_clean,
+    output logic                        o_arvalid,
+    input  logic                        i_arready,
+    output logic       [   TC_ID_W-1:0] o_arid,
+    output logic       [AXI_ADDR_W-1:0] o_araddr,
+    output logic       [           7:0] o_arlen,
+    output logic       [           2:0] o_arsize,
+    output logic       [           1:0] o_arburst,
+    input  logic                        i_rvalid,
+    output logic                        o_rready,
+    input  logic       [   TC_ID_W-1:0] i_rid,
+    input  logic       [AXI_DATA_W-1:0] i_rdata,
+    input  logic       [           1:0] i_rresp,
+    input  logic                        i_rlast
+);
+
+  typedef enum logic [1:0] {
+    INSTALL_IDLE   = 2'd0,
+    INSTALL_UPPER  = 2'd1,
+    INSTALL_BUBBLE = 2'd2
+  } install_phase_e;
+
+  // Input buffer
+  logic                                                   run_r;
+  logic                                                   skid_ready;
+  logic                                                   req_valid;
+  tc_req_t                                                req;
+  logic                                                   req_credit;
+  logic                                                   read_ok;
+  logic                                                   read_take;
+
+  // Issue stage
+  tc_op_t                                                 op;
+  install_phase_e                                         install_phase_r;
+  line_addr_t                                             install_line_r;
+  site_id_t                                               install_site_r;
+  mshr_idx_t                                              install_mshr_r;
+  logic                                                   prefer_maint_r;
+  logic                                                   pick_maint;
+
+  // Order queues
+  logic           [        TC_STREAMS-1:0]                order_empty;
+  logic           [        TC_STREAMS-1:0][ORDER_IDX_W:0] order_count;
+  logic           [        TC_STREAMS-1:0]                order_epoch;
+  logic           [        TC_STREAMS-1:0]                issue_valid;
+  logic           [        TC_STREAMS-1:0]                issue_error;
+  ctx_id_t                                                issue_ctx        [TC_STREAMS];
+  beat_addr_t                                             issue_addr       [TC_STREAMS];
+  order_idx_t                                             issue_entry      [TC_STREAMS];
+  logic           [        TC_STREAMS-1:0]                issue_take;
+  logic           [        TC_STREAMS-1:0]                replay_grant;
+  logic           [$clog2(TC_STREAMS)-1:0]                replay_idx;
+  logic                                                   replay_any;
+  logic           [        TC_STREAMS-1:0][          1:0] read_flight;
+
+  // Decision stage
+  logic                                                   push;
+  stream_id_t                                             push_stream;
+  ctx_id_t                                                push_ctx;
+  beat_addr_t                                             push_addr;
+  entry_state_e                                           push_state;
+  mshr_idx_t                                              push_mshr;
+  logic                                                   rewind;
+  stream_id_t                                             rewind_stream;
+  order_idx_t                                             rewind_entry;
+  entry_state_e                                           rewind_state;
+  mshr_idx_t                                              rewind_mshr;
+  logic                                                   pop;
+  stream_id_t                                             pop_stream;
+  order_idx_t                                             pop_entry;
+  logic                                                   resolve;
+  mshr_idx_t                                              resolve_mshr;
+  logic                                                   resolve_error;
+
+  // Miss registers
+  line_addr_t                                             match_line;
+  site_id_t                                               match_site;
+  logic                                                   match_valid;
+  mshr_idx_t                                              match_idx;
+  logic                                                   free_valid;
+  mshr_idx_t                                              free_idx;
+  logic           [        MSHR_CNT_W-1:0]                free_count;
+  logic                                                   alloc;
+  logic                                                   merge;
+  mshr_idx_t                                              merge_idx;
+  ctx_id_t                                                req_ctx;
+  logic                                                   resolve_valid;
+  mshr_idx_t                                              resolve_idx;
+  line_addr_t                                             resolve_line;
+  site_id_t                                               resolve_site;
+  logic                                                   resolve_take;
+  logic                                                   retire;
+  mshr_idx_t                                              retire_idx;
+  ctx_mask_t                                              retire_bits;
+  logic                                                   retire_drop;
+  logic                                                   retire_err;
+  ctx_id_t                                                retire_owner;
+  logic           [         LINE_BITS-1:0]                retire_data;
+  ctx_mask_t                                              bits_any;
+
+  // Maintenance
+  logic                                                   flash;
+  logic                                                   flash_site_mode;
+  ctx_id_t                                                flash_ctx;
+  site_id_t                                               flash_site;
+  ctx_mask_t                                              flash_mask;
+  logic                                                   mark;
+  line_addr_t                                             mark_base;
+  site_id_t                                               mark_site;
+  logic                                                   maint_op_valid;
+  tc_op_t                                                 maint_op;
+  logic                                                   maint_take;
+  logic                                                   touch_seen;
+  logic                                                   touch_retry;
+  line_addr_t                                             touch_retry_line;
+  logic                                                   touch_mshr;
+  mshr_idx_t                                              touch_mshr_idx;
+  logic                                                   probe_seen;
+
+  // Site status
+  logic           [         NUM_SITES-1:0]                site_used;
+  logic           [         NUM_SITES-1:0]                site_bits;
+  logic           [         NUM_SITES-1:0]                site_clean_r;
+
+  // ---------------------------------------------------------------------------
+  // Read request buffer
+  // ---------------------------------------------------------------------------
+  // Requests are refused during reset and in the cycle after it, when run_r
+  // has not yet risen.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+    end else begin
+      run_r <= 1'b1;
+    end
+  end
+
+  saw_skid #(
+      .WIDTH($bits(tc_req_t))
+  ) u_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_rd_valid && run_r),
+      .o_ready(skid_ready),
+      .i_data (i_rd),
+      .o_valid(req_valid),
+      .i_ready(read_take),
+      .o_data (req)
+  );
+
+  assign o_rd_ready = skid_ready && run_r;
+
+  // A read may leave the buffer only when its stream queue has room for it
+  // and for every read of that stream still ahead of the decision stage.
+  assign req_credit = order_count[req.stream] +
+      (ORDER_IDX_W + 1)'(read_flight[req.stream]) < (ORDER_IDX_W + 1)'(ORDER_DEPTH);
+  assign read_ok = req_valid && req_credit;
+
+  // ---------------------------------------------------------------------------
+  // Order queues
+  // ---------------------------------------------------------------------------
+  for (genvar k = 0; k < TC_STREAMS; k++) begin : g_order
+    saw_tc_order u_order (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_push         (push && (push_stream == stream_id_t'(k))),
+        .i_push_ctx     (push_ctx),
+        .i_push_addr    (push_addr),
+        .i_push_state   (push_state),
+        .i_push_mshr    (push_mshr),
+        .o_empty        (order_empty[k]),
+        .o_count        (order_count[k]),
+        .o_issue_valid  (issue_valid[k]),
+        .o_issue_error  (issue_error[k]),
+        .o_issue_ctx    (issue_ctx[k]),
+        .o_issue_addr   (issue_addr[k]),
+        .o_issue_entry  (issue_entry[k]),
+        .o_epoch        (order_epoch[k]),
+        .i_issue_take   (issue_take[k]),
+        .i_pop          (pop && (pop_stream == stream_id_t'(k))),
+        .i_pop_entry    (pop_entry),
+        .i_rewind       (rewind && (rewind_stream == stream_id_t'(k))),
+        .i_rewind_entry (rewind_entry),
+        .i_rewind_state (rewind_state),
+        .i_rewind_mshr  (rewind_mshr),
+        .i_resolve      (resolve),
+        .i_resolve_mshr (resolve_mshr),
+        .i_resolve_error(resolve_error),
+        .i_freed        (retire),
+        .i_flash        (flash),
+        .i_flash_mask   (flash_mask)
+    );
+  end
+
+  saw_rr_arb #(
+      .N(TC_STREAMS)
+  ) u_replay_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (issue_valid),
+      .i_advance  (|issue_take),
+      .o_grant    (replay_grant),
+      .o_grant_idx(replay_idx),
+      .o_valid    (replay_any)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Issue stage
+  // ---------------------------------------------------------------------------
+  // Priority: the install pair and its empty slot, a completed fill, queued
+  // replays, then new reads and maintenance in turn.
+  assign pick_maint = maint_op_valid && (!read_ok || prefer_maint_r);
+
+  always_comb begin
+    op           = '0;
+    op.kind      = OP_NONE;
+    resolve_take = 1'b0;
+    issue_take   = '0;
+    read_take    = 1'b0;
+    maint_take   = 1'b0;
+
+    if (install_phase_r == INSTALL_UPPER) begin
+      op.kind = OP_INSTALL_HI;
+      op.line = tc_line_t'(install_line_r);
+      op.site = install_site_r;
+      op.mshr = install_mshr_r;
+    end else if (install_phase_r == INSTALL_BUBBLE) begin
+      op.kind = OP_NONE;
+    end else if (resolve_valid) begin
+      op.kind      = OP_INSTALL;
+      op.line      = tc_line_t'(resolve_line);
+      op.site      = resolve_site;
+      op.mshr      = resolve_idx;
+      resolve_take = 1'b1;
+    end else if (replay_any) begin
+      op.kind   = issue_error[replay_idx] ? OP_ERROR : OP_REPLAY;
+      op.stream = stream_id_t'(replay_idx);
+      op.ctx    = issue_ctx[replay_idx];
+      op.site   = ctx_site(issue_ctx[replay_idx]);
+      op.line   = tc_line_t'(issue_addr[replay_idx][$bits(beat_addr_t)-1:1]);
+      op.half   = issue_addr[replay_idx][0];
+      op.entry  = issue_entry[replay_idx];
+      op.epoch  = order_epoch[replay_idx];
+      issue_take = replay_grant;
+    end else if (pick_maint) begin
+      op         = maint_op;
+      maint_take = 1'b1;
+    end else if (read_ok) begin
+      op.kind   = OP_READ;
+      op.stream = req.stream;
+      op.ctx    = req.ctx;
+      op.site   = ctx_site(req.ctx);
+      op.line   = tc_line_t'(req.addr[$bits(beat_addr_t)-1:1]);
+      op.half   = req.addr[0];
+      read_take = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      install_phase_r <= INSTALL_IDLE;
+      install_line_r  <= '0;
+      install_site_r  <= '0;
+      install_mshr_r  <= '0;
+      prefer_maint_r  <= 1'b0;
+    end else begin
+      case (install_phase_r)
+        INSTALL_IDLE:   install_phase_r <= resolve_take ? INSTALL_UPPER : INSTALL_IDLE;
+        INSTALL_UPPER:  install_phase_r <= INSTALL_BUBBLE;
+        INSTALL_BUBBLE: install_phase_r <= INSTALL_IDLE;
+        default:        install_phase_r <= INSTALL_IDLE;
+      endcase
+      if (resolve_take) begin
+        install_line_r <= resolve_line;
+        install_site_r <= resolve_site;
+        install_mshr_r <= resolve_idx;
+      end
+      if (read_take) begin
+        prefer_maint_r <= 1'b1;
+      end else if (maint_take) begin
+        prefer_maint_r <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lookup pipeline
+  // ---------------------------------------------------------------------------
+  saw_tc_lookup u_lookup (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_op              (op),
+      .o_read_flight     (read_flight),
+      .i_flash           (flash),
+      .i_flash_site_mode (flash_site_mode),
+      .i_flash_ctx       (flash_ctx),
+      .i_flash_site      (flash_site),
+      .i_flash_mask      (flash_mask),
+      .i_order_empty     (order_empty),
+      .i_order_epoch     (order_epoch),
+      .o_push            (push),
+      .o_push_stream     (push_stream),
+      .o_push_ctx        (push_ctx),
+      .o_push_addr       (push_addr),
+      .o_push_state      (push_state),
+      .o_push_mshr       (push_mshr),
+      .o_rewind          (rewind),
+      .o_rewind_stream   (rewind_stream),
+      .o_rewind_entry    (rewind_entry),
+      .o_rewind_state    (rewind_state),
+      .o_rewind_mshr     (rewind_mshr),
+      .o_pop             (pop),
+      .o_pop_stream      (pop_stream),
+      .o_pop_entry       (pop_entry),
+      .o_resolve         (resolve),
+      .o_resolve_mshr    (resolve_mshr),
+      .o_resolve_error   (resolve_error),
+      .o_match_line      (match_line),
+      .o_match_site      (match_site),
+      .i_match_valid     (match_valid),
+      .i_match_idx       (match_idx),
+      .i_free_valid      (free_valid),
+      .i_free_idx        (free_idx),
+      .i_free_count      (free_count),
+      .o_alloc           (alloc),
+      .o_merge           (merge),
+      .o_merge_idx       (merge_idx),
+      .o_req_ctx         (req_ctx),
+      .o_retire          (retire),
+      .o_retire_idx      (retire_idx),
+      .i_retire_bits     (retire_bits),
+      .i_retire_drop     (retire_drop),
+      .i_retire_err      (retire_err),
+      .i_retire_owner    (retire_owner),
+      .i_retire_data     (retire_data),
+      .o_touch_seen      (touch_seen),
+      .o_touch_retry     (touch_retry),
+      .o_touch_retry_line(touch_retry_line),
+      .o_touch_mshr      (touch_mshr),
+      .o_touch_mshr_idx  (touch_mshr_idx),
+      .o_probe_seen      (probe_seen),
+      .o_poison_valid    (o_poison_valid),
+      .o_poison_ctx      (o_poison_ctx),
+      .o_rsp_valid       (o_rsp_valid),
+      .o_rsp             (o_rsp),
+      .o_site_used       (site_used)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Miss registers and fill master
+  // ---------------------------------------------------------------------------
+  saw_tc_mshr u_mshr (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_match_line   (match_line),
+      .i_match_site   (match_site),
+      .o_match_valid  (match_valid),
+      .o_match_idx    (match_idx),
+      .o_free_valid   (free_valid),
+      .o_free_idx     (free_idx),
+      .o_free_count   (free_count),
+      .i_alloc        (alloc),
+      .i_merge        (merge),
+      .i_merge_idx    (merge_idx),
+      .i_req_ctx      (req_ctx),
+      .o_resolve_valid(resolve_valid),
+      .o_resolve_idx  (resolve_idx),
+      .o_resolve_line (resolve_line),
+      .o_resolve_site (resolve_site),
+      .i_resolve_take (resolve_take),
+      .i_retire       (retire),
+      .i_retire_idx   (retire_idx),
+      .o_retire_bits  (retire_bits),
+      .o_retire_drop  (retire_drop),
+      .o_retire_err   (retire_err),
+      .o_retire_owner (retire_owner),
+      .o_retire_data  (retire_data),
+      .i_clear        (flash),
+      .i_clear_mask   (flash_mask),
+      .i_mark         (mark),
+      .i_mark_base    (mark_base),
+      .i_mark_site    (mark_site),
+      .o_bits_any     (bits_any),
+      .o_arvalid      (o_arvalid),
+      .i_arready      (i_arready),
+      .o_arid         (o_arid),
+      .o_araddr       (o_araddr),
+      .o_arlen        (o_arlen),
+      .o_arsize       (o_arsize),
+      .o_arburst      (o_arburst),
+      .i_rvalid       (i_rvalid),
+      .o_rready       (o_rready),
+      .i_rid          (i_rid),
+      .i_rdata        (i_rdata),
+      .i_rresp        (i_rresp),
+      .i_rlast        (i_rlast)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Maintenance, touches and purges
+  // ---------------------------------------------------------------------------
+  saw_tc_maint u_maint (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_maint_valid     (i_maint_valid),
+      .o_maint_ready     (o_maint_ready),
+      .i_maint           (i_maint),
+      .i_swap_valid      (i_swap_valid),
+      .i_swap_ctx        (i_swap_ctx),
+      .i_swap_old_base   (i_swap_old_base),
+      .o_swap_pending    (o_swap_pending),
+      .i_slot_base_valid (i_slot_base_valid),
+      .i_slot_base       (i_slot_base),
+      .i_ctx_cfg         (i_ctx_cfg),
+      .o_flash           (flash),
+      .o_flash_site_mode (flash_site_mode),
+      .o_flash_ctx       (flash_ctx),
+      .o_flash_site      (flash_site),
+      .o_flash_mask      (flash_mask),
+      .o_mark            (mark),
+      .o_mark_base       (mark_base),
+      .o_mark_site       (mark_site),
+      .o_op_valid        (maint_op_valid),
+      .o_op              (maint_op),
+      .i_op_take         (maint_take),
+      .i_touch_seen      (touch_seen),
+      .i_touch_retry     (touch_retry),
+      .i_touch_retry_line(touch_retry_line),
+      .i_touch_mshr      (touch_mshr),
+      .i_touch_mshr_idx  (touch_mshr_idx),
+      .i_probe_seen      (probe_seen),
+      .i_retire          (retire),
+      .i_retire_idx      (retire_idx),
+      .i_free_count      (free_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Site status
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    site_bits = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (bits_any[c]) begin
+        site_bits[ctx_site(ctx_id_t'(c))] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      site_clean_r <= '0;
+    end else begin
+      site_clean_r <= ~(site_used | site_bits);
+    end
+  end
+
+  assign o_site_clean = site_clean_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // A site counts as flushed from its invalidate until a request of one of
+  // its contexts enters the pipeline again.
+  logic [NUM_SITES-1:0] flushed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flushed_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SITES; s++) begin
+        if (flash && flash_site_mode && (flash_site == site_id_t'(s))) begin
+          flushed_r[s] <= 1'b1;
+        end else if (((op.kind == OP_READ) || (op.kind == OP_TOUCH)) &&
+                     (op.site == site_id_t'(s))) begin
+          flushed_r[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_req_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rd_valid |-> i_rd.stream < stream_id_t'(TC_STREAMS));
+
+  a_rd_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid && !o_rd_ready |=> $stable(
+      i_rd
+  ) && i_rd_valid);
+
+  a_maint_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_maint_valid && !o_maint_ready |=> $stable(
+      i_maint
+  ) && i_maint_valid);
+
+  a_flushed_site_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   flushed_r != '0 |-> ((site_used | site_bits) & flushed_r) == '0);
+
+  a_no_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> ##1 !o_rd_ready && !o_maint_ready
+                                                 && !o_arvalid && !o_rsp_valid && !o_rready);
+`endif
+
+endmodule

@@ -1,0 +1,104 @@
+// =============================================================================
+// saw_tc_pkg.sv : template cache internal types
+// =============================================================================
+
+package saw_tc_pkg;
+
+  import saw_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int unsigned MSHR_W = $clog2(TC_MSHRS);
+  localparam int unsigned MSHR_CNT_W = $clog2(TC_MSHRS + 1);
+  localparam int unsigned DATA_ROWS = 2 * TC_SETS;
+  localparam int unsigned DATA_ROW_W = TC_SET_W + 1;
+  localparam int unsigned AGE_W = TC_WAY_W;
+  localparam int unsigned LINE_BEATS = TC_LINE_B / (AXI_DATA_W / 8);
+  localparam int unsigned LINE_BITS = 8 * TC_LINE_B;
+  localparam int unsigned ORDER_DEPTH = 1 << $clog2(2 * WIN_ROWS);
+  localparam int unsigned ORDER_IDX_W = $clog2(ORDER_DEPTH);
+  localparam int unsigned RETRY_DEPTH = 4;
+  localparam int unsigned SLOTS = 3;
+  localparam int unsigned TOUCH_CNT_W = TMPL_LINE_W + 1;
+
+  typedef logic [TC_TAG_W-1:0] tc_tag_t;
+  typedef logic [TC_SET_W-1:0] tc_set_t;
+  typedef logic [TC_WAY_W-1:0] tc_way_t;
+  typedef logic [AGE_W-1:0] tc_age_t;
+  typedef logic [MSHR_W-1:0] mshr_idx_t;
+  typedef logic [ORDER_IDX_W-1:0] order_idx_t;
+  typedef logic [NUM_CTX-1:0] ctx_mask_t;
+  typedef logic [CTX_W-1:0] ctx_id_t;
+  typedef logic [SITE_W-1:0] site_id_t;
+  typedef logic [TC_STREAM_W-1:0] stream_id_t;
+
+  typedef struct packed {
+    site_id_t site;
+    tc_tag_t  tag;
+  } tag_entry_t;
+
+  typedef struct packed {
+    tc_tag_t tag;
+    tc_set_t set;
+  } tc_line_t;
+
+
+  // ---------------------------------------------------------------------------
+  // Lookup pipeline operations
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    OP_NONE       = 3'd0,
+    OP_READ       = 3'd1,
+    OP_REPLAY     = 3'd2,
+    OP_ERROR      = 3'd3,
+    OP_TOUCH      = 3'd4,
+    OP_PROBE      = 3'd5,
+    OP_INSTALL    = 3'd6,
+    OP_INSTALL_HI = 3'd7
+  } op_e;
+
+  typedef struct packed {
+    op_e        kind;
+    stream_id_t stream;
+    ctx_id_t    ctx;
+    site_id_t   site;
+    tc_line_t   line;
+    logic       half;
+    order_idx_t entry;
+    logic       epoch;
+    mshr_idx_t  mshr;
+    logic       aborted;
+  } tc_op_t;
+
+  // ---------------------------------------------------------------------------
+  // Order queue entries and miss registers
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    ENT_WAIT   = 2'd0,
+    ENT_NOMSHR = 2'd1,
+    ENT_READY  = 2'd2,
+    ENT_ERROR  = 2'd3
+  } entry_state_e;
+
+  typedef enum logic [2:0] {
+    MSHR_FREE    = 3'd0,
+    MSHR_ADDR    = 3'd1,
+    MSHR_DATA    = 3'd2,
+    MSHR_DONE    = 3'd3,
+    MSHR_RESOLVE = 3'd4
+  } mshr_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic logic needs_lookup(input op_e kind);
+    return (kind == OP_READ) || (kind == OP_REPLAY) || (kind == OP_TOUCH) ||
+        (kind == OP_PROBE) || (kind == OP_INSTALL);
+  endfunction
+
+  function automatic logic has_ctx(input op_e kind);
+    return (kind == OP_READ) || (kind == OP_REPLAY) || (kind == OP_ERROR) || (kind == OP_TOUCH);
+  endfunction
+
+endpackage
