@@ -77,7 +77,7 @@ $(addprefix test-unit-,$(UNIT_TESTS)): test-unit-%:
 	@$(VERILATOR) $(VFLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
 	  --Mdir $(BUILD)/unit/$*/obj -o Vtb > $(BUILD)/unit/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
-	@cd $(BUILD)/unit/$* && ./obj/Vtb +verilator+rand+reset+2 +verilator+seed+1 > run.log 2>&1; rc=$$?; \
+	@cd $(BUILD)/unit/$* && ./obj/Vtb +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet > run.log 2>&1; rc=$$?; \
 	  tail -3 run.log; exit $$rc
 
 test-top:

@@ -395,7 +395,7 @@ package saw_pkg;
   // Helpers
   // ---------------------------------------------------------------------------
   function automatic logic [SITE_W-1:0] ctx_site(input logic [CTX_W-1:0] ctx);
-    return SITE_W'(ctx >> CTX_SHIFT);
+    return SITE_W'(32'(ctx) >> CTX_SHIFT);
   endfunction
 
 endpackage
