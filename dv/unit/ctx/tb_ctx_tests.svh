@@ -1,0 +1,452 @@
+// =============================================================================
+// tb_ctx_tests.svh : directed and random cases of the job table testbench
+// =============================================================================
+
+// ---------------------------------------------------------------------------
+// Claims, dispatch and records of plain jobs
+// ---------------------------------------------------------------------------
+task automatic test_basic();
+  int c0;
+  int c1;
+  reset_all();
+  $display("tb_ctx: case basic from cycle %0d", cyc);
+  c0 = 0;
+  c1 = CPS + 1;
+  set_cfg(c0, 0, 3, 16'h4000, 16'h2000);
+  set_cfg(c1, 1, 7, 16'h6000, 16'h1000);
+  check_latency = 1;
+  n_latency = 0;
+  run(2);
+  post(0, make_desc(0, 5, 0, 1, 0, 32'hA0A0_0001));
+  post(1, make_desc(1, 3, 0, 0, 0, 32'hB1B1_0002));
+  run(4);
+  check(job_active[c0] && job_active[c1], "jobs active after acceptance");
+  commits(0, 5);
+  commits(1, 3);
+  settle(20000);
+  check(!job_active[c0] && !job_active[c1], "jobs closed");
+  check(n_latency == 7, "every record of the case was timed");
+  expect_drained("basic");
+  expect_no_leak("basic");
+endtask
+
+// ---------------------------------------------------------------------------
+// Claim FIFO overrun and WINDOW_SKIPPED
+// ---------------------------------------------------------------------------
+task automatic test_overrun();
+  int c;
+  reset_all();
+  $display("tb_ctx: case overrun from cycle %0d", cyc);
+  c = 2 * CPS + 2;
+  allow[c] = 0;
+  post(2, make_desc(2, 20, 0, 1, 0, 32'hC0DE_0003));
+  run(4);
+  commits(2, DEPTH + 2);
+  run(3 * (DEPTH + 2) + 10);
+  check(overrun_count[c] == 16'd2, "two windows skipped by the full FIFO");
+  check(moverrun[c] == 2, "model agrees on the skipped windows");
+  allow[c] = 1;
+  run(200);
+  commits(2, 4);
+  settle(20000);
+  check(overrun_count[c] == 16'd2, "overrun count kept across the job");
+  expect_drained("overrun");
+  expect_no_leak("overrun");
+endtask
+
+// ---------------------------------------------------------------------------
+// The pending job claims once the active job holds its count
+// ---------------------------------------------------------------------------
+task automatic test_pending_claims();
+  int ca;
+  int cb;
+  reset_all();
+  $display("tb_ctx: case pending_claims from cycle %0d", cyc);
+  ca = 3 * CPS + 1;
+  cb = 3 * CPS;
+  allow[ca] = 0;
+  allow[cb] = 0;
+  post(3, make_desc(1, 2, 0, 1, 0, 32'h0000_1111));
+  post(3, make_desc(1, 3, 0, 1, 0, 32'h0000_2222));
+  post(3, make_desc(0, 6, 0, 0, 0, 32'h0000_3333));
+  run(6);
+  check(job_active[ca] && job_pending[ca], "active and pending job on one context");
+  commits(3, 7);
+  run(30);
+  check(fseg[ca].size() == 5 && fseg[cb].size() == 6, "claims of both jobs held");
+  allow[ca] = 1;
+  allow[cb] = 1;
+  settle(20000);
+  check(!job_pending[ca] && !job_active[ca], "pending job promoted and closed");
+  expect_drained("pending");
+  expect_no_leak("pending");
+endtask
+
+// ---------------------------------------------------------------------------
+// BAD_DESCRIPTOR cases
+// ---------------------------------------------------------------------------
+task automatic test_bad_descriptors();
+  logic [255:0] d;
+  int bits[$];
+  reset_all();
+  $display("tb_ctx: case bad_descriptors from cycle %0d", cyc);
+  post(1, make_desc(CPS, 2, 0, 1, 0, 32'hBAD0_0001));
+  post(1, make_desc(31, 2, 0, 1, 0, 32'hBAD0_0002));
+  post(1, make_desc(0, 0, 0, 1, 0, 32'hBAD0_0003));
+  bits = '{5, 7, 10, 31, 48, 63, 80, 95, 128, 160, 200, 255};
+  foreach (bits[i]) begin
+    d = make_desc(1, 2, 1, 1, 0, 32'hBAD1_0000 + i);
+    d[bits[i]] = 1'b1;
+    post(1, d);
+  end
+  post(1, make_desc(1, 1, 0, 1, 0, 32'h600D_0001));
+  run(60);
+  for (int c = CPS; c < 2 * CPS; c++) begin
+    if (c != CPS + 1) check(!job_active[c], "a bad descriptor takes no context");
+  end
+  commits(1, 1);
+  settle(20000);
+  expect_drained("bad descriptors");
+  expect_no_leak("bad descriptors");
+endtask
+
+// ---------------------------------------------------------------------------
+// Real-time admission at the limit and one past it
+// ---------------------------------------------------------------------------
+task automatic test_admission();
+  int c;
+  reset_all();
+  $display("tb_ctx: case admission from cycle %0d", cyc);
+  c = 1;
+  set_cfg(c, 0, 4, 16'h3000, 16'h7000);
+  run(2);
+  post(0, make_desc(1, MAX_EXH, 1, 1, 0, 32'h0AD0_0001));
+  post(0, make_desc(1, MAX_EXH + 1, 1, 1, 0, 32'h0AD0_0002));
+  run(4);
+  check(sched_rt[c], "job at the exhaustive limit is real-time");
+  commits(0, 2 * MAX_EXH + 1);
+  settle(20000);
+  set_cfg(c, 1, 4, 16'h3000, 16'h7000);
+  run(2);
+  post(0, make_desc(1, MAX_CF, 1, 0, 0, 32'h0AD0_0003));
+  post(0, make_desc(1, MAX_CF + 1, 1, 0, 0, 32'h0AD0_0004));
+  commits(0, 2 * MAX_CF + 1);
+  settle(20000);
+  expect_drained("admission");
+  expect_no_leak("admission");
+endtask
+
+// ---------------------------------------------------------------------------
+// A configuration write in the cycle of acceptance is not seen by the job
+// ---------------------------------------------------------------------------
+task automatic test_mode_change();
+  int c;
+  reset_all();
+  $display("tb_ctx: case mode_change from cycle %0d", cyc);
+  c = CPS;
+  set_cfg(c, 0, 2, 16'h1000, 16'h3000);
+  allow[c] = 0;
+  run(2);
+  post(1, make_desc(0, 4, 0, 1, 0, 32'h3D00_0001));
+  @(posedge clk);
+  check(desc_q[1].size() == 0, "descriptor accepted in its first cycle");
+  set_cfg(c, 1, 9, 16'h5555, 16'h0AAA);
+  run(2);
+  check(ctx_cfg[c].mode == MODE_COARSE_FINE, "configuration changed");
+  allow[c] = 1;
+  commits(1, 4);
+  settle(20000);
+  post(1, make_desc(0, 2, 0, 1, 0, 32'h3D00_0002));
+  commits(1, 2);
+  settle(20000);
+  expect_drained("mode change");
+  expect_no_leak("mode change");
+endtask
+
+// ---------------------------------------------------------------------------
+// Watchdog expiry: TIMEOUT, claims released once, pending job goes on
+// ---------------------------------------------------------------------------
+task automatic test_watchdog();
+  int c;
+  int expire;
+  reset_all();
+  $display("tb_ctx: case watchdog from cycle %0d", cyc);
+  c = 2 * CPS;
+  post(2, make_desc(0, 5, 0, 1, 2, 32'h7D00_0001));
+  run(1);
+  post(2, make_desc(0, 2, 0, 1, 0, 32'h7D00_0002));
+  run(4);
+  expire = mj[c][mact[c]].expire;
+  commits(2, 1);
+  while (mj[c][mact[c]].done < 1) run(1);
+  hang[c] = 1;
+  commits(2, 2);
+  run(60);
+  allow[c] = 0;
+  commits(2, 1);
+  run(20);
+  check(fseg[c].size() == 3 && mdisp[c] == 2, "two hung pulses and one waiting claim");
+  check(job_active[c], "job still active before expiry");
+  while (cyc <= expire) run(1);
+  check(exp_rec[c].size() == 1, "TIMEOUT record expected at expiry");
+  hang[c] = 0;
+  allow[c] = 1;
+  timeout_handoff = 0;
+  run(FLUSH + 40);
+  check(timeout_handoff >= expire + FLUSH && timeout_handoff <= expire + FLUSH + 40, $sformatf(
+        "TIMEOUT record %0d cycles after expiry", timeout_handoff - expire));
+  commits(2, 2);
+  settle(20000);
+  expect_drained("watchdog");
+  expect_no_leak("watchdog");
+endtask
+
+// ---------------------------------------------------------------------------
+// Poisoned fill aborts the jobs of the named contexts
+// ---------------------------------------------------------------------------
+task automatic test_poison();
+  int c;
+  int d;
+  reset_all();
+  $display("tb_ctx: case poison from cycle %0d", cyc);
+  c = 3 * CPS + 2;
+  d = 1 * CPS + 3;
+  work_min = 100;
+  work_max = 150;
+  post(3, make_desc(2, 4, 0, 1, 0, 32'h9015_0001));
+  post(1, make_desc(3, 6, 1, 1, 0, 32'h9015_0002));
+  run(4);
+  commits(3, 3);
+  commits(1, 2);
+  run(150);
+  poison_req_mask = (1 << c) | (1 << d);
+  poison_req = 1;
+  run(300);
+  commits(1, 2);
+  settle(20000);
+  work_min = 8;
+  work_max = 60;
+  expect_drained("poison");
+  expect_no_leak("poison");
+endtask
+
+// ---------------------------------------------------------------------------
+// Scheduler abandon, correlator abandon and demotion
+// ---------------------------------------------------------------------------
+task automatic test_rewind();
+  int c;
+  reset_all();
+  $display("tb_ctx: case rewind from cycle %0d", cyc);
+  c = 2;
+  work_min = 150;
+  work_max = 200;
+  post(0, make_desc(2, 3, 1, 1, 0, 32'hAB00_0001));
+  run(4);
+  commits(0, 3);
+  run(60);
+  rewind_req = c;
+  run(40);
+  demote_req = c;
+  run(120);
+  check(!sched_rt[c], "demoted job is background");
+  abandoned_req = c;
+  settle(20000);
+  post(0, make_desc(2, 4, 0, 1, 0, 32'hAB00_0002));
+  commits(0, 4);
+  run(30);
+  abandoned_req = c;
+  settle(20000);
+  work_min = 8;
+  work_max = 60;
+  expect_drained("rewind");
+  expect_no_leak("rewind");
+endtask
+
+// ---------------------------------------------------------------------------
+// Site reset and site error in mid-traffic
+// ---------------------------------------------------------------------------
+task automatic test_site_reset(input bit by_error);
+  int s;
+  int waited;
+  reset_all();
+  $display("tb_ctx: case site_reset from cycle %0d", cyc);
+  s = 2;
+  work_min = 60;
+  work_max = 120;
+  for (int k = 0; k < NUM_SITES; k++) begin
+    post(k, make_desc(0, 6, 0, 1, 0, 32'h5E00_0000 + k));
+    post(k, make_desc(1, 4, 1, 1, 0, 32'h5E10_0000 + k));
+    post(k, make_desc(1, 3, 0, 0, 0, 32'h5E20_0000 + k));
+  end
+  run(6);
+  for (int k = 0; k < 5; k++) begin
+    for (int t = 0; t < NUM_SITES; t++) commits(t, 1);
+  end
+  run(180);
+  if (by_error) begin
+    site_err_site  <= SITE_W'(s);
+    site_err_valid <= 1'b1;
+    @(posedge clk);
+    site_err_valid <= 1'b0;
+    @(posedge clk);
+    site_enable[s] = 1'b0;
+  end else begin
+    site_rst[s] = 1'b1;
+  end
+  waited = 0;
+  while (!(site_flush[s] && site_quiet[s]) && waited < 2000) begin
+    run(1);
+    waited++;
+  end
+  check(site_flush[s] && site_quiet[s], "site drained, flushed and quiet");
+  check(waited >= FLUSH, "flush only after the pulses have left");
+  for (int c = s * CPS; c < (s + 1) * CPS; c++) begin
+    check(!job_active[c] && !job_pending[c], "jobs of the reset site dropped");
+  end
+  run(50);
+  if (by_error) site_enable[s] = 1'b1;
+  else site_rst[s] = 1'b0;
+  post(s, make_desc(3, 2, 0, 1, 0, 32'h5EAF_0001));
+  @(posedge clk);
+  check(!site_flush[s], "flush dropped when the site comes back");
+  commits(s, 2);
+  for (int t = 0; t < NUM_SITES; t++) if (t != s) commits(t, 10);
+  settle(40000);
+  work_min = 8;
+  work_max = 60;
+  expect_drained(by_error ? "site error" : "site reset");
+  expect_no_leak(by_error ? "site error" : "site reset");
+endtask
+
+// ---------------------------------------------------------------------------
+// Random traffic with backpressure, small rings and abandons
+// ---------------------------------------------------------------------------
+task automatic test_random(input int rounds, input bit mid_reset);
+  reset_all();
+  $display("tb_ctx: case random from cycle %0d", cyc);
+  cpl_ready_pct = 55;
+  maint_ready_pct = 40;
+  rewind_pct = 3;
+  for (int s = 0; s < NUM_SITES; s++) ring_cap[s] = 5 + s;
+  for (int c = 0; c < NUM_CTX; c++)
+    set_cfg(c, $urandom_range(0, 1), $urandom_range(0, 31), $urandom(), $urandom());
+  for (int r = 0; r < rounds; r++) begin
+    for (int s = 0; s < NUM_SITES; s++) begin
+      if (desc_q[s].size() < 3 && $urandom_range(0, 3) == 0) begin
+        automatic logic [255:0] d;
+        d = make_desc(
+            $urandom_range(
+                0, CPS - 1
+            ),
+            $urandom_range(
+                1, 8
+            ),
+            $urandom_range(
+                0, 1
+            ),
+            $urandom_range(
+                0, 1
+            ),
+            0,
+            $urandom()
+        );
+        if ($urandom_range(0, 15) == 0) begin
+          automatic
+          int
+          pos[4] = '{
+              $urandom_range(10, 31),
+              $urandom_range(48, 63),
+              $urandom_range(80, 95),
+              $urandom_range(128, 255)
+          };
+          d[pos[$urandom_range(0, 3)]] = 1'b1;
+        end
+        if ($urandom_range(0, 31) == 0) d[47:32] = '0;
+        post(s, d);
+      end
+      if ($urandom_range(0, 4) == 0) commits(s, 1);
+    end
+    if ($urandom_range(0, 9) == 0) begin
+      automatic int c = $urandom_range(0, NUM_CTX - 1);
+      set_cfg(c, $urandom_range(0, 1), $urandom_range(0, 31), $urandom(), $urandom());
+    end
+    if ($urandom_range(0, 20) == 0) allow[$urandom_range(0, NUM_CTX-1)] ^= 1'b1;
+    if ($urandom_range(0, 60) == 0) global_enable = !global_enable;
+    if (!global_enable && $urandom_range(0, 3) == 0) global_enable = 1'b1;
+    run($urandom_range(5, 40));
+    if (mid_reset && r == rounds / 2) begin
+      reset_all();
+      cpl_ready_pct   = 55;
+      maint_ready_pct = 40;
+      rewind_pct      = 3;
+      for (int s = 0; s < NUM_SITES; s++) ring_cap[s] = 5 + s;
+    end
+  end
+
+  // Feed windows until every job has its pulses
+  allow = '1;
+  global_enable = 1'b1;
+  rewind_pct = 0;
+  for (int k = 0; k < 400; k++) begin
+    automatic bit busy = 0;
+    for (int s = 0; s < NUM_SITES; s++) busy |= desc_q[s].size() > 0;
+    for (int c = 0; c < NUM_CTX; c++) busy |= mj[c][0].valid || mj[c][1].valid;
+    if (!busy) break;
+    for (int s = 0; s < NUM_SITES; s++) commits(s, 1);
+    run(40);
+  end
+  settle(200000);
+  $display("tb_ctx: random: %0d records, %0d abandons", n_records, n_abandon);
+  check(n_records > 150 && n_abandon > 5, "random traffic reached records and abandons");
+  expect_drained("random");
+  expect_no_leak("random");
+endtask
+
+// ---------------------------------------------------------------------------
+// Global reset with a descriptor in the first cycle after it
+// ---------------------------------------------------------------------------
+task automatic test_first_cycle();
+  reset_all();
+  $display("tb_ctx: case first_cycle from cycle %0d", cyc);
+  post(0, make_desc(0, 3, 0, 1, 0, 32'h1111_0000));
+  commits(0, 2);
+  run(40);
+  rst_n = 1'b0;
+  repeat (2) @(posedge clk);
+  reset_all();
+  rst_n = 1'b0;
+  @(posedge clk);
+  post(3, make_desc(1, 2, 0, 1, 0, 32'hF125_0001));
+  rst_n <= 1'b1;
+  @(posedge clk);
+  @(posedge clk);
+  check(desc_q[3].size() == 0, "descriptor taken in the first cycle after reset");
+  commits(3, 2);
+  settle(20000);
+  expect_drained("first cycle");
+  expect_no_leak("first cycle");
+endtask
+
+// ---------------------------------------------------------------------------
+// Sequence
+// ---------------------------------------------------------------------------
+initial begin
+  rst_n = 1'b0;
+  test_basic();
+  test_overrun();
+  test_pending_claims();
+  test_bad_descriptors();
+  test_admission();
+  test_mode_change();
+  test_watchdog();
+  test_poison();
+  test_rewind();
+  test_site_reset(0);
+  test_site_reset(1);
+  test_first_cycle();
+  test_random(1500, 0);
+  test_random(1500, 1);
+  $display("tb_ctx: %0d records checked in the last case", n_records);
+  $display("tb_ctx: %0d passed, 0 failed", passed);
+  $finish;
+end

@@ -1,0 +1,776 @@
+// =============================================================================
+// tb_sched.sv : scheduler unit testbench
+// =============================================================================
+
+module tb_sched;
+  import saw_pkg::*;
+
+  localparam int CLK_HALF = 5;
+  localparam int LOAD_CYCLES = 16;
+  localparam int PREEMPT_SWITCH = 8;
+  localparam int DRAIN = 56;
+  localparam int FLUSH = DRAIN_MAX + 8;
+  localparam int SHARE_WINDOW = 1000000;
+  localparam int WARMUP = 20000;
+  localparam int SEQ_CHECK = 200;
+  localparam int BIG = 1000000000;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  logic                   clk = 1'b0;
+  logic                   rst_n;
+  logic                   global_enable;
+  logic   [          7:0] weight        [NUM_SITES];
+  logic   [NUM_SITES-1:0] site_rst;
+  logic   [  NUM_CTX-1:0] ready;
+  logic   [  NUM_CTX-1:0] rt;
+  logic   [  NUM_CTX-1:0] last;
+  pulse_t                 pulse         [  NUM_CTX];
+  logic   [  NUM_CTX-1:0] job_end;
+  logic                   abandon_valid;
+  logic   [    CTX_W-1:0] abandon_ctx;
+  logic                   pick_valid;
+  logic   [    CTX_W-1:0] pick_ctx;
+  logic                   offer_valid;
+  logic   [    CTX_W-1:0] offer_ctx;
+  logic                   demote_valid;
+  logic   [    CTX_W-1:0] demote_ctx;
+  logic                   rewind_valid;
+  logic   [    CTX_W-1:0] rewind_ctx;
+  logic                   disp_valid;
+  logic                   disp_ready;
+  pulse_t                 disp;
+  logic                   occ_valid;
+  logic   [    CTX_W-1:0] occ_ctx;
+  logic                   start_valid;
+  logic   [    CTX_W-1:0] start_ctx;
+  logic                   end_valid;
+  logic   [    CTX_W-1:0] end_ctx;
+
+  always #CLK_HALF clk = ~clk;
+
+  saw_sched dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_global_enable(global_enable),
+      .i_weight       (weight),
+      .i_site_rst     (site_rst),
+      .i_ready        (ready),
+      .i_rt           (rt),
+      .i_last         (last),
+      .i_pulse        (pulse),
+      .i_job_end      (job_end),
+      .i_abandon_valid(abandon_valid),
+      .i_abandon_ctx  (abandon_ctx),
+      .o_pick_valid   (pick_valid),
+      .o_pick_ctx     (pick_ctx),
+      .o_offer_valid  (offer_valid),
+      .o_offer_ctx    (offer_ctx),
+      .o_demote_valid (demote_valid),
+      .o_demote_ctx   (demote_ctx),
+      .o_rewind_valid (rewind_valid),
+      .o_rewind_ctx   (rewind_ctx),
+      .o_disp_valid   (disp_valid),
+      .i_disp_ready   (disp_ready),
+      .o_disp         (disp),
+      .i_occ_valid    (occ_valid),
+      .i_occ_ctx      (occ_ctx),
+      .i_start_valid  (start_valid),
+      .i_start_ctx    (start_ctx),
+      .i_end_valid    (end_valid),
+      .i_end_ctx      (end_ctx)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  int passed = 0;
+  int cycle = 0;
+  int watchdog_limit = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      $display("tb_sched: FAIL at cycle %0d: %s", cycle, what);
+      $display("tb_sched: %0d passed, 1 failed", passed);
+      $fatal(1, "tb_sched: check failed");
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (watchdog_limit != 0 && cycle > watchdog_limit) begin
+      $display("tb_sched: watchdog expired at cycle %0d", cycle);
+      $fatal(1, "tb_sched: watchdog");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Job table model
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int pulses;
+    bit rt;
+    bit coarse_fine;
+    int stall;
+  } job_spec_t;
+
+  job_spec_t jobs             [  NUM_CTX] [$];
+  int        avail            [  NUM_CTX];
+  bit        active           [  NUM_CTX];
+  int        left             [  NUM_CTX];
+  int        total            [  NUM_CTX];
+  int        done_count       [  NUM_CTX];
+  bit        rt_live          [  NUM_CTX];
+  bit        mode_cf          [  NUM_CTX];
+  int        stall            [  NUM_CTX];
+  int        drain            [  NUM_CTX];
+  bit        abandon_pending  [  NUM_CTX];
+  int        end_at           [  NUM_CTX];
+  int        ticket           [  NUM_CTX];
+  bit        site_hold        [NUM_SITES];
+
+  // Observations
+  int        t_ready          [  NUM_CTX];
+  int        t_first_mac      [  NUM_CTX];
+  int        t_demote         [  NUM_CTX];
+  int        n_rewind         [  NUM_CTX];
+  int        rt_occ           [  NUM_CTX];
+  int        rt_occ_at_demote [  NUM_CTX];
+  int        job_started      [  NUM_CTX];
+  int        occ_site         [NUM_SITES];
+  int        log_site         [        $];
+  int        log_ctx          [        $];
+  int        log_rt           [        $];
+  int        log_cycle        [        $];
+  bit        measuring;
+  int        rt_dispatch_count[  NUM_CTX];
+  int        bg_dispatch_count[  NUM_CTX];
+
+  function automatic void activate(input int c);
+    job_spec_t j;
+    if (jobs[c].size() == 0) begin
+      active[c] = 1'b0;
+      return;
+    end
+    j              = jobs[c].pop_front();
+    active[c]      = 1'b1;
+    left[c]        = j.pulses;
+    total[c]       = j.pulses;
+    done_count[c]  = 0;
+    rt_live[c]     = j.rt;
+    mode_cf[c]     = j.coarse_fine;
+    stall[c]       = j.stall;
+    t_ready[c]     = -1;
+    t_first_mac[c] = -1;
+    t_demote[c]    = -1;
+    rt_occ[c]      = 0;
+    job_started[c] = 0;
+  endfunction
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ready[c] = active[c] && avail[c] > 0 && left[c] > 0 && drain[c] == 0 &&
+                 !abandon_pending[c] && !site_hold[c/CTX_PER_SITE];
+      rt[c] = active[c] && rt_live[c];
+      last[c] = left[c] == 1;
+      pulse[c] = '0;
+      pulse[c].ticket = ticket_t'(ticket[c]);
+      pulse[c].ctx = CTX_W'(c);
+      pulse[c].site = SITE_W'(c / CTX_PER_SITE);
+      pulse[c].seg = seg_id_t'(c);
+      pulse[c].mode = mode_cf[c] ? MODE_COARSE_FINE : MODE_EXHAUSTIVE;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Correlator model
+  // ---------------------------------------------------------------------------
+  // One pulse runs, one waits in the next slot and one may be suspended. A
+  // real-time pulse in the next slot preempts a background pulse at the next
+  // lag-group boundary, and every cycle from selection to the last MAC is
+  // charged to the running context.
+  typedef struct {
+    bit valid;
+    int ctx;
+    bit rt;
+    int work;
+    int progress;
+    int load;
+    int switch_left;
+    int stall_left;
+    bit started;
+  } slot_model_t;
+
+  slot_model_t next_slot;
+  slot_model_t run_slot;
+  slot_model_t susp_slot;
+
+  function automatic int work_of(input mode_e mode);
+    return (mode == MODE_COARSE_FINE) ? PULSE_WORK_CF : PULSE_WORK_EXH;
+  endfunction
+
+  function automatic int drop_ctx(input int c);
+    int n;
+    n = 0;
+    if (next_slot.valid && next_slot.ctx == c) begin
+      next_slot.valid = 0;
+      n++;
+    end
+    if (run_slot.valid && run_slot.ctx == c) begin
+      run_slot.valid = 0;
+      n++;
+    end
+    if (susp_slot.valid && susp_slot.ctx == c) begin
+      susp_slot.valid = 0;
+      n++;
+    end
+    return n;
+  endfunction
+
+  task automatic corr_step();
+    bit occ;
+    bit st;
+    bit en;
+    int oc;
+    int sc;
+    int ec;
+    occ = 0;
+    st  = 0;
+    en  = 0;
+    oc  = 0;
+    sc  = 0;
+    ec  = 0;
+
+    // Dispatch taken
+    if (disp_valid && disp_ready) begin
+      check(!next_slot.valid, "dispatch into a full next slot");
+      next_slot.valid       = 1;
+      next_slot.ctx         = int'(disp.ctx);
+      next_slot.rt          = disp.rt;
+      next_slot.work        = work_of(disp.mode);
+      next_slot.progress    = 0;
+      next_slot.load        = LOAD_CYCLES;
+      next_slot.switch_left = 0;
+      next_slot.stall_left  = stall[int'(disp.ctx)];
+      next_slot.started     = 0;
+    end
+    if (next_slot.valid && next_slot.load > 0) begin
+      next_slot.load--;
+    end
+
+    // Preemption at a lag-group boundary
+    if (run_slot.valid && !run_slot.rt && run_slot.switch_left == 0 && next_slot.valid &&
+        next_slot.rt && next_slot.load == 0 && run_slot.progress % GROUP_CYCLES == 0) begin
+      check(!susp_slot.valid, "preemption with the suspended slot taken");
+      susp_slot = run_slot;
+      susp_slot.progress = run_slot.progress - run_slot.progress % (LAG_GROUPS * GROUP_CYCLES);
+      run_slot = next_slot;
+      run_slot.switch_left = PREEMPT_SWITCH;
+      next_slot.valid = 0;
+    end
+
+    // Selection at a pulse boundary
+    if (!run_slot.valid) begin
+      if (next_slot.valid && next_slot.rt && next_slot.load == 0) begin
+        run_slot = next_slot;
+        next_slot.valid = 0;
+      end else if (susp_slot.valid) begin
+        run_slot = susp_slot;
+        susp_slot.valid = 0;
+      end else if (next_slot.valid && next_slot.load == 0) begin
+        run_slot = next_slot;
+        next_slot.valid = 0;
+      end
+    end
+
+    // One cycle of the running pulse
+    if (run_slot.valid) begin
+      occ = 1;
+      oc  = run_slot.ctx;
+      if (run_slot.switch_left > 0) begin
+        run_slot.switch_left--;
+      end else if (run_slot.stall_left > 0 && run_slot.progress == run_slot.work / 2) begin
+        run_slot.stall_left--;
+      end else begin
+        if (!run_slot.started) begin
+          st = 1;
+          sc = run_slot.ctx;
+          run_slot.started = 1;
+        end
+        run_slot.progress++;
+        if (run_slot.progress == run_slot.work) begin
+          en = 1;
+          ec = run_slot.ctx;
+          run_slot.valid = 0;
+        end
+      end
+    end
+
+    occ_valid   <= occ;
+    occ_ctx     <= CTX_W'(oc);
+    start_valid <= st;
+    start_ctx   <= CTX_W'(sc);
+    end_valid   <= en;
+    end_ctx     <= CTX_W'(ec);
+    disp_ready  <= !next_slot.valid;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Model clocking
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      next_slot.valid = 0;
+      run_slot.valid  = 0;
+      susp_slot.valid = 0;
+      occ_valid     <= 0;
+      start_valid   <= 0;
+      end_valid     <= 0;
+      disp_ready    <= 1;
+      abandon_valid <= 0;
+      job_end       <= '0;
+    end else begin
+      automatic logic [NUM_CTX-1:0] job_end_v = '0;
+      automatic bit abandon_v = 0;
+      automatic int abandon_c = 0;
+
+      // Abandon reaches the correlator one cycle after the job table issues it
+      if (abandon_valid) begin
+        automatic int c = int'(abandon_ctx);
+        automatic int n = drop_ctx(c);
+        left[c] += n;
+        avail[c] += n;
+        drain[c] = FLUSH;
+      end
+
+      // Events of the previous cycle
+      if (occ_valid) begin
+        if (measuring) occ_site[int'(occ_ctx)/CTX_PER_SITE]++;
+        if (rt_live[int'(occ_ctx)] && job_started[int'(occ_ctx)] != 0) rt_occ[int'(occ_ctx)]++;
+      end
+      if (start_valid && rt_live[int'(start_ctx)] && t_first_mac[int'(start_ctx)] < 0) begin
+        t_first_mac[int'(start_ctx)] = cycle;
+      end
+      if (end_valid) begin
+        automatic int c = int'(end_ctx);
+        done_count[c]++;
+        if (done_count[c] == total[c]) end_at[c] = cycle + DRAIN;
+      end
+
+      // Scheduler decisions of this cycle
+      if (pick_valid) begin
+        automatic int c = int'(pick_ctx);
+        check(ready[c], "pick of a context that is not ready");
+        check(!site_rst[c/CTX_PER_SITE], "pick of a site in reset");
+        check(global_enable, "pick while disabled");
+        left[c]--;
+        avail[c]--;
+        ticket[c]++;
+        job_started[c] = 1;
+        log_site.push_back(c / CTX_PER_SITE);
+        log_ctx.push_back(c);
+        log_cycle.push_back(cycle);
+      end
+      if (disp_valid && disp_ready) begin
+        log_rt.push_back(int'(disp.rt));
+        if (disp.rt) rt_dispatch_count[int'(disp.ctx)]++;
+        else bg_dispatch_count[int'(disp.ctx)]++;
+      end
+      if (demote_valid) begin
+        automatic int c = int'(demote_ctx);
+        if (rt_live[c]) begin
+          t_demote[c] = cycle;
+          rt_occ_at_demote[c] = rt_occ[c];
+        end
+        rt_live[c] = 0;
+      end
+      if (rewind_valid) begin
+        n_rewind[int'(rewind_ctx)]++;
+        abandon_pending[int'(rewind_ctx)] = 1;
+      end
+
+      // Abandon issue, held while the offer or pick names the context
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (abandon_pending[c] && !abandon_v && !(offer_valid && int'(offer_ctx) == c) &&
+            !(pick_valid && int'(pick_ctx) == c) && !(rewind_valid && int'(rewind_ctx) == c)) begin
+          abandon_pending[c] = 0;
+          abandon_v = 1;
+          abandon_c = c;
+        end
+      end
+      abandon_valid <= abandon_v;
+      abandon_ctx   <= CTX_W'(abandon_c);
+
+      // Drain and job ends
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (drain[c] > 0) drain[c]--;
+        if (end_at[c] == cycle) begin
+          job_end_v[c] = 1;
+          end_at[c] = -1;
+          activate(c);
+        end
+        if (active[c] && rt_live[c] && ready[c] && t_ready[c] < 0) t_ready[c] = cycle;
+      end
+      job_end <= job_end_v;
+
+      corr_step();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference deficit round robin, in whole pulses of exhaustive work
+  // ---------------------------------------------------------------------------
+  function automatic void drr_sequence(input int w[NUM_SITES], input int n, ref int seq[$]);
+    int deficit[NUM_SITES];
+    int turn;
+    seq.delete();
+    for (int s = 0; s < NUM_SITES; s++) deficit[s] = 0;
+    turn = NUM_SITES - 1;
+    while (seq.size() < n) begin
+      if (deficit[turn] > 0) begin
+        seq.push_back(turn);
+        deficit[turn] -= PULSE_WORK_EXH;
+      end else begin
+        turn = (turn + 1) % NUM_SITES;
+        deficit[turn] += CREDIT_UNIT * ((w[turn] == 0) ? 1 : w[turn]);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Test helpers
+  // ---------------------------------------------------------------------------
+  task automatic reset_all();
+    rst_n = 0;
+    global_enable = 1;
+    site_rst = '0;
+    measuring = 0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      jobs[c].delete();
+      avail[c] = 0;
+      active[c] = 0;
+      left[c] = 0;
+      total[c] = 0;
+      done_count[c] = 0;
+      rt_live[c] = 0;
+      mode_cf[c] = 0;
+      stall[c] = 0;
+      drain[c] = 0;
+      abandon_pending[c] = 0;
+      end_at[c] = -1;
+      ticket[c] = 0;
+      t_ready[c] = -1;
+      t_first_mac[c] = -1;
+      t_demote[c] = -1;
+      n_rewind[c] = 0;
+      rt_occ[c] = 0;
+      job_started[c] = 0;
+      rt_dispatch_count[c] = 0;
+      bg_dispatch_count[c] = 0;
+    end
+    for (int s = 0; s < NUM_SITES; s++) begin
+      occ_site[s] = 0;
+      site_hold[s] = 0;
+      weight[s] = 8'(256 / NUM_SITES);
+    end
+    log_site.delete();
+    log_ctx.delete();
+    log_rt.delete();
+    log_cycle.delete();
+    repeat (4) @(posedge clk);
+    rst_n <= 1;
+  endtask
+
+  task automatic add_job(input int c, input int pulses, input bit is_rt, input bit cf,
+                         input int stall_cycles);
+    job_spec_t j;
+    j.pulses = pulses;
+    j.rt = is_rt;
+    j.coarse_fine = cf;
+    j.stall = stall_cycles;
+    jobs[c].push_back(j);
+    if (!active[c]) activate(c);
+  endtask
+
+  task automatic backlog(input int c);
+    add_job(c, 65535, 0, 0, 0);
+    avail[c] = BIG;
+  endtask
+
+  task automatic run(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Shares of backlogged sites against their weights
+  // ---------------------------------------------------------------------------
+  task automatic test_shares(input int w[NUM_SITES], input string name);
+    int seq[$];
+    int sum;
+    real ideal;
+    real share;
+    reset_all();
+    sum = 0;
+    for (int s = 0; s < NUM_SITES; s++) begin
+      weight[s] = 8'(w[s]);
+      sum += w[s];
+      backlog(s * CTX_PER_SITE);
+      if (CTX_PER_SITE > 1) backlog(s * CTX_PER_SITE + 1);
+    end
+    run(WARMUP);
+    measuring = 1;
+    run(SHARE_WINDOW);
+    measuring = 0;
+    for (int s = 0; s < NUM_SITES; s++) begin
+      ideal = real'(SHARE_WINDOW) * real'(w[s]) / real'(sum);
+      share = real'(occ_site[s]);
+      $display("tb_sched: %s site %0d weight %0d: %0d cycles, ideal %0.0f, error %0.2f %%", name,
+               s, w[s], occ_site[s], ideal, 100.0 * (share - ideal) / ideal);
+      check(share >= 0.98 * ideal && share <= 1.02 * ideal, $sformatf(
+            "%s share of site %0d", name, s));
+    end
+
+    // Dispatch order equals the reference round robin
+    drr_sequence(w, SEQ_CHECK, seq);
+    for (int i = 0; i < SEQ_CHECK; i++) begin
+      check(log_site[i] == seq[i], $sformatf(
+            "%s dispatch %0d went to site %0d, expected %0d", name, i, log_site[i], seq[i]));
+    end
+
+    // Contexts of one site alternate, and no pulse is real-time
+    if (CTX_PER_SITE > 1) begin
+      for (int s = 0; s < NUM_SITES; s++) begin
+        int prev;
+        prev = -1;
+        for (int i = 0; i < SEQ_CHECK; i++) begin
+          if (log_site[i] == s) begin
+            check(log_ctx[i] != prev, $sformatf(
+                  "%s site %0d served context %0d twice", name, s, log_ctx[i]));
+            prev = log_ctx[i];
+          end
+        end
+      end
+    end
+    foreach (log_rt[i]) check(log_rt[i] == 0, "background pulse dispatched as real-time");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // An idle site loses its positive deficit
+  // ---------------------------------------------------------------------------
+  task automatic test_idle_clamp();
+    int w[NUM_SITES];
+    int first;
+    int run_len;
+    int refill_index;
+    reset_all();
+    for (int s = 0; s < NUM_SITES; s++) w[s] = 64;
+    w[0] = 160;
+    for (int s = 0; s < NUM_SITES; s++) weight[s] = 8'(w[s]);
+    for (int s = 1; s < NUM_SITES; s++) backlog(s * CTX_PER_SITE);
+    add_job(0, 64, 0, 0, 0);
+    avail[0] = 1;
+    run(6000);
+    check(bg_dispatch_count[0] == 1, "site 0 ran its single pulse");
+    refill_index = log_site.size();
+    avail[0] = 20;
+    run(20000);
+
+    // First run of site 0 after the refill
+    first = -1;
+    for (int i = refill_index; i < log_site.size(); i++) begin
+      if (log_site[i] == 0) begin
+        first = i;
+        break;
+      end
+    end
+    check(first >= 0, "site 0 served after the refill");
+    run_len = 0;
+    for (int i = first; i < log_site.size() && log_site[i] == 0; i++) run_len++;
+    $display("tb_sched: idle clamp: first turn after refill served %0d pulses", run_len);
+    check(run_len == (CREDIT_UNIT * w[0] + PULSE_WORK_EXH - 1) / PULSE_WORK_EXH,
+          "a turn after idling serves one visit of credit");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Real-time preemption of background work
+  // ---------------------------------------------------------------------------
+  task automatic test_rt_preempt(input int heavy_weight, input int bound, input string name);
+    int c;
+    reset_all();
+    for (int s = 0; s < NUM_SITES; s++) backlog(s * CTX_PER_SITE);
+    // A heavy site 0 runs two pulses of one context per turn, so its next pulse
+    // can share the context of the running one. Site 1 keeps enough weight to
+    // stay above the borrowing limit between jobs.
+    if (heavy_weight != 0) begin
+      for (int s = 0; s < NUM_SITES; s++) weight[s] = 8'(32);
+      weight[0] = 8'(heavy_weight);
+      weight[1] = 8'(64);
+    end
+    for (int k = 0; k < 6; k++) begin
+      run(6000 + 173 * k);
+      c = 1 * CTX_PER_SITE + 2;
+      add_job(c, 3, 1, 0, 0);
+      avail[c] = 3;
+      run(3000);
+      check(t_ready[c] >= 0 && t_first_mac[c] >= 0, "real-time job ran");
+      $display("tb_sched: preemption (%s): first MAC %0d cycles after ready", name,
+               t_first_mac[c] - t_ready[c]);
+      check(t_first_mac[c] - t_ready[c] <= bound, "real-time wait behind background work");
+      check(t_demote[c] < 0 && n_rewind[c] == 0, "admitted job neither demoted nor abandoned");
+      check(done_count[c] == 3, "real-time job completed");
+      check(rt_dispatch_count[c] == 3 * (k + 1), "all pulses of the admitted job ran as real-time");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Two real-time sites: the second waits at most Q
+  // ---------------------------------------------------------------------------
+  task automatic test_rt_two_sites(input int stall_a, input bit expect_abandon);
+    int a;
+    int b;
+    int wait_b;
+    reset_all();
+    for (int s = 0; s < NUM_SITES; s++) backlog(s * CTX_PER_SITE);
+    run(2000);
+    a = 1 * CTX_PER_SITE + 1;
+    b = (NUM_SITES > 2 ? 2 : 0) * CTX_PER_SITE + 1;
+    add_job(a, 3, 1, 0, stall_a);
+    avail[a] = 3;
+    wait (t_first_mac[a] >= 0);
+    run(200);
+    add_job(b, 3, 1, 0, 0);
+    avail[b] = 3;
+    run(9000);
+    wait_b = t_first_mac[b] - t_ready[b];
+    $display("tb_sched: two real-time sites (stall %0d): second job waited %0d cycles", stall_a,
+             wait_b);
+    check(t_first_mac[b] >= 0, "second real-time job started");
+    check(wait_b <= QUANTUM, "second real-time job's first MAC within Q of ready");
+    check(t_demote[b] < 0 && n_rewind[b] == 0, "second job kept real-time");
+    if (expect_abandon) begin
+      check(n_rewind[a] == 1 && t_demote[a] >= 0, "blocking job abandoned and demoted");
+      // The abandoned job repays its debt in its site's turns before it finishes
+      for (int i = 0; i < 40 && done_count[a] != 3 && active[a]; i++) run(1000);
+      check(done_count[a] == 3 || !active[a], "abandoned job finished as background work");
+      check(bg_dispatch_count[a] >= 1, "abandoned job continued as background work");
+    end else begin
+      check(n_rewind[a] == 0 && t_demote[a] < 0, "admitted blocking job left alone");
+      check(rt_dispatch_count[a] == 3, "first job ran all pulses as real-time");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Three real-time sites: waits restart when the job ahead finishes
+  // ---------------------------------------------------------------------------
+  task automatic test_rt_three_sites();
+    int c[3];
+    reset_all();
+    for (int s = 0; s < NUM_SITES; s++) backlog(s * CTX_PER_SITE);
+    run(2000);
+    for (int k = 0; k < 3; k++) begin
+      c[k] = (k + 1) * CTX_PER_SITE + 3;
+      add_job(c[k], 3, 1, 0, 0);
+      avail[c[k]] = 3;
+    end
+    run(12000);
+    for (int k = 0; k < 3; k++) begin
+      $display("tb_sched: three real-time sites: job %0d waited %0d cycles", k,
+               t_first_mac[c[k]] - t_ready[c[k]]);
+      check(t_first_mac[c[k]] >= 0, "real-time job started");
+      check(t_first_mac[c[k]] - t_ready[c[k]] <= 2 * QUANTUM, "wait within k x Q");
+      check(n_rewind[c[k]] == 0 && t_demote[c[k]] < 0, "admitted job never abandoned");
+      check(rt_dispatch_count[c[k]] == 3, "all pulses real-time");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Demotion after Q cycles of occupancy with nothing waiting
+  // ---------------------------------------------------------------------------
+  task automatic test_demotion();
+    int c;
+    reset_all();
+    for (int s = 0; s < NUM_SITES; s++) backlog(s * CTX_PER_SITE);
+    run(1500);
+    c = 1 * CTX_PER_SITE + 1;
+    add_job(c, 3, 1, 0, 400);
+    avail[c] = 3;
+    run(8000);
+    $display("tb_sched: demotion at %0d cycles of real-time occupancy", rt_occ_at_demote[c]);
+    check(t_demote[c] >= 0, "overrunning real-time job demoted");
+    check(rt_occ_at_demote[c] >= QUANTUM - 2 && rt_occ_at_demote[c] <= QUANTUM + 2,
+          "demotion after Q cycles of occupancy");
+    check(n_rewind[c] == 0, "demotion without a waiter does not abandon");
+    check(done_count[c] == 3 || !active[c], "demoted job completed");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Enable, site reset and global reset in mid-traffic
+  // ---------------------------------------------------------------------------
+  task automatic test_enable_and_reset();
+    int n;
+    reset_all();
+    for (int s = 0; s < NUM_SITES; s++) backlog(s * CTX_PER_SITE);
+    run(3000);
+    global_enable = 0;
+    run(2);
+    n = log_site.size();
+    run(3000);
+    check(log_site.size() == n, "no dispatch while disabled");
+    global_enable = 1;
+    run(3000);
+    check(log_site.size() > n, "dispatch resumes when enabled");
+
+    site_rst[NUM_SITES-1] = 1;
+    n = log_site.size();
+    run(6000);
+    for (int i = n; i < log_site.size(); i++) begin
+      check(log_site[i] != NUM_SITES - 1 || NUM_SITES == 1, "no dispatch of a site in reset");
+    end
+    site_rst = '0;
+
+    // Global reset with pulses in flight, then work in the first cycle
+    run(777);
+    rst_n <= 0;
+    @(posedge clk);
+    rst_n <= 1;
+    next_slot.valid = 0;
+    run_slot.valid = 0;
+    susp_slot.valid = 0;
+    n = log_site.size();
+    @(posedge clk);
+    run(40);
+    check(log_site.size() > n, "dispatch in the first cycles after reset");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    int equal [NUM_SITES];
+    int skewed[NUM_SITES];
+    watchdog_limit = 5000000;
+    for (int s = 0; s < NUM_SITES; s++) equal[s] = 64;
+    skewed[0] = 8;
+    skewed[1] = 40;
+    skewed[2] = 80;
+    skewed[3] = 128;
+
+    test_shares(equal, "equal");
+    test_shares(skewed, "skewed");
+    test_idle_clamp();
+    test_rt_preempt(0, 64, "next slot evicted");
+    test_rt_preempt(128, PULSE_WORK_EXH + 64, "same context in next slot");
+    test_rt_two_sites(0, 0);
+    test_rt_two_sites(400, 1);
+    test_rt_three_sites();
+    test_demotion();
+    test_enable_and_reset();
+
+    $display("tb_sched: %0d passed, 0 failed", passed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,776 @@
+// =============================================================================
+// saw_ctx.sv : job table, window claims, records and watchdog
+// =============================================================================
+
+module saw_ctx
+  import saw_pkg::*;
+  import saw_ctx_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Registers
+    input  ctx_cfg_t                 i_ctx_cfg      [NUM_CTX],
+    input  logic     [         31:0] i_cycle,
+    input  logic                     i_global_enable,
+    input  logic     [NUM_SITES-1:0] i_site_enable,
+    input  logic     [NUM_SITES-1:0] i_site_rst,
+    output logic     [  NUM_CTX-1:0] o_job_active,
+    output logic     [  NUM_CTX-1:0] o_job_pending,
+    output logic     [         15:0] o_overrun_count[NUM_CTX],
+    output logic     [NUM_SITES-1:0] o_err_timeout,
+    output logic     [NUM_SITES-1:0] o_err_poison,
+    output logic     [NUM_SITES-1:0] o_err_bad_desc,
+    output logic     [NUM_SITES-1:0] o_site_quiet,
+
+    // Descriptor and completion rings
+    input  logic [NUM_SITES-1:0] i_desc_valid,
+    output logic [NUM_SITES-1:0] o_desc_ready,
+    input  logic [   DESC_W-1:0] i_desc          [NUM_SITES],
+    output logic                 o_cpl_valid,
+    input  logic                 i_cpl_ready,
+    output cpl_t                 o_cpl,
+    output logic [          1:0] o_cpl_reserve   [NUM_SITES],
+    input  logic [ CREDIT_W-1:0] i_cpl_credit    [NUM_SITES],
+    input  logic                 i_site_err_valid,
+    input  logic [   SITE_W-1:0] i_site_err_site,
+
+    // Window buffer
+    input  logic                    i_commit_valid,
+    input  commit_t                 i_commit,
+    output logic                    o_claim_valid,
+    output claim_t                  o_claim,
+    output logic                    o_release_valid,
+    output seg_id_t                 o_release_seg,
+    output logic    [NUM_SITES-1:0] o_site_flush,
+    input  logic    [NUM_SITES-1:0] i_site_flushed,
+
+    // Correlator and normalizer
+    output logic                o_abandon_valid,
+    output logic    [CTX_W-1:0] o_abandon_ctx,
+    input  logic                i_abandoned_valid,
+    input  logic    [CTX_W-1:0] i_abandoned_ctx,
+    input  logic                i_res_valid,
+    input  result_t             i_res,
+
+    // Template cache
+    output logic                      o_maint_valid,
+    input  logic                      i_maint_ready,
+    output tc_maint_t                 o_maint,
+    input  logic                      i_poison_valid,
+    input  logic      [  NUM_CTX-1:0] i_poison_ctx,
+    input  logic      [NUM_SITES-1:0] i_site_clean,
+
+    // Scheduler
+    output logic   [NUM_CTX-1:0] o_sched_ready,
+    output logic   [NUM_CTX-1:0] o_sched_rt,
+    output logic   [NUM_CTX-1:0] o_sched_last,
+    output pulse_t               o_sched_pulse  [NUM_CTX],
+    output logic   [NUM_CTX-1:0] o_sched_job_end,
+    input  logic                 i_pick_valid,
+    input  logic   [  CTX_W-1:0] i_pick_ctx,
+    input  logic                 i_offer_valid,
+    input  logic   [  CTX_W-1:0] i_offer_ctx,
+    input  logic                 i_demote_valid,
+    input  logic   [  CTX_W-1:0] i_demote_ctx,
+    input  logic                 i_rewind_valid,
+    input  logic   [  CTX_W-1:0] i_rewind_ctx
+);
+
+  localparam int unsigned RECQ_DEPTH = 8;
+  localparam int unsigned RECQ_CNT_W = $clog2(RECQ_DEPTH + 1);
+
+  typedef logic [LCTX_FIELD_W-1:0] lctx_field_t;
+
+  function automatic lctx_field_t local_ctx(input logic [CTX_W-1:0] ctx);
+    return LCTX_FIELD_W'(ctx & CTX_W'(CTX_PER_SITE - 1));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Context signals
+  // ---------------------------------------------------------------------------
+  logic        [   NUM_CTX-1:0] ctx_accept;
+  logic        [   NUM_CTX-1:0] ctx_commit;
+  logic        [   NUM_CTX-1:0] ctx_claim;
+  logic        [   NUM_CTX-1:0] ctx_dispatch;
+  logic        [   NUM_CTX-1:0] ctx_rewind;
+  logic        [   NUM_CTX-1:0] ctx_demote;
+  logic        [   NUM_CTX-1:0] ctx_poison;
+  logic        [   NUM_CTX-1:0] ctx_abandon_req;
+  logic        [   NUM_CTX-1:0] ctx_abandon_grant;
+  logic        [   NUM_CTX-1:0] ctx_retire;
+  logic        [   NUM_CTX-1:0] ctx_release_req;
+  logic        [   NUM_CTX-1:0] ctx_release_grant;
+  logic        [   NUM_CTX-1:0] ctx_inval_req;
+  logic        [   NUM_CTX-1:0] ctx_inval_grant;
+  logic        [   NUM_CTX-1:0] ctx_touch_req;
+  logic        [   NUM_CTX-1:0] ctx_touch_grant;
+  logic        [   NUM_CTX-1:0] ctx_record_req;
+  logic        [   NUM_CTX-1:0] ctx_record_grant;
+  job_status_e                  ctx_record_status   [  NUM_CTX];
+  logic        [   NUM_CTX-1:0] ctx_ready;
+  logic        [   NUM_CTX-1:0] ctx_rt;
+  logic        [   NUM_CTX-1:0] ctx_last;
+  logic        [   NUM_CTX-1:0] ctx_need_credit;
+  pulse_t                       ctx_pulse           [  NUM_CTX];
+  job_t                         ctx_job             [  NUM_CTX];
+  ctx_state_e                   ctx_state           [  NUM_CTX];
+  seg_id_t                      ctx_head_seg        [  NUM_CTX];
+  ticket_t                      ctx_head_ticket     [  NUM_CTX];
+  logic        [   NUM_CTX-1:0] ctx_head_reserved;
+  logic        [   NUM_CTX-1:0] ctx_head_dispatched;
+  logic        [   NUM_CTX-1:0] ctx_slot_free;
+  logic        [   NUM_CTX-1:0] ctx_job_end;
+  logic        [   NUM_CTX-1:0] ctx_err_timeout;
+  logic        [   NUM_CTX-1:0] ctx_err_poison;
+  logic        [   NUM_CTX-1:0] ctx_down;
+  logic        [   NUM_CTX-1:0] ctx_idle;
+
+  // ---------------------------------------------------------------------------
+  // Site signals
+  // ---------------------------------------------------------------------------
+  logic        [ NUM_SITES-1:0] site_down;
+  logic        [ NUM_SITES-1:0] site_reset;
+  logic        [ NUM_SITES-1:0] site_enable;
+  logic        [ NUM_SITES-1:0] site_inval_req;
+  logic        [ NUM_SITES-1:0] site_inval_grant;
+  logic        [ NUM_SITES-1:0] site_contexts_down;
+  logic        [ NUM_SITES-1:0] site_contexts_idle;
+  logic        [ NUM_SITES-1:0] credit_ok;
+  logic        [ NUM_SITES-1:0] good_take;
+  logic        [ NUM_SITES-1:0] bad_req;
+  logic        [ NUM_SITES-1:0] bad_grant;
+  logic        [ NUM_SITES-1:0] site_spare_inc;
+  logic        [ NUM_SITES-1:0] dispatch_draw;
+  logic        [    SITE_W-1:0] release_site;
+  lctx_field_t                  desc_lctx           [NUM_SITES];
+  job_t                         desc_job            [NUM_SITES];
+  logic        [ NUM_SITES-1:0] err_timeout_r;
+  logic        [ NUM_SITES-1:0] err_poison_r;
+  logic        [ NUM_SITES-1:0] err_bad_desc_r;
+
+  // ---------------------------------------------------------------------------
+  // Result path
+  // ---------------------------------------------------------------------------
+  logic        [     CTX_W-1:0] res_ctx;
+  lctx_field_t                  res_lctx;
+  logic        [    SITE_W-1:0] res_site;
+  job_report_t                  res_report;
+  logic        [  PCOUNT_W-1:0] res_pulses;
+  logic                         res_prec;
+  job_report_t                  res_report_done;
+  ctx_state_e                   res_state;
+  logic                         res_match;
+  logic                         res_normal;
+  logic                         res_discard;
+  logic                         res_close;
+  logic                         res_pulse_rec;
+  logic                         res_release;
+
+  // Records
+  logic                         recq_push0;
+  logic                         recq_push1;
+  rec_entry_t                   recq_data0;
+  rec_entry_t                   recq_data1;
+  logic        [RECQ_CNT_W-1:0] recq_count;
+  logic                         side_room;
+  logic                         abort_rec_any;
+  logic        [   NUM_CTX-1:0] abort_rec_grant;
+  logic        [     CTX_W-1:0] abort_rec_ctx;
+  logic                         abort_rec_valid;
+  logic        [    SITE_W-1:0] bad_site;
+  logic                         bad_valid;
+  logic        [   NUM_CTX-1:0] abort_rec_onehot;
+  logic        [ NUM_SITES-1:0] bad_onehot;
+  logic        [   NUM_CTX-1:0] release_onehot;
+  logic                         bad_hold_valid_r;
+  rec_entry_t                   bad_hold_r;
+  logic                         bad_push;
+
+  // Releases, abandons and maintenance
+  logic                         release_valid_r;
+  seg_id_t                      release_seg_r;
+  logic        [   NUM_CTX-1:0] release_grant_vec;
+  logic        [     CTX_W-1:0] release_grant_ctx;
+  logic                         release_grant_valid;
+  logic        [   NUM_CTX-1:0] abandon_req_masked;
+  logic        [   NUM_CTX-1:0] abandon_grant_vec;
+  logic        [     CTX_W-1:0] abandon_grant_ctx;
+  logic                         abandon_grant_valid;
+  logic                         abandon_valid_r;
+  logic        [     CTX_W-1:0] abandon_ctx_r;
+  logic        [   NUM_CTX-1:0] touch_grant_vec;
+  logic        [     CTX_W-1:0] touch_grant_ctx;
+  logic                         touch_grant_valid;
+  logic        [   NUM_CTX-1:0] inval_grant_vec;
+  logic        [     CTX_W-1:0] inval_grant_ctx;
+  logic                         inval_grant_valid;
+  logic                         maint_valid_r;
+  tc_maint_t                    maint_r;
+  logic                         maint_load;
+  logic                         claim_valid_r;
+  claim_t                       claim_r;
+
+  // ---------------------------------------------------------------------------
+  // Contexts
+  // ---------------------------------------------------------------------------
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
+    localparam int unsigned SITE = c / CTX_PER_SITE;
+
+    saw_ctx_context u_context (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_ctx            (CTX_W'(c)),
+        .i_cycle          (i_cycle),
+        .i_site_down      (site_down[SITE]),
+        .i_site_reset     (site_reset[SITE]),
+        .i_accept         (ctx_accept[c]),
+        .i_accept_job     (desc_job[SITE]),
+        .i_commit         (ctx_commit[c]),
+        .i_commit_seg     (i_commit.seg),
+        .o_claim          (ctx_claim[c]),
+        .i_dispatch       (ctx_dispatch[c]),
+        .i_rewind         (ctx_rewind[c]),
+        .i_demote         (ctx_demote[c]),
+        .i_poison         (ctx_poison[c]),
+        .o_abandon_req    (ctx_abandon_req[c]),
+        .i_abandon_grant  (ctx_abandon_grant[c]),
+        .i_retire         (ctx_retire[c]),
+        .i_retire_count   (res_normal),
+        .i_retire_valid   (i_res.valid),
+        .i_retire_pass    (i_res.pass),
+        .i_close_job      (res_close),
+        .o_release_req    (ctx_release_req[c]),
+        .i_release_grant  (ctx_release_grant[c]),
+        .o_inval_req      (ctx_inval_req[c]),
+        .i_inval_grant    (ctx_inval_grant[c]),
+        .o_touch_req      (ctx_touch_req[c]),
+        .i_touch_grant    (ctx_touch_grant[c]),
+        .o_record_req     (ctx_record_req[c]),
+        .o_record_status  (ctx_record_status[c]),
+        .i_record_grant   (ctx_record_grant[c]),
+        .o_ready          (ctx_ready[c]),
+        .o_rt             (ctx_rt[c]),
+        .o_last           (ctx_last[c]),
+        .o_need_credit    (ctx_need_credit[c]),
+        .o_pulse          (ctx_pulse[c]),
+        .o_job            (ctx_job[c]),
+        .o_state          (ctx_state[c]),
+        .o_head_seg       (ctx_head_seg[c]),
+        .o_head_ticket    (ctx_head_ticket[c]),
+        .o_head_reserved  (ctx_head_reserved[c]),
+        .o_head_dispatched(ctx_head_dispatched[c]),
+        .o_slot_free      (ctx_slot_free[c]),
+        .o_job_active     (o_job_active[c]),
+        .o_job_pending    (o_job_pending[c]),
+        .o_overrun_count  (o_overrun_count[c]),
+        .o_job_end        (ctx_job_end[c]),
+        .o_err_timeout    (ctx_err_timeout[c]),
+        .o_err_poison     (ctx_err_poison[c]),
+        .o_down           (ctx_down[c]),
+        .o_idle           (ctx_idle[c])
+    );
+
+    // Window claims of the committing site
+    assign ctx_commit[c] = i_commit_valid && (i_commit.site == SITE_W'(SITE)) && !site_down[SITE];
+
+    assign ctx_accept[c] = good_take[SITE] && (desc_lctx[SITE] == local_ctx(CTX_W'(c)));
+    assign ctx_dispatch[c] = i_pick_valid && (i_pick_ctx == CTX_W'(c));
+    assign ctx_rewind[c] = (i_rewind_valid && (i_rewind_ctx == CTX_W'(c))) ||
+                           (i_abandoned_valid && (i_abandoned_ctx == CTX_W'(c)));
+    assign ctx_demote[c] = i_demote_valid && (i_demote_ctx == CTX_W'(c));
+    assign ctx_poison[c] = i_poison_valid && i_poison_ctx[c];
+    assign ctx_retire[c] = (res_normal || res_discard) && (res_ctx == CTX_W'(c));
+    assign ctx_release_grant[c] = release_grant_vec[c];
+    assign ctx_abandon_grant[c] = abandon_grant_vec[c];
+    assign ctx_touch_grant[c] = touch_grant_vec[c] && maint_load && !(|site_inval_req) &&
+                                !(|ctx_inval_req);
+    assign ctx_inval_grant[c] = inval_grant_vec[c] && maint_load && !(|site_inval_req);
+    assign ctx_record_grant[c] = abort_rec_grant[c];
+
+    // The offer or the pick of this context must reach the correlator before
+    // its abandon, or the abandon would miss the pulse.
+    assign abandon_req_masked[c] = ctx_abandon_req[c] &&
+        !(i_pick_valid && (i_pick_ctx == CTX_W'(c))) &&
+        !(i_offer_valid && (i_offer_ctx == CTX_W'(c)));
+
+    assign o_sched_ready[c] = ctx_ready[c] && site_enable[SITE] &&
+                              (!ctx_need_credit[c] || credit_ok[SITE]);
+    assign o_sched_rt[c] = ctx_rt[c];
+    assign o_sched_last[c] = ctx_last[c];
+    assign o_sched_pulse[c] = ctx_pulse[c];
+    assign o_sched_job_end[c] = ctx_job_end[c];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sites
+  // ---------------------------------------------------------------------------
+  for (genvar s = 0; s < NUM_SITES; s++) begin : g_site
+    localparam int unsigned FIRST = s * CTX_PER_SITE;
+
+    saw_ctx_site u_site (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_site_rst     (i_site_rst[s]),
+        .i_site_error   (i_site_err_valid && (i_site_err_site == SITE_W'(s))),
+        .i_site_enable  (i_site_enable[s]),
+        .i_contexts_down(site_contexts_down[s]),
+        .i_contexts_idle(site_contexts_idle[s]),
+        .i_flushed      (i_site_flushed[s]),
+        .i_clean        (i_site_clean[s]),
+        .i_inval_grant  (site_inval_grant[s]),
+        .o_down         (site_down[s]),
+        .o_reset        (site_reset[s]),
+        .o_flush        (o_site_flush[s]),
+        .o_inval_req    (site_inval_req[s]),
+        .o_quiet        (o_site_quiet[s])
+    );
+
+    assign site_contexts_down[s] = &ctx_down[FIRST+:CTX_PER_SITE];
+    assign site_contexts_idle[s] = &ctx_idle[FIRST+:CTX_PER_SITE];
+    assign site_enable[s] = i_global_enable && i_site_enable[s] && !i_site_rst[s] && !site_down[s];
+
+    // Descriptor intake and ring reservations
+    ctx_cfg_t site_cfg[CTX_PER_SITE];
+
+    for (genvar k = 0; k < CTX_PER_SITE; k++) begin : g_cfg
+      assign site_cfg[k] = i_ctx_cfg[FIRST+k];
+    end
+
+    assign dispatch_draw[s] = i_pick_valid && (ctx_site(
+        i_pick_ctx
+    ) == SITE_W'(s)) && ctx_need_credit[i_pick_ctx];
+    assign site_spare_inc[s] = (res_discard && (res_site == SITE_W'(s)) && ctx_head_reserved[res_ctx]) ||
+                               (release_grant_valid && release_site == SITE_W'(s) &&
+                                ctx_head_reserved[release_grant_ctx]);
+
+    saw_ctx_intake u_intake (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_cycle        (i_cycle),
+        .i_site_down    (site_down[s]),
+        .i_site_rst     (i_site_rst[s]),
+        .i_desc_valid   (i_desc_valid[s]),
+        .i_desc         (i_desc[s]),
+        .i_ctx_cfg      (site_cfg),
+        .i_slot_free    (ctx_slot_free[FIRST+:CTX_PER_SITE]),
+        .i_bad_grant    (bad_grant[s]),
+        .o_take         (good_take[s]),
+        .o_bad_req      (bad_req[s]),
+        .o_lctx         (desc_lctx[s]),
+        .o_job          (desc_job[s]),
+        .i_credit       (i_cpl_credit[s]),
+        .i_dispatch_draw(dispatch_draw[s]),
+        .i_spare_inc    (site_spare_inc[s]),
+        .o_credit_ok    (credit_ok[s]),
+        .o_reserve      (o_cpl_reserve[s])
+    );
+
+    assign o_desc_ready[s] = good_take[s] || bad_grant[s];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window claim answer
+  // ---------------------------------------------------------------------------
+  claim_t claim_r_nxt;
+
+  always_comb begin
+    claim_t claim;
+    claim.seg   = i_commit.seg;
+    claim.count = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      claim.count = claim.count + REFCNT_W'(ctx_commit[c] && ctx_claim[c]);
+    end
+    claim_r_nxt = claim;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      claim_valid_r <= 1'b0;
+    end else begin
+      claim_valid_r <= i_commit_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    claim_r <= claim_r_nxt;
+  end
+
+  assign o_claim_valid = claim_valid_r;
+  assign o_claim = claim_r;
+
+  // ---------------------------------------------------------------------------
+  // Results
+  // ---------------------------------------------------------------------------
+  // A result retires the head claim of its context. Results of an aborting
+  // job release their claim and write nothing, and results of a site that is
+  // going down are dropped with its claims.
+  assign res_ctx = i_res.ctx;
+  assign res_lctx = local_ctx(i_res.ctx);
+  assign res_site = ctx_site(i_res.ctx);
+  assign res_report = ctx_job[res_ctx].report;
+  assign res_pulses = ctx_job[res_ctx].pulses;
+  assign res_prec = ctx_job[res_ctx].pulse_records;
+  assign res_state = ctx_state[res_ctx];
+  assign res_match = i_res_valid && !site_down[res_site] && ctx_head_dispatched[res_ctx] &&
+                     (ctx_head_ticket[res_ctx] == i_res.ticket);
+  assign res_normal = res_match && ((res_state == CTX_RUN) || (res_state == CTX_REWIND));
+  assign res_discard = res_match && (res_state == CTX_ABORT_DRAIN);
+  assign res_close = res_normal && ((res_report.done + 1'b1) == res_pulses);
+  assign res_pulse_rec = res_normal && res_prec;
+  assign res_release = res_normal || res_discard;
+
+  always_comb begin
+    res_report_done      = res_report;
+    res_report_done.done = res_report.done + 1'b1;
+    if (!i_res.valid) begin
+      res_report_done.invalid = res_report.invalid + 1'b1;
+    end else if (i_res.pass) begin
+      res_report_done.passed = res_report.passed + 1'b1;
+    end else begin
+      res_report_done.failed = res_report.failed + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Records
+  // ---------------------------------------------------------------------------
+  saw_rr_arb #(
+      .N(NUM_CTX)
+  ) u_abort_rec_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (ctx_record_req),
+      .i_advance  (abort_rec_any),
+      .o_grant    (abort_rec_onehot),
+      .o_grant_idx(abort_rec_ctx),
+      .o_valid    (abort_rec_valid)
+  );
+
+  saw_rr_arb #(
+      .N(NUM_SITES)
+  ) u_bad_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (bad_req),
+      .i_advance  (|bad_grant),
+      .o_grant    (bad_onehot),
+      .o_grant_idx(bad_site),
+      .o_valid    (bad_valid)
+  );
+
+  // Side records keep two entries free for the result path. A BAD_DESCRIPTOR
+  // record waits one cycle in a holding register so that its reservation
+  // reaches the ring writer first.
+  assign side_room = !res_normal && (recq_count <= RECQ_CNT_W'(RECQ_DEPTH - 3));
+  assign bad_push = side_room && bad_hold_valid_r;
+  assign abort_rec_any = side_room && !bad_hold_valid_r && abort_rec_valid;
+
+  always_comb begin
+    abort_rec_grant = '0;
+    bad_grant       = '0;
+    if (abort_rec_any) begin
+      abort_rec_grant = abort_rec_onehot;
+    end
+    if (!bad_hold_valid_r && bad_valid) begin
+      bad_grant = bad_onehot;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bad_hold_valid_r <= 1'b0;
+    end else if (|bad_grant) begin
+      bad_hold_valid_r <= 1'b1;
+    end else if (bad_push) begin
+      bad_hold_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    job_report_t bad_report;
+    bad_report            = desc_job[bad_site].report;
+    bad_report.rt         = 1'b0;
+    bad_report.rt_overrun = 1'b0;
+    if (|bad_grant) begin
+      bad_hold_r.job  <= 1'b1;
+      bad_hold_r.site <= bad_site;
+      bad_hold_r.data <= job_record(desc_lctx[bad_site], JOB_BAD_DESC, bad_report);
+    end
+  end
+
+  always_comb begin
+    rec_entry_t pulse_entry;
+    rec_entry_t job_entry;
+    rec_entry_t side_entry;
+
+    pulse_entry.job = 1'b0;
+    pulse_entry.site = res_site;
+    pulse_entry.data = pulse_record(
+      res_lctx,
+      res_report.tag,
+      res_report.done,
+      i_res.gen,
+      i_res.valid,
+      i_res.edge_hit,
+      i_res.pass,
+      i_res.mode,
+      i_res.timestamp,
+      i_res.rho,
+      i_res.rho_side,
+      i_res.rho2,
+      i_res.lag,
+      i_res.phase,
+      i_res.seq[30:0]
+    );
+    job_entry.job = 1'b1;
+    job_entry.site = res_site;
+    job_entry.data = job_record(res_lctx, JOB_OK, res_report_done);
+
+    side_entry = bad_hold_r;
+    if (!bad_hold_valid_r) begin
+      side_entry.site = ctx_site(abort_rec_ctx);
+      side_entry.data = job_record(local_ctx(abort_rec_ctx), ctx_record_status[abort_rec_ctx],
+                                   ctx_job[abort_rec_ctx].report);
+    end
+
+    recq_push0 = 1'b0;
+    recq_push1 = 1'b0;
+    recq_data0 = pulse_entry;
+    recq_data1 = job_entry;
+    if (res_pulse_rec) begin
+      recq_push0 = 1'b1;
+      recq_push1 = res_close;
+    end else if (res_close) begin
+      recq_push0 = 1'b1;
+      recq_data0 = job_entry;
+    end else if (abort_rec_any || bad_push) begin
+      recq_push0 = 1'b1;
+      recq_data0 = side_entry;
+    end
+  end
+
+  saw_ctx_recq #(
+      .DEPTH(RECQ_DEPTH)
+  ) u_recq (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cycle(i_cycle),
+      .i_push0(recq_push0),
+      .i_data0(recq_data0),
+      .i_push1(recq_push1),
+      .i_data1(recq_data1),
+      .o_count(recq_count),
+      .o_valid(o_cpl_valid),
+      .i_ready(i_cpl_ready),
+      .o_cpl  (o_cpl)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Claim releases
+  // ---------------------------------------------------------------------------
+  logic release_grant_valid_raw;
+
+  saw_rr_arb #(
+      .N(NUM_CTX)
+  ) u_release_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (ctx_release_req),
+      .i_advance  (release_grant_valid),
+      .o_grant    (release_onehot),
+      .o_grant_idx(release_grant_ctx),
+      .o_valid    (release_grant_valid_raw)
+  );
+
+  assign release_site = ctx_site(release_grant_ctx);
+  assign release_grant_valid = release_grant_valid_raw && !res_release;
+
+  assign release_grant_vec = release_grant_valid ? release_onehot : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_valid_r <= 1'b0;
+    end else begin
+      release_valid_r <= res_release || release_grant_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    release_seg_r <= res_release ? ctx_head_seg[res_ctx] : ctx_head_seg[release_grant_ctx];
+  end
+
+  assign o_release_valid = release_valid_r;
+  assign o_release_seg   = release_seg_r;
+
+  // ---------------------------------------------------------------------------
+  // Abandons
+  // ---------------------------------------------------------------------------
+  saw_rr_arb #(
+      .N(NUM_CTX)
+  ) u_abandon_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (abandon_req_masked),
+      .i_advance  (abandon_grant_valid),
+      .o_grant    (abandon_grant_vec),
+      .o_grant_idx(abandon_grant_ctx),
+      .o_valid    (abandon_grant_valid)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abandon_valid_r <= 1'b0;
+      abandon_ctx_r   <= '0;
+    end else begin
+      abandon_valid_r <= abandon_grant_valid;
+      abandon_ctx_r   <= abandon_grant_ctx;
+    end
+  end
+
+  assign o_abandon_valid = abandon_valid_r;
+  assign o_abandon_ctx   = abandon_ctx_r;
+
+  // ---------------------------------------------------------------------------
+  // Cache maintenance
+  // ---------------------------------------------------------------------------
+  saw_rr_arb #(
+      .N(NUM_CTX)
+  ) u_inval_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (ctx_inval_req),
+      .i_advance  (|ctx_inval_grant),
+      .o_grant    (inval_grant_vec),
+      .o_grant_idx(inval_grant_ctx),
+      .o_valid    (inval_grant_valid)
+  );
+
+  saw_rr_arb #(
+      .N(NUM_CTX)
+  ) u_touch_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (ctx_touch_req),
+      .i_advance  (|ctx_touch_grant),
+      .o_grant    (touch_grant_vec),
+      .o_grant_idx(touch_grant_ctx),
+      .o_valid    (touch_grant_valid)
+  );
+
+  assign maint_load = !maint_valid_r || i_maint_ready;
+
+  always_comb begin
+    site_inval_grant = '0;
+    for (int s = NUM_SITES - 1; s >= 0; s--) begin
+      if (site_inval_req[s]) begin
+        site_inval_grant    = '0;
+        site_inval_grant[s] = maint_load;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      maint_valid_r <= 1'b0;
+    end else if (maint_load) begin
+      maint_valid_r <= (|site_inval_req) || inval_grant_valid || touch_grant_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (maint_load) begin
+      maint_r.base <= '0;
+      if (|site_inval_req) begin
+        maint_r.op <= TCM_INVAL_SITE;
+        for (int s = NUM_SITES - 1; s >= 0; s--) begin
+          if (site_inval_req[s]) begin
+            maint_r.site <= SITE_W'(s);
+            maint_r.ctx  <= CTX_W'(s * CTX_PER_SITE);
+          end
+        end
+      end else if (inval_grant_valid) begin
+        maint_r.op   <= TCM_INVAL_CTX;
+        maint_r.ctx  <= inval_grant_ctx;
+        maint_r.site <= ctx_site(inval_grant_ctx);
+      end else begin
+        maint_r.op   <= TCM_TOUCH;
+        maint_r.ctx  <= touch_grant_ctx;
+        maint_r.site <= ctx_site(touch_grant_ctx);
+        maint_r.base <= i_ctx_cfg[touch_grant_ctx].tmpl_base;
+      end
+    end
+  end
+
+  assign o_maint_valid = maint_valid_r;
+  assign o_maint       = maint_r;
+
+  // ---------------------------------------------------------------------------
+  // Error causes
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_timeout_r  <= '0;
+      err_poison_r   <= '0;
+      err_bad_desc_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SITES; s++) begin
+        err_timeout_r[s]  <= |ctx_err_timeout[s*CTX_PER_SITE+:CTX_PER_SITE];
+        err_poison_r[s]   <= |ctx_err_poison[s*CTX_PER_SITE+:CTX_PER_SITE];
+        err_bad_desc_r[s] <= bad_grant[s];
+      end
+    end
+  end
+
+  assign o_err_timeout  = err_timeout_r;
+  assign o_err_poison   = err_poison_r;
+  assign o_err_bad_desc = err_bad_desc_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_result_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_res_valid && !site_down[res_site] && (res_state != CTX_DOWN_DRAIN)
+                   && (res_state != CTX_DOWN) |-> res_match);
+
+  a_result_segment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   res_match |-> i_res.seg == ctx_head_seg[res_ctx]);
+
+  a_record_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   res_normal |-> recq_count <= RECQ_CNT_W'(RECQ_DEPTH - 2));
+
+  if (NUM_SITES < (1 << SITE_W)) begin : g_commit_range
+    a_commit_site_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_commit_valid |-> i_commit.site < SITE_W'(NUM_SITES));
+  end
+
+  a_cpl_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_cpl_valid && !i_cpl_ready |=> o_cpl_valid && $stable(
+      o_cpl
+  ));
+
+  a_maint_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_maint_valid && !i_maint_ready |=> o_maint_valid && $stable(
+      o_maint
+  ));
+
+  a_pick_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_pick_valid |-> o_sched_ready[i_pick_ctx]);
+
+  for (genvar s = 0; s < NUM_SITES; s++) begin : g_site_check
+    a_no_dispatch_in_reset :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick_valid && ctx_site(
+        i_pick_ctx
+    ) == SITE_W'(s) |-> !i_site_rst[s]);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,681 @@
+// =============================================================================
+// saw_sched.sv : deficit round robin, dispatch and real-time preemption
+// =============================================================================
+
+module saw_sched
+  import saw_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Registers
+    input logic                 i_global_enable,
+    input logic [          7:0] i_weight       [NUM_SITES],
+    input logic [NUM_SITES-1:0] i_site_rst,
+
+    // Job table
+    input  logic   [NUM_CTX-1:0] i_ready,
+    input  logic   [NUM_CTX-1:0] i_rt,
+    input  logic   [NUM_CTX-1:0] i_last,
+    input  pulse_t               i_pulse        [NUM_CTX],
+    input  logic   [NUM_CTX-1:0] i_job_end,
+    input  logic                 i_abandon_valid,
+    input  logic   [  CTX_W-1:0] i_abandon_ctx,
+    output logic                 o_pick_valid,
+    output logic   [  CTX_W-1:0] o_pick_ctx,
+    output logic                 o_offer_valid,
+    output logic   [  CTX_W-1:0] o_offer_ctx,
+    output logic                 o_demote_valid,
+    output logic   [  CTX_W-1:0] o_demote_ctx,
+    output logic                 o_rewind_valid,
+    output logic   [  CTX_W-1:0] o_rewind_ctx,
+
+    // Correlator
+    output logic               o_disp_valid,
+    input  logic               i_disp_ready,
+    output pulse_t             o_disp,
+    input  logic               i_occ_valid,
+    input  logic   [CTX_W-1:0] i_occ_ctx,
+    input  logic               i_start_valid,
+    input  logic   [CTX_W-1:0] i_start_ctx,
+    input  logic               i_end_valid,
+    input  logic   [CTX_W-1:0] i_end_ctx
+);
+
+  localparam int unsigned DEFICIT_W = 20;
+  localparam int unsigned PENDING_W = 16;
+  localparam int unsigned RT_CNT_W = $clog2(QUANTUM + 1);
+  localparam int unsigned FLIGHT_W = 2;
+  localparam int unsigned SETTLE = 2;
+
+  // Wait allowed before a blocking real-time job is abandoned: the pulse of
+  // the waiting job either sits behind it in the correlator or still has to be
+  // dispatched, loaded and switched in.
+  localparam int unsigned LEAD_SHORT = SWITCH_MAX + 8;
+  localparam int unsigned LEAD_LONG = 64;
+
+  localparam logic signed [DEFICIT_W-1:0] DEFICIT_MIN = {1'b1, {(DEFICIT_W - 1) {1'b0}}};
+  localparam logic signed [DEFICIT_W-1:0] BORROW_LIMIT = -DEFICIT_W'(QUANTUM);
+
+  typedef logic signed [DEFICIT_W-1:0] deficit_t;
+  typedef logic [PENDING_W-1:0] pending_t;
+  typedef logic [RT_CNT_W-1:0] rt_count_t;
+  typedef logic [FLIGHT_W-1:0] flight_t;
+
+  function automatic pending_t pulse_work(input mode_e mode);
+    return (mode == MODE_COARSE_FINE) ? PENDING_W'(PULSE_WORK_CF) : PENDING_W'(PULSE_WORK_EXH);
+  endfunction
+
+  // Site and context steps of the round robins, wrapping without a divide
+  function automatic logic [SITE_W-1:0] site_step(input logic [SITE_W-1:0] site, input int step);
+    int unsigned value;
+    value = int'(site) + step;
+    if (value >= NUM_SITES) begin
+      value = value - NUM_SITES;
+    end
+    return SITE_W'(value);
+  endfunction
+
+  function automatic logic [LCTX_W-1:0] local_step(input logic [LCTX_W-1:0] index, input int step);
+    int unsigned value;
+    value = int'(index) + step;
+    if (value >= CTX_PER_SITE) begin
+      value = value - CTX_PER_SITE;
+    end
+    return LCTX_W'(value);
+  endfunction
+
+  function automatic deficit_t credit_of(input logic [7:0] weight);
+    return DEFICIT_W'(CREDIT_UNIT) * DEFICIT_W'((weight == '0) ? 8'd1 : weight);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  deficit_t                  deficit_r       [NUM_SITES];
+  deficit_t                  deficit_nxt     [NUM_SITES];
+  pending_t                  pending_r       [NUM_SITES];
+  pending_t                  pending_nxt     [NUM_SITES];
+  logic      [NUM_SITES-1:0] has_credit_r;
+  logic      [NUM_SITES-1:0] may_borrow_r;
+  logic      [   LCTX_W-1:0] rr_r            [NUM_SITES];
+  logic      [   LCTX_W-1:0] rr_nxt          [NUM_SITES];
+  logic      [   SITE_W-1:0] turn_r;
+  logic      [   SITE_W-1:0] turn_nxt;
+  logic      [   SITE_W-1:0] rt_site_r;
+  logic      [   SITE_W-1:0] rt_site_nxt;
+  logic      [          1:0] settle_r;
+  logic      [          1:0] settle_nxt;
+  logic                      cur_valid_r;
+  logic                      cur_valid_nxt;
+  logic      [    CTX_W-1:0] cur_ctx_r;
+  logic      [    CTX_W-1:0] cur_ctx_nxt;
+  flight_t                   flight_rt_r     [  NUM_CTX];
+  flight_t                   flight_rt_nxt   [  NUM_CTX];
+  flight_t                   flight_bg_r     [  NUM_CTX];
+  flight_t                   flight_bg_nxt   [  NUM_CTX];
+  logic      [  NUM_CTX-1:0] rt_started_r;
+  logic      [  NUM_CTX-1:0] rt_started_nxt;
+  logic      [  NUM_CTX-1:0] mac_started_r;
+  logic      [  NUM_CTX-1:0] mac_started_nxt;
+  rt_count_t                 wait_r          [  NUM_CTX];
+  rt_count_t                 wait_nxt        [  NUM_CTX];
+  rt_count_t                 occ_r           [  NUM_CTX];
+  rt_count_t                 occ_nxt         [  NUM_CTX];
+  logic                      disp_valid_r;
+  pulse_t                    disp_r;
+
+  // ---------------------------------------------------------------------------
+  // Candidates
+  // ---------------------------------------------------------------------------
+  logic      [  NUM_CTX-1:0] ready_v;
+  logic      [  NUM_CTX-1:0] is_cur;
+  logic      [  NUM_CTX-1:0] rt_elig;
+  logic      [  NUM_CTX-1:0] rt_cand;
+  logic      [  NUM_CTX-1:0] bg_cand;
+  logic      [NUM_SITES-1:0] bg_any;
+  logic      [NUM_SITES-1:0] site_ready;
+  logic      [NUM_SITES-1:0] site_flight;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ready_v[c] = i_ready[c] && !i_site_rst[ctx_site(CTX_W'(c))];
+      is_cur[c]  = cur_valid_r && (cur_ctx_r == CTX_W'(c));
+      rt_elig[c] = i_rt[c] && may_borrow_r[ctx_site(CTX_W'(c))] && (flight_bg_r[c] == '0);
+      rt_cand[c] = ready_v[c] && rt_elig[c] && !is_cur[c];
+      bg_cand[c] = ready_v[c] && !rt_elig[c] && !is_cur[c];
+    end
+    for (int s = 0; s < NUM_SITES; s++) begin
+      bg_any[s]      = |bg_cand[s*CTX_PER_SITE+:CTX_PER_SITE];
+      site_ready[s]  = |ready_v[s*CTX_PER_SITE+:CTX_PER_SITE];
+      site_flight[s] = disp_valid_r && (disp_r.site == SITE_W'(s));
+      for (int k = 0; k < CTX_PER_SITE; k++) begin
+        site_flight[s] = site_flight[s] || (flight_rt_r[s*CTX_PER_SITE+k] != '0) ||
+                         (flight_bg_r[s*CTX_PER_SITE+k] != '0);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Selection
+  // ---------------------------------------------------------------------------
+  logic              can_load;
+  logic              sel_cur;
+  logic              sel_rt;
+  logic              sel_bg;
+  logic              load;
+  logic              advance;
+  logic [SITE_W-1:0] next_turn;
+  logic [ CTX_W-1:0] rt_pick;
+  logic [ CTX_W-1:0] bg_pick;
+  logic [ CTX_W-1:0] pick;
+  logic [SITE_W-1:0] pick_site;
+  logic              pick_rt;
+
+  // Real-time jobs take turns by site, lowest context first within a site
+  always_comb begin
+    logic found;
+    logic [SITE_W-1:0] site;
+    found   = 1'b0;
+    rt_pick = '0;
+    for (int step = 1; step <= NUM_SITES; step++) begin
+      site = site_step(rt_site_r, step);
+      for (int k = CTX_PER_SITE - 1; k >= 0; k--) begin
+        if (!found && rt_cand[int'(site)*CTX_PER_SITE+k]) begin
+          rt_pick = CTX_W'(int'(site) * CTX_PER_SITE + k);
+        end
+      end
+      if (!found && (|rt_cand[int'(site)*CTX_PER_SITE+:CTX_PER_SITE])) begin
+        found = 1'b1;
+      end
+    end
+  end
+
+  // Background work of the site in turn, its real-time jobs first
+  always_comb begin
+    logic [CTX_PER_SITE-1:0] candidates;
+    logic [CTX_PER_SITE-1:0] rt_candidates;
+    logic found;
+    logic [LCTX_W-1:0] index;
+    candidates    = '0;
+    rt_candidates = '0;
+    for (int k = 0; k < CTX_PER_SITE; k++) begin
+      candidates[k]    = bg_cand[int'(turn_r)*CTX_PER_SITE+k];
+      rt_candidates[k] = candidates[k] && i_rt[int'(turn_r)*CTX_PER_SITE+k];
+    end
+    found = 1'b0;
+    index = '0;
+    if (rt_candidates != '0) begin
+      for (int k = CTX_PER_SITE - 1; k >= 0; k--) begin
+        if (rt_candidates[k]) begin
+          index = LCTX_W'(k);
+        end
+      end
+    end else begin
+      for (int step = 1; step <= CTX_PER_SITE; step++) begin
+        if (!found && candidates[local_step(rr_r[turn_r], step)]) begin
+          found = 1'b1;
+          index = local_step(rr_r[turn_r], step);
+        end
+      end
+    end
+    bg_pick = CTX_W'(int'(turn_r) * CTX_PER_SITE + int'(index));
+  end
+
+  // Next site with background work, the current one last
+  always_comb begin
+    logic found;
+    found     = 1'b0;
+    next_turn = turn_r;
+    for (int step = 1; step <= NUM_SITES; step++) begin
+      if (!found && bg_any[site_step(turn_r, step)]) begin
+        found     = 1'b1;
+        next_turn = site_step(turn_r, step);
+      end
+    end
+  end
+
+  // The offer register loads only while the next slot is free, so a loaded
+  // pulse is taken at once and the payload never waits on a stale decision.
+  assign can_load  = !disp_valid_r && i_disp_ready && i_global_enable && (settle_r == '0);
+  assign sel_cur   = cur_valid_r && ready_v[cur_ctx_r];
+  assign sel_rt    = !cur_valid_r && (|rt_cand);
+  assign sel_bg    = bg_any[turn_r] && has_credit_r[turn_r];
+  assign load      = can_load && (sel_cur || sel_rt || sel_bg);
+  assign advance   = can_load && !sel_cur && !sel_rt && !sel_bg && (|bg_any);
+  assign pick      = sel_cur ? cur_ctx_r : (sel_rt ? rt_pick : bg_pick);
+  assign pick_rt   = sel_cur || sel_rt;
+  assign pick_site = ctx_site(pick);
+
+  // ---------------------------------------------------------------------------
+  // Real-time waits, abandon and demotion
+  // ---------------------------------------------------------------------------
+  logic [NUM_CTX-1:0] rt_waiting;
+  logic [NUM_CTX-1:0] due;
+  logic [NUM_CTX-1:0] over;
+  logic               trigger;
+  logic [  CTX_W-1:0] waiter;
+  logic [  CTX_W-1:0] blocker;
+  logic               over_any;
+  logic [  CTX_W-1:0] over_ctx;
+  logic               finish;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      rt_waiting[c] = i_rt[c] && may_borrow_r[ctx_site(CTX_W'(c))] && !mac_started_r[c] &&
+          (ready_v[c] || (flight_rt_r[c] != '0));
+      due[c] = rt_waiting[c] &&
+               (32'(wait_r[c]) >= QUANTUM - ((flight_rt_r[c] != '0) ? LEAD_SHORT : LEAD_LONG));
+      over[c] = i_rt[c] && rt_started_r[c] && (32'(occ_r[c]) >= QUANTUM);
+    end
+  end
+
+  // A waiting job past its limit abandons the real-time job of another site
+  // that stands in front of it.
+  logic [NUM_SITES-1:0] flight_block;
+  logic [    CTX_W-1:0] flight_blocker[NUM_SITES];
+  logic [  NUM_CTX-1:0] cur_block;
+  logic [  NUM_CTX-1:0] blocked;
+
+  always_comb begin
+    for (int w = 0; w < NUM_SITES; w++) begin
+      flight_block[w]   = 1'b0;
+      flight_blocker[w] = '0;
+      for (int b = NUM_CTX - 1; b >= 0; b--) begin
+        if ((flight_rt_r[b] != '0) && (ctx_site(CTX_W'(b)) != SITE_W'(w))) begin
+          flight_block[w]   = 1'b1;
+          flight_blocker[w] = CTX_W'(b);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    trigger = 1'b0;
+    waiter  = '0;
+    blocker = '0;
+    for (int c = NUM_CTX - 1; c >= 0; c--) begin
+      cur_block[c] = cur_valid_r && !is_cur[c] && (ctx_site(cur_ctx_r) != ctx_site(CTX_W'(c)));
+      blocked[c]   = cur_block[c] || flight_block[ctx_site(CTX_W'(c))];
+      if (due[c] && blocked[c]) begin
+        trigger = 1'b1;
+        waiter  = CTX_W'(c);
+        blocker = cur_block[c] ? cur_ctx_r : flight_blocker[ctx_site(CTX_W'(c))];
+      end
+    end
+  end
+
+  always_comb begin
+    over_any = 1'b0;
+    over_ctx = '0;
+    for (int c = NUM_CTX - 1; c >= 0; c--) begin
+      if (over[c]) begin
+        over_any = 1'b1;
+        over_ctx = CTX_W'(c);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Next-slot eviction
+  // ---------------------------------------------------------------------------
+  // A background pulse waiting in the next slot would hold a real-time pulse
+  // back by a whole pulse. It has not started, so it is abandoned and rerun,
+  // unless its context also owns the running pulse, which would be lost too.
+  logic             next_valid_r;
+  logic             next_rt_r;
+  logic [CTX_W-1:0] next_ctx_r;
+  logic             evict_wait_r;
+  logic             rt_wants_slot;
+  logic             evict;
+
+  assign rt_wants_slot = sel_cur || sel_rt;
+  assign evict = rt_wants_slot && !disp_valid_r && !i_disp_ready && next_valid_r && !next_rt_r &&
+                 !evict_wait_r && !trigger &&
+                 ((32'(flight_rt_r[next_ctx_r]) + 32'(flight_bg_r[next_ctx_r])) == 1) &&
+                 !(sel_cur && (cur_ctx_r == next_ctx_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_valid_r <= 1'b0;
+      next_rt_r    <= 1'b0;
+      next_ctx_r   <= '0;
+      evict_wait_r <= 1'b0;
+    end else begin
+      if (disp_valid_r && i_disp_ready) begin
+        next_valid_r <= 1'b1;
+        next_rt_r    <= disp_r.rt;
+        next_ctx_r   <= disp_r.ctx;
+      end else if (i_disp_ready || (i_abandon_valid && (i_abandon_ctx == next_ctx_r))) begin
+        next_valid_r <= 1'b0;
+      end
+      if (evict) begin
+        evict_wait_r <= 1'b1;
+      end else if (i_disp_ready) begin
+        evict_wait_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_rewind_valid = trigger || evict;
+  assign o_rewind_ctx   = trigger ? blocker : next_ctx_r;
+  assign o_demote_valid = trigger || over_any;
+  assign o_demote_ctx   = trigger ? blocker : over_ctx;
+
+  // ---------------------------------------------------------------------------
+  // Next state
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    cur_valid_nxt   = cur_valid_r;
+    cur_ctx_nxt     = cur_ctx_r;
+    rt_site_nxt     = rt_site_r;
+    turn_nxt        = turn_r;
+    settle_nxt      = (settle_r != '0) ? settle_r - 1'b1 : settle_r;
+    rr_nxt          = rr_r;
+    flight_rt_nxt   = flight_rt_r;
+    flight_bg_nxt   = flight_bg_r;
+    rt_started_nxt  = rt_started_r;
+    mac_started_nxt = mac_started_r;
+    occ_nxt         = occ_r;
+    finish          = 1'b0;
+
+    // Job boundaries
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (i_job_end[c]) begin
+        rt_started_nxt[c]  = 1'b0;
+        mac_started_nxt[c] = 1'b0;
+        occ_nxt[c]         = '0;
+        if (is_cur[c]) begin
+          cur_valid_nxt = 1'b0;
+          finish        = 1'b1;
+        end
+      end
+    end
+
+    // Pulse ends, real-time pulses first within a context
+    if (i_end_valid) begin
+      if (flight_rt_r[i_end_ctx] != '0) begin
+        flight_rt_nxt[i_end_ctx] = flight_rt_r[i_end_ctx] - 1'b1;
+        if ((flight_rt_r[i_end_ctx] == FLIGHT_W'(1)) && !is_cur[i_end_ctx]) begin
+          finish = 1'b1;
+        end
+      end else if (flight_bg_r[i_end_ctx] != '0) begin
+        flight_bg_nxt[i_end_ctx] = flight_bg_r[i_end_ctx] - 1'b1;
+      end
+    end
+
+    // First MAC cycle of a real-time job
+    if (i_start_valid && rt_started_r[i_start_ctx] && i_rt[i_start_ctx]) begin
+      mac_started_nxt[i_start_ctx] = 1'b1;
+    end
+
+    // Real-time occupancy
+    if (i_occ_valid && rt_started_r[i_occ_ctx] && i_rt[i_occ_ctx] &&
+        (32'(occ_r[i_occ_ctx]) < QUANTUM)) begin
+      occ_nxt[i_occ_ctx] = occ_r[i_occ_ctx] + 1'b1;
+    end
+
+    // Dispatch
+    if (load) begin
+      if (pick_rt) begin
+        flight_rt_nxt[pick]  = flight_rt_nxt[pick] + 1'b1;
+        rt_started_nxt[pick] = 1'b1;
+        if (sel_rt) begin
+          rt_site_nxt   = pick_site;
+          cur_ctx_nxt   = pick;
+          cur_valid_nxt = !i_last[pick];
+        end else if (i_last[pick]) begin
+          cur_valid_nxt = 1'b0;
+        end
+      end else begin
+        flight_bg_nxt[pick] = flight_bg_nxt[pick] + 1'b1;
+        rr_nxt[pick_site]   = LCTX_W'(pick);
+      end
+    end
+
+    // Turn change, credit is added below
+    if (advance) begin
+      turn_nxt   = next_turn;
+      settle_nxt = 2'(SETTLE);
+    end
+
+    // Abandoned contexts hold no pulse in the correlator
+    if (i_abandon_valid) begin
+      flight_rt_nxt[i_abandon_ctx] = '0;
+      flight_bg_nxt[i_abandon_ctx] = '0;
+    end
+
+    // Abandon of a blocking job, the waiter goes next
+    if (trigger) begin
+      flight_rt_nxt[blocker] = '0;
+      flight_bg_nxt[blocker] = '0;
+      finish                 = 1'b1;
+      if (!cur_valid_r || is_cur[blocker]) begin
+        cur_valid_nxt = 1'b1;
+        cur_ctx_nxt   = waiter;
+        rt_site_nxt   = ctx_site(waiter);
+      end
+    end else if (over_any) begin
+      if (is_cur[over_ctx]) begin
+        cur_valid_nxt = 1'b0;
+      end
+    end
+
+    // Waits restart whenever a real-time job ahead finishes
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (!rt_waiting[c] || finish || i_job_end[c]) begin
+        wait_nxt[c] = '0;
+      end else if (32'(wait_r[c]) < QUANTUM) begin
+        wait_nxt[c] = wait_r[c] + 1'b1;
+      end else begin
+        wait_nxt[c] = wait_r[c];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Deficits
+  // ---------------------------------------------------------------------------
+  // Every occupied cycle is charged to the site of its context. The projected
+  // deficit subtracts the work dispatched and not yet charged, so the next
+  // pulse is chosen before the running one ends.
+  always_comb begin
+    for (int s = 0; s < NUM_SITES; s++) begin
+      logic     charge;
+      deficit_t value;
+      pending_t add;
+      charge = i_occ_valid && (ctx_site(i_occ_ctx) == SITE_W'(s));
+      add    = (load && (pick_site == SITE_W'(s))) ? pulse_work(i_pulse[pick].mode) : '0;
+
+      value = deficit_r[s];
+      if (advance && (next_turn == SITE_W'(s))) begin
+        value = value + credit_of(i_weight[s]);
+      end
+      if (charge && (deficit_r[s] != DEFICIT_MIN)) begin
+        value = value - 1'b1;
+      end
+      if (!site_ready[s] && !site_flight[s] && (value > 0)) begin
+        value = '0;
+      end
+      deficit_nxt[s] = value;
+
+      pending_nxt[s] = pending_r[s] + add;
+      if (charge && (pending_r[s] != '0)) begin
+        pending_nxt[s] = pending_nxt[s] - 1'b1;
+      end
+      if (!site_flight[s] && (add == '0)) begin
+        pending_nxt[s] = '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      turn_r        <= SITE_W'(NUM_SITES - 1);
+      rt_site_r     <= SITE_W'(NUM_SITES - 1);
+      settle_r      <= '0;
+      cur_valid_r   <= 1'b0;
+      cur_ctx_r     <= '0;
+      rt_started_r  <= '0;
+      mac_started_r <= '0;
+      has_credit_r  <= '0;
+      may_borrow_r  <= '0;
+      disp_valid_r  <= 1'b0;
+      for (int s = 0; s < NUM_SITES; s++) begin
+        deficit_r[s] <= '0;
+        pending_r[s] <= '0;
+        rr_r[s]      <= LCTX_W'(CTX_PER_SITE - 1);
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        flight_rt_r[c] <= '0;
+        flight_bg_r[c] <= '0;
+        wait_r[c]      <= '0;
+        occ_r[c]       <= '0;
+      end
+    end else begin
+      turn_r        <= turn_nxt;
+      rt_site_r     <= rt_site_nxt;
+      settle_r      <= settle_nxt;
+      cur_valid_r   <= cur_valid_nxt;
+      cur_ctx_r     <= cur_ctx_nxt;
+      rt_started_r  <= rt_started_nxt;
+      mac_started_r <= mac_started_nxt;
+      if (load) begin
+        disp_valid_r <= 1'b1;
+      end else if (i_disp_ready) begin
+        disp_valid_r <= 1'b0;
+      end
+      for (int s = 0; s < NUM_SITES; s++) begin
+        deficit_r[s]    <= deficit_nxt[s];
+        pending_r[s]    <= pending_nxt[s];
+        rr_r[s]         <= rr_nxt[s];
+        has_credit_r[s] <= (deficit_r[s] - $signed({4'b0000, pending_r[s]})) > 0;
+        may_borrow_r[s] <= deficit_r[s] > BORROW_LIMIT;
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        flight_rt_r[c] <= flight_rt_nxt[c];
+        flight_bg_r[c] <= flight_bg_nxt[c];
+        wait_r[c]      <= wait_nxt[c];
+        occ_r[c]       <= occ_nxt[c];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      disp_r    <= i_pulse[pick];
+      disp_r.rt <= pick_rt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign o_pick_valid  = load;
+  assign o_pick_ctx    = pick;
+  assign o_offer_valid = disp_valid_r;
+  assign o_offer_ctx   = disp_r.ctx;
+  assign o_disp_valid  = disp_valid_r;
+  assign o_disp        = disp_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  localparam int unsigned WAIT_W = 24;
+
+  logic        [WAIT_W-1:0] wait_work_r[NUM_SITES];
+  int unsigned              credit_sum;
+
+  // Work dispatched to other sites between two turns of a backlogged site,
+  // counted at nominal pulse work so that cache stalls do not stretch it.
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < NUM_SITES; s++) begin
+      if (!i_rst_n || !bg_any[s] || (advance && (next_turn == SITE_W'(s))) ||
+          (load && (pick_site == SITE_W'(s)))) begin
+        wait_work_r[s] <= '0;
+      end else if (load) begin
+        wait_work_r[s] <= wait_work_r[s] + WAIT_W'(pulse_work(i_pulse[pick].mode));
+      end
+    end
+  end
+
+  always_comb begin
+    credit_sum = 0;
+    for (int s = 0; s < NUM_SITES; s++) begin
+      credit_sum += int'(credit_of(i_weight[s])) + PULSE_WORK_EXH;
+    end
+  end
+
+  a_offer_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_disp_valid && !i_disp_ready |=> o_disp_valid && $stable(
+      o_disp
+  ));
+
+  a_load_when_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> !disp_valid_r && i_disp_ready);
+
+  a_no_dispatch_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> i_global_enable);
+
+  a_no_dispatch_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> !i_site_rst[ctx_site(
+      pick
+  )] && i_ready[pick]);
+
+  a_bg_needs_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load && !pick_rt |-> has_credit_r[ctx_site(
+      pick
+  )] && ctx_site(
+      pick
+  ) == turn_r);
+
+  a_rt_within_borrow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load && sel_rt |-> may_borrow_r[ctx_site(
+      pick
+  )]);
+
+  a_turn_on_exhaustion :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   advance |-> !(bg_any[turn_r] && has_credit_r[turn_r]));
+
+  a_cur_is_rt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load && sel_cur |-> i_rt[cur_ctx_r]);
+
+  a_one_abandon :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trigger |-> blocker != waiter);
+
+  for (genvar s = 0; s < NUM_SITES; s++) begin : g_site_check
+    a_deficit_upper :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) deficit_r[s] <= $signed(
+        DEFICIT_W'(CREDIT_UNIT * 255 + PULSE_WORK_EXH)
+    ));
+
+    // The backlogged-site wait bound with every other site allowed to borrow
+    a_wait_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     32'(wait_work_r[s]) <= credit_sum - (int'(credit_of(
+        i_weight[s]
+    )) + PULSE_WORK_EXH) + (NUM_SITES - 1) * (2 * QUANTUM + PULSE_WORK_EXH));
+  end
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx_check
+    a_flight_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     32'(flight_rt_r[c]) + 32'(flight_bg_r[c]) <= 3);
+
+    a_rt_after_bg :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     load && pick_rt && pick == CTX_W'(c) |-> flight_bg_r[c] == '0);
+
+    a_rt_wait_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     rt_waiting[c] && blocked[c] |-> 32'(wait_r[c]) < QUANTUM);
+  end
+`endif
+
+endmodule
