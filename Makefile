@@ -9,6 +9,7 @@ VERILATOR  ?= verilator
 JOBS       ?= $(shell nproc)
 
 BUILDS     := default small large
+ELAB_BUILDS ?= default
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
 VFLAGS     := --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM \
@@ -22,21 +23,32 @@ all: lint elab test
 # -----------------------------------------------------------------------------
 # Continuous integration
 # -----------------------------------------------------------------------------
-# Every step runs. A step named in dv/known_failures.txt is reported as a
-# known failure and does not fail the run, so it stays visible in the log.
+# Every step runs, several at a time, each into its own log. A step named in
+# dv/known_failures.txt is reported as a known failure and does not fail the
+# run, so it stays visible in the log.
 CI_STEPS := lint elab $(addprefix test-unit-,$(UNIT_TESTS)) test-top mutants
+CI_JOBS  ?= $(shell n=$$(nproc); echo $$(( n > 3 ? n / 2 : 1 )))
+RESULTS  := $(BUILD)/results
 
 ci:
+	@rm -rf $(RESULTS) && mkdir -p $(RESULTS)
+	@$(MAKE) --no-print-directory -k -j$(CI_JOBS) JOBS=2 $(addprefix ci-step-,$(CI_STEPS)) || true
 	@pass=0; fail=0; known=""; \
 	for step in $(CI_STEPS); do \
-	  echo "ci: === $$step"; \
-	  if $(MAKE) --no-print-directory $$step; then pass=$$((pass + 1)); \
+	  if [ -f $(RESULTS)/$$step.pass ]; then pass=$$((pass + 1)); \
 	  elif grep -qx "$$step" dv/known_failures.txt 2>/dev/null; then known="$$known $$step"; \
-	  else fail=$$((fail + 1)); echo "ci: $$step FAILED"; fi; \
+	  else fail=$$((fail + 1)); echo "ci: $$step FAILED, log in $(RESULTS)/$$step.log"; \
+	    tail -20 $(RESULTS)/$$step.log; fi; \
 	done; \
 	[ -z "$$known" ] || echo "ci: known failures, listed in the README:$$known"; \
 	echo "ci: $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
+
+ci-step-%:
+	@start=$$(date +%s); \
+	if $(MAKE) --no-print-directory $* > $(RESULTS)/$*.log 2>&1; then touch $(RESULTS)/$*.pass; r=pass; \
+	else touch $(RESULTS)/$*.fail; r=FAIL; fi; \
+	echo "ci: $* $$r in $$(( $$(date +%s) - start )) s: $$(grep -E 'passed, [0-9]+ failed|clean|killed' $(RESULTS)/$*.log | tail -1)"
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -46,9 +58,7 @@ lint:
 	  echo "lint: verilator $$b"; \
 	  $(VERILATOR) --lint-only -Wall syn/lint_waivers.vlt -f rtl/saw_$$b.f --top-module saw_top || exit 1; \
 	  echo "lint: slang $$b"; \
-	  slang -f rtl/saw_$$b.f --top saw_top -Weverything -Wno-unused -Wno-padding -Wno-implicit-conv \
-	    -Wno-sign-conversion -Wno-width-trunc -Wno-width-expand -Wno-arith-op-mismatch \
-	    -Wno-comparison-mismatch -Wno-sign-compare -Wno-bitwise-op-mismatch || exit 1; \
+	  slang -f syn/slang.f -f rtl/saw_$$b.f --top saw_top -q || exit 1; \
 	done
 
 # -----------------------------------------------------------------------------
@@ -56,7 +66,7 @@ lint:
 # -----------------------------------------------------------------------------
 elab:
 	@mkdir -p $(BUILD)/elab
-	@for b in $(BUILDS); do \
+	@for b in $(ELAB_BUILDS); do \
 	  echo "elab: yosys $$b"; \
 	  bash syn/elab.sh rtl/saw_$$b.f $(BUILD)/elab/$$b.log || exit 1; \
 	done

@@ -160,6 +160,12 @@ counted in CAP_DROP_DRAIN. A stored window is committed once its header is
 written, counted in CAP_COMMITTED, and given the next value of the port's
 sequence number, which counts committed windows from 0 after reset.
 
+The capture counters wrap at 2^32. TREADY of a port rises one cycle after the
+port is enabled and one cycle after the end of reset, so a beat presented in
+the first cycle after reset is taken in the second. A site reset clears the
+counters and the sequence number of the site's port, cancels its windows in
+flight and holds TREADY low, and leaves the sample index running.
+
 The window buffer holds 256 segments of 1 KiB. Allocation for site s succeeds
 only when s holds fewer than QUOTA_s segments and either holds fewer than
 RESERVE_s or the number of free segments exceeds the sum over the other sites
@@ -245,7 +251,7 @@ w2      31:16   PASSED          pulses that passed
 w3      15:0    FAILED          valid pulses that failed
 w3      31:16   INVALID         invalid pulses
 w4      31:0    READY_CYCLE     CYCLE bits 31:0 when the job became ready
-w5      31:0    DONE_CYCLE      CYCLE bits 31:0 when the record was handed to the ring
+w5      31:0    DONE_CYCLE      CYCLE bits 31:0 when the record was offered to the ring
 w6      15:0    OVERRUNS        windows skipped while the job was claiming
 w7      31      PHASE_BIT       ring phase
 ======  ======  ==============  ====================================================
@@ -443,8 +449,10 @@ entry behind the consumer index.
 While ENABLE of the site is set, the block reads the descriptor at DQ_CONS
 whenever DQ_PROD differs from DQ_CONS, and advances DQ_CONS once the read has
 completed. It holds at most one fetched descriptor per site, which is accepted
-as soon as its context has a free job slot and the completion ring has room
-for the job record. A site's intake stalls only while the context named by its
+as soon as its context has a free job slot and at least two entries of the
+completion ring are neither occupied nor reserved. The last entry is kept for
+pulse records, so job reservations alone can never fill the ring, and CQ_SIZE
+must be at least 3. A site's intake stalls only while the context named by its
 next descriptor is full.
 
 The block writes each completion record at CQ_PROD as one 32-byte write, and
@@ -652,8 +660,8 @@ not cleared and are never read before they are written.
 --------------
 
 A job is aborted when its watchdog expires (status TIMEOUT), or when a fill it
-requested returns an error (status POISONED). The watchdog counts cycles from
-the job becoming active. An aborted job's pulses are dropped at once, its claims
+requested returns an error (status POISONED). The watchdog expires exactly
+WATCHDOG x 1,024 cycles after the job becomes active. An aborted job's pulses are dropped at once, its claims
 are released after its pulses have left the datapath, its context's lines are
 invalidated, a job record with the status and the counts so far is written, the
 matching bit of ERR_CAUSE is set, and the pending job of the context becomes

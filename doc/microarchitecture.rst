@@ -209,6 +209,26 @@ one flagged ``first_of_phase``. A group whose slot differs from the previous
 group, or flagged ``first_of_phase``, discards any partial phase of that
 slot.
 
+The normalizer relies on the following timing of the sender. The last
+reference beat of a phase arrives no later than one cycle after that phase's
+last group token. The last window row arrives no later than ten cycles after
+the pulse's last group token, and the begin token comes in an earlier cycle
+than any other token of its pulse. Group tokens are at least four cycles
+apart, including tokens that are later dropped. Beats of one slot and phase
+are contiguous, and so are the rows of one pulse.
+
+A pulse starts with a group token of pass ``PASS_MAIN``, phase 0, flagged
+``first_of_phase``, at lag -32, in a slot holding a staged begin token. The
+same token without a staged begin restarts the suspended pulse of that slot.
+An abandon discards the staged pulse of the slot if there is one, otherwise
+its open pulse, and has no effect once the pulse's last group token has been
+taken. The coarse peak is suppressed only by an abandon that arrives within
+four cycles of the last coarse group token.
+
+The result of a pulse leaves ``o_res_valid`` exactly 36 cycles after its last
+group token, and the coarse peak leaves ``o_lc_valid`` 6 cycles after the last
+coarse group token.
+
 3.7 Normalizer to Job Table
 ---------------------------
 
