@@ -56,7 +56,7 @@ W_EXH             4 x P x W / 8                512
 T_CF              16 cycles                    16
 W_CF              4 x W / 8 + T_CF + P x W / 8  176
 TMPL_BYTES        4 x P x W                    4,096
-D (drain)         at most 64 cycles            see section 9.4
+D (drain)         at most 64 cycles            see section 10.1
 ================  ===========================  =================================
 
 Site s owns contexts s x CTX_PER_SITE to (s + 1) x CTX_PER_SITE - 1. Software
@@ -632,19 +632,22 @@ The drain D runs from a pulse's last MAC cycle to the handoff of its pulse
 record and, for the last pulse of a job, its job record to the ring writer. Its
 stages are counted in the following table.
 
-==============================  ======
-Step                            Cycles
-==============================  ======
-MAC pipeline and accumulate     6
-group handoff to normalizer     1
-power and side-lobe search      12
-phase compare                   6
-divider                         17
-square root                     9
-verdict and result              2
-records to the ring writer      2
-total                           55
-==============================  ======
+====================================  ======
+Step                                  Cycles
+====================================  ======
+MAC pipeline to group token           4
+powers of the last group              5
+best lag of the phase                 1
+side-lobe maximum                     5
+side-lobe cross-compare and choice    4
+Ex x Er                               2
+divider, 16 radix-4 stages            16
+square root                           1
+side-lobe quotient                    1
+verdict                               1
+pulse and job records to the ring     2
+total                                 42
+====================================  ======
 
 11. Errors, Aborts and Resets
 =============================

@@ -148,11 +148,60 @@ pulse in the next slot. A suspended exhaustive pulse resumes at the first lag
 group of the phase it was in, and a suspended coarse-fine pulse restarts its
 coarse pass. The cycles it recomputes are charged to its own context.
 
+An abandon drops every pulse of its context held in a slot, including a pulse
+dispatched in the same cycle. A pulse whose last group token has already left
+the correlator is not affected and still produces its result, which saw_ctx
+discards by its ticket when the job was aborted.
+
 ``o_occ_valid`` is high from the first MAC cycle of a pulse to its last,
 including stall cycles and the switch cycles before its first MAC cycle.
 Abandoned pulses produce no result. saw_ctx rewinds its dispatch pointer to
 the oldest unfinished claim of the context, so an abandoned pulse is
 dispatched again.
+
+``o_slot_busy`` holds the running slot in bit 0, the next slot in bit 1 and
+the suspended slot in bit 2. ``o_abandoned_valid`` reports a pulse displaced
+because the suspended slot was taken, and ``o_ref_err_valid`` a reference beat
+that returned with an error. The MAC events are aligned to the cycle in which
+a block sits in the operand register. A group token follows the issue of its
+last block by 5 cycles (``o_end_valid`` plus 4), and a begin token follows the
+header row by one cycle. A freed slot is held for 6 cycles before reuse, so an
+abandon never reaches groups of the previous pulse still in the array. From a
+preemption point to the first MAC cycle of the preempting pulse takes one
+cycle when its window and first phase are ready, and from dispatch to the
+first MAC cycle of an idle correlator takes 9 cycles with a cache hit.
+
+3.4.1 Job Table to Scheduler
+----------------------------
+
+saw_ctx offers each context's next pulse to saw_sched, which picks the pulse
+to dispatch. The signals are listed in the following table.
+
+=====================  ===========  ======  ======================================
+Signal (saw_ctx side)  Type         Dir     Meaning
+=====================  ===========  ======  ======================================
+o_sched_ready[c]       logic        out     context c has a dispatchable pulse
+o_sched_rt[c]          logic        out     its job runs as real-time
+o_sched_last[c]        logic        out     it is the job's last pulse
+o_sched_pulse[c]       pulse_t      out     the pulse, ticket = claim FIFO index
+o_sched_job_end[c]     logic        out     strobe, the job of c has ended
+i_pick_valid           logic        in      strobe, the offer of a context loads
+i_pick_ctx             ctx id       in      that context
+i_offer_valid          logic        in      strobe, the pulse is dispatched
+i_offer_ctx            ctx id       in      its context
+i_demote_valid         logic        in      strobe, the real-time job is demoted
+i_demote_ctx           ctx id       in      its context
+i_rewind_valid         logic        in      strobe, abandon the context's pulses
+i_rewind_ctx           ctx id       in      and replay them from its oldest claim
+=====================  ===========  ======  ======================================
+
+A rewind is carried to saw_xcor as an abandon. saw_ctx releases claims,
+replays pulses or raises a site flush 72 cycles (DRAIN_MAX plus 8) after an
+abandon, so every pulse of the context has left the datapath by then. A
+background pulse in the next slot is evicted, abandoned and replayed, when a
+real-time pulse needs the slot. A blocking real-time job is abandoned when the
+waiting job has waited Q - 24 cycles with its pulse already in the correlator,
+or Q - 64 cycles when it is not yet dispatched.
 
 3.5 Correlator to Reference Presenter and Cache
 -----------------------------------------------

@@ -172,7 +172,18 @@ module saw_xcor_seq
     end
   end
 
-  assign o_disp_ready = !next_valid_r && (|free_vec);
+  // Dispatch stays closed while the sequencer is in reset
+  logic out_of_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_of_reset_r <= 1'b0;
+    end else begin
+      out_of_reset_r <= 1'b1;
+    end
+  end
+
+  assign o_disp_ready = out_of_reset_r && !next_valid_r && (|free_vec);
 
   // An abandon drops every slot of the context, and a pulse offered in the
   // same cycle, so nothing of the context survives it.
