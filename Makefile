@@ -16,7 +16,7 @@ VFLAGS     := --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM \
               -Wno-DECLFILENAME -Wno-PINCONNECTEMPTY \
               --x-assign unique --x-initial unique -O2 -j $(JOBS)
 
-.PHONY: all ci lint elab test test-unit test-top mutants clean $(addprefix test-unit-,$(UNIT_TESTS))
+.PHONY: all ci lint elab test test-unit test-top top-models mutants clean $(addprefix test-unit-,$(UNIT_TESTS))
 
 all: lint elab test
 
@@ -26,7 +26,9 @@ all: lint elab test
 # Every step runs, several at a time, each into its own log. A step named in
 # dv/known_failures.txt is reported as a known failure and does not fail the
 # run, so it stays visible in the log.
-CI_STEPS := lint elab $(addprefix test-unit-,$(UNIT_TESTS)) test-top mutants
+TOP_RUNS  := $(shell MAKEFLAGS= MAKELEVEL= $(MAKE) -s --no-print-directory -f dv/top/top.mk list-ci)
+TOP_STEPS := $(addprefix test-top-,$(subst /,-,$(TOP_RUNS)))
+CI_STEPS  := lint elab $(addprefix test-unit-,$(UNIT_TESTS)) $(TOP_STEPS) mutants
 CI_JOBS  ?= $(shell n=$$(nproc); echo $$(( n > 3 ? n / 2 : 1 )))
 RESULTS  := $(BUILD)/results
 
@@ -43,6 +45,8 @@ ci:
 	[ -z "$$known" ] || echo "ci: known failures, listed in the README:$$known"; \
 	echo "ci: $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
+
+$(addprefix ci-step-,$(TOP_STEPS)): top-models
 
 ci-step-%:
 	@start=$$(date +%s); \
@@ -92,6 +96,12 @@ $(addprefix test-unit-,$(UNIT_TESTS)): test-unit-%:
 
 test-top:
 	@$(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(BUILD)
+
+top-models:
+	@$(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(BUILD) models
+
+test-top-%:
+	@$(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(BUILD) $(subst -,/,$*)
 
 # -----------------------------------------------------------------------------
 # Mutants

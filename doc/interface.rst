@@ -161,8 +161,9 @@ written, counted in CAP_COMMITTED, and given the next value of the port's
 sequence number, which counts committed windows from 0 after reset.
 
 The capture counters wrap at 2^32. TREADY of a port rises one cycle after the
-port is enabled and one cycle after the end of reset, so a beat presented in
-the first cycle after reset is taken in the second. A site reset clears the
+port is enabled. CAP_CTRL resets to 0, so after a global reset a port accepts
+nothing until software enables it, and a beat presented meanwhile is held by
+the source and becomes sample 0. A site reset clears the
 counters and the sequence number of the site's port, cancels its windows in
 flight and holds TREADY low, and leaves the sample index running.
 
@@ -426,12 +427,13 @@ Offset            Name           Access  Reset       Fields
 0x814 + 0x40c     STAT_RHO_SUM   RO      0           sum of RHO over valid pulses, bits 31:0
 0x818 + 0x40c     STAT_RHO_MIN   RO      0xFFFF      [15:0] smallest RHO of a valid pulse
 0x81C + 0x40c     STAT_RHO_MAX   RO      0           [15:0] largest RHO of a valid pulse
-0x820 + 0x40c     STAT_HIST_k    RO      0           k = 0 to 7, pulses whose peak lag lies in
-                                                     -32 + 8k to -25 + 8k
+0x820 + 0x40c     STAT_HIST_k    RO      0           k = 0 to 7, valid pulses whose peak lag
+                                                     lies in -32 + 8k to -25 + 8k
 ================  =============  ======  ==========  ===========================================
 
-A write of TMPL_BASE_HI is held until the next write of TMPL_BASE_LO, which
-installs both halves, increments GEN and raises SWAP_PENDING. A write of
+TMPL_BASE_HI reads back the value written to it, but the base in use changes
+only with the next write of TMPL_BASE_LO, which installs both halves,
+increments GEN and raises SWAP_PENDING. A write of
 TMPL_BASE_LO while SWAP_PENDING is set is answered with SLVERR and changes
 nothing. Software must write the new template to memory before it writes
 TMPL_BASE_LO. A register of the statistics block counts across jobs and is
@@ -666,7 +668,8 @@ A job is aborted when its watchdog expires (status TIMEOUT), or when a fill it
 requested returns an error (status POISONED). The watchdog expires exactly
 WATCHDOG x 1,024 cycles after the job becomes active. An aborted job's pulses are dropped at once, its claims
 are released after its pulses have left the datapath, its context's lines are
-invalidated, a job record with the status and the counts so far is written, the
+invalidated, a job record with the status and the counts so far is written within 128
+cycles of the abort, the
 matching bit of ERR_CAUSE is set, and the pending job of the context becomes
 active. A BAD_DESCRIPTOR descriptor sets ERR_CAUSE.BAD_DESC.
 

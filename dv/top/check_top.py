@@ -1,0 +1,108 @@
+#!/usr/bin/env python3
+# =============================================================================
+# check_top.py : float64 accuracy check of dumped pulse records
+# =============================================================================
+
+import argparse
+import math
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)),
+                                "..", "model"))
+import saw_model as sm  # noqa: E402
+
+RHO_LIMIT = 2.0 ** -12
+
+
+def load_records(path):
+    """Pulse records of the dump as (site, words) pairs."""
+    records = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if len(fields) != 9:
+                raise ValueError("%s:%d: expected 9 fields" % (path, number))
+            site = int(fields[0])
+            words = [int(f, 16) for f in fields[1:]]
+            records.append((site, words))
+    return records
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("rundir")
+    args = parser.parse_args()
+    name = os.path.basename(os.path.normpath(args.rundir))
+
+    try:
+        records = load_records(os.path.join(args.rundir, "records.txt"))
+        data = np.load(os.path.join(args.rundir, "postcheck.npz"))
+        keys = data["keys"]
+        windows = data["windows"]
+        template_ids = data["template_ids"]
+        modes = data["modes"]
+        templates = data["templates"]
+    except (OSError, ValueError, KeyError) as error:
+        print("check_top %s: cannot read the run: %s" % (name, error))
+        return 1
+
+    index = {tuple(int(v) for v in key[:4]): n for n, key in enumerate(keys)}
+    failures = []
+    seen = set()
+    worst = 0.0
+    checked = 0
+    for site, words in records:
+        if words[0] & 0xFF != sm.REC_PULSE:
+            continue
+        fields = sm.record_fields(words)
+        key = (site, fields["CTX"], fields["TAG"], fields["INDEX"])
+        if key not in index:
+            failures.append("record %s has no window" % (key,))
+            continue
+        n = index[key]
+        seen.add(n)
+        template = templates[template_ids[n]]
+        reference = sm.measure_float(windows[n, 0], windows[n, 1],
+                                     template[0], template[1], int(modes[n]))
+        if reference is None or not fields["VALID"]:
+            if (reference is None) != (not fields["VALID"]):
+                failures.append("record %s VALID %d, float64 model %s" % (
+                    key, fields["VALID"], "invalid" if reference is None
+                    else "valid"))
+            continue
+        rho, lag, phase = reference
+        error = abs(fields["RHO"] / sm.RHO_ONE - rho)
+        worst = max(worst, error)
+        checked += 1
+        seen_lag = sm.to_signed(fields["LAG"], 8)
+        if error > RHO_LIMIT:
+            failures.append("record %s RHO %.6f, float64 %.6f" % (
+                key, fields["RHO"] / sm.RHO_ONE, rho))
+        if (seen_lag, fields["PHASE"]) != (lag, phase):
+            failures.append("record %s lag %d phase %d, float64 lag %d "
+                            "phase %d" % (key, seen_lag, fields["PHASE"], lag,
+                                          phase))
+
+    missing = [n for n in range(len(keys)) if keys[n, 4] and n not in seen]
+    for n in missing[:20]:
+        failures.append("no record for %s" % (tuple(int(v) for v in
+                                                    keys[n, :4]),))
+    if len(missing) > 20:
+        failures.append("%d more records missing" % (len(missing) - 20))
+    if checked == 0 and len(keys):
+        failures.append("no valid pulse record to check")
+
+    for failure in failures[:50]:
+        print("check_top %s: FAIL %s" % (name, failure))
+    bits = -math.log2(worst) if worst > 0 else float("inf")
+    print("check_top %s: %d valid pulse records, worst |rho - float64| = "
+          "%.3g (2^-%.1f), %d failed" % (name, checked, worst, bits,
+                                         len(failures)))
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
