@@ -66,8 +66,8 @@ names a context by its site-local index c, from 0 to CTX_PER_SITE - 1.
 ========
 
 All ports are synchronous to ``i_clk``. Inputs are sampled and outputs are
-driven at its rising edge. Every output is driven from a flop, except the
-``ready`` outputs of the AXI4-Stream ports, which are flops too. The ports are
+driven at its rising edge. Every output is driven from a flop, and every ready
+and valid output is also forced low while ``i_rst_n`` is low. The ports are
 listed in the following table.
 
 =====================  ======  ==========================  ==========================================
@@ -208,8 +208,9 @@ occupies no context.
 ----------------------
 
 A completion record is 32 bytes, eight 32-bit words. Bit 31 of w7 is the ring
-phase bit, which is 1 on the first pass through the ring after the ring is
-enabled and flips on every wrap. Every bit not listed is zero. The pulse
+phase bit, which is 1 on the first pass through the ring after a global or
+site reset and flips each time CQ_PROD wraps to 0. A site restarted after a
+site error keeps the phase of its CQ_PROD. Every bit not listed is zero. The pulse
 record is given in the following table.
 
 ======  ======  ============  ====================================================
@@ -343,7 +344,8 @@ accepted.
 The registers are 32 bits wide on an AXI4-Lite slave with a 16-bit address.
 The global window is at 0x0000 and site s has its own 4 KiB window at
 0x1000 x (s + 1). A site window decodes only the state of its own site. An
-address with no register, a site window above NUM_PORTS, and a write with
+address that is not a multiple of 4 names no register. An address with no
+register, a site window above NUM_PORTS, and a write with
 WSTRB other than 0xF are answered with SLVERR and change nothing. An access to a
 site window while that site is in reset is answered with SLVERR, except an
 access to SITE_CTRL. Read-only registers ignore writes and answer OKAY. A read and a
@@ -431,7 +433,8 @@ Offset            Name           Access  Reset       Fields
                                                      lies in -32 + 8k to -25 + 8k
 ================  =============  ======  ==========  ===========================================
 
-TMPL_BASE_HI reads back the value written to it, but the base in use changes
+SITE_STATUS.ERROR is set while ERR_CAUSE is nonzero. TMPL_BASE_HI reads back
+the value written to it, but the base in use changes
 only with the next write of TMPL_BASE_LO, which installs both halves,
 increments GEN and raises SWAP_PENDING. A write of
 TMPL_BASE_LO while SWAP_PENDING is set is answered with SLVERR and changes
@@ -454,7 +457,8 @@ completed. It holds at most one fetched descriptor per site, which is accepted
 as soon as its context has a free job slot and at least two entries of the
 completion ring are neither occupied nor reserved. The last entry is kept for
 pulse records, so job reservations alone can never fill the ring, and CQ_SIZE
-must be at least 3. A site's intake stalls only while the context named by its
+must be at least 3. DQ_CONS counts descriptors read, so after a site error
+every descriptor behind DQ_CONS without a job record was aborted. A site's intake stalls only while the context named by its
 next descriptor is full.
 
 The block writes each completion record at CQ_PROD as one 32-byte write, and
@@ -691,6 +695,10 @@ registers and statistics keep their values, SITE_STATUS.HALTED is set and
 SITE_CTRL.ENABLE is cleared. Writing ENABLE to 1 clears HALTED and restarts
 the rings at the current index values.
 
+SITE_STATUS.IN_RESET is also set during a site-error abort, with the same
+SLVERR rule. While IN_RESET is set, a write of SITE_CTRL ignores ENABLE, and
+RESET turns an abort into a site reset.
+
 No other site loses a segment, a cache line, a claim, a record or more than
 one lag group of correlator time to a job abort, a site reset or a site error.
 
@@ -713,5 +721,6 @@ statistics update and register read        the read returns the value before the
 completion write and CQ_PROD               CQ_PROD and the interrupt change only after the
                                            write response returns
 AXI4-Lite read and write in one cycle      the write is applied first
+hardware set and W1C clear of one bit      the bit stays set
 reservations of several sites              independent, each site has its own count
 =========================================  ====================================================

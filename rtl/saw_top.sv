@@ -690,10 +690,8 @@ module saw_top
       site_clean[site] = ctx_site_quiet[site] && site_flushed[site]
                          && tc_site_clean[site] && q_site_quiet[site];
       err_set[site]    = {err_bad_desc[site], err_poison[site], err_timeout[site],
-                          site_err_valid && (site_err_site == SITE_W'(site))
-                          && (site_err_code == 2'd2),
-                          site_err_valid && (site_err_site == SITE_W'(site))
-                          && (site_err_code == 2'd1)};
+                          (site_err_valid && (site_err_site == SITE_W'(site)))
+                          ? site_err_code : 2'b00};
     end
   end
 
