@@ -440,7 +440,9 @@ increments GEN and raises SWAP_PENDING. A write of
 TMPL_BASE_LO while SWAP_PENDING is set is answered with SLVERR and changes
 nothing. Software must write the new template to memory before it writes
 TMPL_BASE_LO. A register of the statistics block counts across jobs and is
-cleared by a site reset.
+cleared by a site reset. It counts every result produced for the context,
+including a result of a job that is aborted afterwards, and a result that
+meets the site reset in its arrival cycle or the next one is not counted.
 
 7. Rings and Interrupts
 =======================
@@ -520,8 +522,10 @@ A real-time job preempts background work at the next lag-group boundary when
 its site's deficit is above -Q. The preempted pulse is suspended and later
 resumes at the first lag group of the phase it was in (exhaustive) or at the
 start of its coarse pass (coarse-then-fine), and produces the result of an
-unpreempted run. A running real-time job is not preempted by another, and sites
-with real-time work take turns round robin at job boundaries.
+unpreempted run. A running real-time job is not preempted by another. A
+real-time job holds the real-time turn only while it has a ready pulse, so
+while it waits for its next window another site's ready real-time job may run,
+and sites with real-time work take turns round robin.
 
 A real-time job that waits behind another site's real-time job must see its
 first MAC cycle within Q cycles of becoming ready. That limit restarts whenever
@@ -529,9 +533,11 @@ a real-time job ahead of it finishes. When the limit would otherwise be
 missed, the running real-time job is abandoned at once, its partial pulse is
 discarded and rerun later, and it continues as background work with RT_OVERRUN.
 A real-time job that has occupied the correlator for Q cycles is demoted in the
-same way, even when nothing waits. A job admitted as real-time with a resident
-template is never abandoned or demoted when at most one other site has
-real-time work.
+same way, even when nothing waits. Its occupancy counts the cycles in which its
+pulses occupy the correlator, switch, stall and recompute cycles included, and
+never the time spent waiting for windows. A job admitted as real-time with a
+resident template is never abandoned or demoted when at most one other site
+has real-time work.
 
 The switch from a preemption point to the first MAC cycle of the new pulse
 takes at most 16 cycles when its template is resident and its window has been
@@ -651,8 +657,9 @@ divider, 16 radix-4 stages            16
 square root                           1
 side-lobe quotient                    1
 verdict                               1
+statistics                            2
 pulse and job records to the ring     2
-total                                 42
+total                                 44
 ====================================  ======
 
 11. Errors, Aborts and Resets

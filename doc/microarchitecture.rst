@@ -17,6 +17,7 @@ saw_seg    1          window buffer, free list, reserve and quota, references
 saw_xcor   1          16 x 8 complex MAC array, window slots, lag-group sequencer
 saw_frac   1          reference phase buffers, template addressing
 saw_norm   1          energies, powers, peak and side-lobe search, divide, root
+saw_stat   1          per-context statistics on the result path
 saw_tc     1          template cache, Selfish-LRU replacement, MSHRs, AXI4 fills
 saw_ctx    1          job table, window claims, records, watchdog
 saw_sched  1          deficit round robin, dispatch, real-time preemption
@@ -282,7 +283,12 @@ coarse group token.
 ---------------------------
 
 saw_norm emits one ``result_t`` per completed pulse on the strobe
-``o_res_valid``. saw_ctx takes it in that cycle. saw_ctx then releases the
+``o_res_valid``. saw_stat applies it to the context's statistics and passes
+it on unchanged exactly 2 cycles later, with the update already visible, so
+a job record can never overtake its statistics. saw_ctx takes it in that
+cycle. saw_regs reads the statistics through a port that answers one cycle
+after the request (``i_rd_ctx``, ``i_rd_word`` from 0 for STAT_PULSES to 15
+for STAT_HIST_7), and clears a site's statistics while a site reset runs. saw_ctx then releases the
 claim and forms the pulse record and, for the last pulse of a job, the job
 record.
 

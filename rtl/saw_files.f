@@ -30,6 +30,7 @@ rtl/units/saw_regs.sv
 rtl/units/saw_regs_site.sv
 rtl/units/saw_sched.sv
 rtl/units/saw_seg.sv
+rtl/units/saw_stat.sv
 rtl/units/saw_tc.sv
 rtl/units/saw_tc_lookup.sv
 rtl/units/saw_tc_maint.sv

@@ -5,255 +5,262 @@
 module saw_top
   import saw_pkg::*;
 (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
     // Capture streams
-    input  logic [NUM_PORTS-1:0]                 i_cap_tvalid,
-    output logic [NUM_PORTS-1:0]                 o_cap_tready,
-    input  logic [NUM_PORTS-1:0][TDATA_W-1:0]    i_cap_tdata,
+    input  logic [NUM_PORTS-1:0]              i_cap_tvalid,
+    output logic [NUM_PORTS-1:0]              o_cap_tready,
+    input  logic [NUM_PORTS-1:0][TDATA_W-1:0] i_cap_tdata,
 
     // Register slave
-    input  logic                                 i_axil_awvalid,
-    output logic                                 o_axil_awready,
-    input  logic [AXIL_ADDR_W-1:0]               i_axil_awaddr,
-    input  logic                                 i_axil_wvalid,
-    output logic                                 o_axil_wready,
-    input  logic [AXIL_DATA_W-1:0]               i_axil_wdata,
-    input  logic [AXIL_DATA_W/8-1:0]             i_axil_wstrb,
-    output logic                                 o_axil_bvalid,
-    input  logic                                 i_axil_bready,
-    output logic [1:0]                           o_axil_bresp,
-    input  logic                                 i_axil_arvalid,
-    output logic                                 o_axil_arready,
-    input  logic [AXIL_ADDR_W-1:0]               i_axil_araddr,
-    output logic                                 o_axil_rvalid,
-    input  logic                                 i_axil_rready,
-    output logic [AXIL_DATA_W-1:0]               o_axil_rdata,
-    output logic [1:0]                           o_axil_rresp,
+    input  logic                     i_axil_awvalid,
+    output logic                     o_axil_awready,
+    input  logic [  AXIL_ADDR_W-1:0] i_axil_awaddr,
+    input  logic                     i_axil_wvalid,
+    output logic                     o_axil_wready,
+    input  logic [  AXIL_DATA_W-1:0] i_axil_wdata,
+    input  logic [AXIL_DATA_W/8-1:0] i_axil_wstrb,
+    output logic                     o_axil_bvalid,
+    input  logic                     i_axil_bready,
+    output logic [              1:0] o_axil_bresp,
+    input  logic                     i_axil_arvalid,
+    output logic                     o_axil_arready,
+    input  logic [  AXIL_ADDR_W-1:0] i_axil_araddr,
+    output logic                     o_axil_rvalid,
+    input  logic                     i_axil_rready,
+    output logic [  AXIL_DATA_W-1:0] o_axil_rdata,
+    output logic [              1:0] o_axil_rresp,
 
     // Ring master
-    output logic                                 o_mq_awvalid,
-    input  logic                                 i_mq_awready,
-    output logic [QM_ID_W-1:0]                   o_mq_awid,
-    output logic [AXI_ADDR_W-1:0]                o_mq_awaddr,
-    output logic [7:0]                           o_mq_awlen,
-    output logic [2:0]                           o_mq_awsize,
-    output logic [1:0]                           o_mq_awburst,
-    output logic                                 o_mq_wvalid,
-    input  logic                                 i_mq_wready,
-    output logic [AXI_DATA_W-1:0]                o_mq_wdata,
-    output logic [AXI_STRB_W-1:0]                o_mq_wstrb,
-    output logic                                 o_mq_wlast,
-    input  logic                                 i_mq_bvalid,
-    output logic                                 o_mq_bready,
-    input  logic [QM_ID_W-1:0]                   i_mq_bid,
-    input  logic [1:0]                           i_mq_bresp,
-    output logic                                 o_mq_arvalid,
-    input  logic                                 i_mq_arready,
-    output logic [QM_ID_W-1:0]                   o_mq_arid,
-    output logic [AXI_ADDR_W-1:0]                o_mq_araddr,
-    output logic [7:0]                           o_mq_arlen,
-    output logic [2:0]                           o_mq_arsize,
-    output logic [1:0]                           o_mq_arburst,
-    input  logic                                 i_mq_rvalid,
-    output logic                                 o_mq_rready,
-    input  logic [QM_ID_W-1:0]                   i_mq_rid,
-    input  logic [AXI_DATA_W-1:0]                i_mq_rdata,
-    input  logic [1:0]                           i_mq_rresp,
-    input  logic                                 i_mq_rlast,
+    output logic                  o_mq_awvalid,
+    input  logic                  i_mq_awready,
+    output logic [   QM_ID_W-1:0] o_mq_awid,
+    output logic [AXI_ADDR_W-1:0] o_mq_awaddr,
+    output logic [           7:0] o_mq_awlen,
+    output logic [           2:0] o_mq_awsize,
+    output logic [           1:0] o_mq_awburst,
+    output logic                  o_mq_wvalid,
+    input  logic                  i_mq_wready,
+    output logic [AXI_DATA_W-1:0] o_mq_wdata,
+    output logic [AXI_STRB_W-1:0] o_mq_wstrb,
+    output logic                  o_mq_wlast,
+    input  logic                  i_mq_bvalid,
+    output logic                  o_mq_bready,
+    input  logic [   QM_ID_W-1:0] i_mq_bid,
+    input  logic [           1:0] i_mq_bresp,
+    output logic                  o_mq_arvalid,
+    input  logic                  i_mq_arready,
+    output logic [   QM_ID_W-1:0] o_mq_arid,
+    output logic [AXI_ADDR_W-1:0] o_mq_araddr,
+    output logic [           7:0] o_mq_arlen,
+    output logic [           2:0] o_mq_arsize,
+    output logic [           1:0] o_mq_arburst,
+    input  logic                  i_mq_rvalid,
+    output logic                  o_mq_rready,
+    input  logic [   QM_ID_W-1:0] i_mq_rid,
+    input  logic [AXI_DATA_W-1:0] i_mq_rdata,
+    input  logic [           1:0] i_mq_rresp,
+    input  logic                  i_mq_rlast,
 
     // Template master
-    output logic                                 o_mt_arvalid,
-    input  logic                                 i_mt_arready,
-    output logic [TC_ID_W-1:0]                   o_mt_arid,
-    output logic [AXI_ADDR_W-1:0]                o_mt_araddr,
-    output logic [7:0]                           o_mt_arlen,
-    output logic [2:0]                           o_mt_arsize,
-    output logic [1:0]                           o_mt_arburst,
-    input  logic                                 i_mt_rvalid,
-    output logic                                 o_mt_rready,
-    input  logic [TC_ID_W-1:0]                   i_mt_rid,
-    input  logic [AXI_DATA_W-1:0]                i_mt_rdata,
-    input  logic [1:0]                           i_mt_rresp,
-    input  logic                                 i_mt_rlast,
+    output logic                  o_mt_arvalid,
+    input  logic                  i_mt_arready,
+    output logic [   TC_ID_W-1:0] o_mt_arid,
+    output logic [AXI_ADDR_W-1:0] o_mt_araddr,
+    output logic [           7:0] o_mt_arlen,
+    output logic [           2:0] o_mt_arsize,
+    output logic [           1:0] o_mt_arburst,
+    input  logic                  i_mt_rvalid,
+    output logic                  o_mt_rready,
+    input  logic [   TC_ID_W-1:0] i_mt_rid,
+    input  logic [AXI_DATA_W-1:0] i_mt_rdata,
+    input  logic [           1:0] i_mt_rresp,
+    input  logic                  i_mt_rlast,
 
     // Interrupts
-    output logic [NUM_SITES-1:0]                 o_irq
+    output logic [NUM_SITES-1:0] o_irq
 );
 
   // ===========================================================================
   // Interconnect
   // ===========================================================================
   localparam int unsigned NUM_SLOTS = 3;
-  localparam int unsigned RING_W    = 16;
-  localparam int unsigned ERR_W     = 5;
+  localparam int unsigned RING_W = 16;
+  localparam int unsigned ERR_W = 5;
 
   // Registers
-  logic                   global_enable;
+  logic                          global_enable;
   // The job table stamps records with the low half of the cycle counter
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [           63:0] cycle;
+  logic        [           63:0] cycle;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [            7:0] weight         [NUM_SITES];
-  logic [  SEG_CNT_W-1:0] reserve        [NUM_SITES];
-  logic [  SEG_CNT_W-1:0] quota          [NUM_SITES];
-  logic [  SEG_CNT_W-1:0] seg_free;
-  logic [  SEG_CNT_W-1:0] seg_used       [NUM_SITES];
-  cap_cfg_t               cap_cfg        [NUM_PORTS];
-  cap_cnt_t               cap_cnt        [NUM_PORTS];
-  ctx_cfg_t               ctx_cfg        [NUM_CTX];
-  logic                   swap_valid;
-  logic [      CTX_W-1:0] swap_ctx;
-  line_addr_t             swap_old_base;
-  logic [    NUM_CTX-1:0] swap_pending;
-  logic [    NUM_CTX-1:0] job_active;
-  logic [    NUM_CTX-1:0] job_pending;
-  logic [           15:0] overrun_count  [NUM_CTX];
-  logic [  NUM_SITES-1:0] site_enable;
-  logic [  NUM_SITES-1:0] site_rst;
-  logic [  NUM_SITES-1:0] site_keep;
-  logic [  NUM_SITES-1:0] site_clean;
-  logic [      ERR_W-1:0] err_set        [NUM_SITES];
-  addr_t                  dq_base        [NUM_SITES];
-  logic [     RING_W-1:0] dq_size        [NUM_SITES];
-  logic [     RING_W-1:0] dq_prod        [NUM_SITES];
-  logic [     RING_W-1:0] dq_cons        [NUM_SITES];
-  addr_t                  cq_base        [NUM_SITES];
-  logic [     RING_W-1:0] cq_size        [NUM_SITES];
-  logic [     RING_W-1:0] cq_cons        [NUM_SITES];
-  logic [     RING_W-1:0] cq_prod        [NUM_SITES];
-  logic [  NUM_SITES-1:0] cpl_posted;
+  logic        [            7:0] weight             [NUM_SITES];
+  logic        [  SEG_CNT_W-1:0] reserve            [NUM_SITES];
+  logic        [  SEG_CNT_W-1:0] quota              [NUM_SITES];
+  logic        [  SEG_CNT_W-1:0] seg_free;
+  logic        [  SEG_CNT_W-1:0] seg_used           [NUM_SITES];
+  cap_cfg_t                      cap_cfg            [NUM_PORTS];
+  cap_cnt_t                      cap_cnt            [NUM_PORTS];
+  ctx_cfg_t                      ctx_cfg            [  NUM_CTX];
+  logic                          swap_valid;
+  logic        [      CTX_W-1:0] swap_ctx;
+  line_addr_t                    swap_old_base;
+  logic        [    NUM_CTX-1:0] swap_pending;
+  logic        [    NUM_CTX-1:0] job_active;
+  logic        [    NUM_CTX-1:0] job_pending;
+  logic        [           15:0] overrun_count      [  NUM_CTX];
+  logic        [  NUM_SITES-1:0] site_enable;
+  logic        [  NUM_SITES-1:0] site_rst;
+  logic        [  NUM_SITES-1:0] site_keep;
+  logic        [  NUM_SITES-1:0] site_clean;
+  logic        [      ERR_W-1:0] err_set            [NUM_SITES];
+  addr_t                         dq_base            [NUM_SITES];
+  logic        [     RING_W-1:0] dq_size            [NUM_SITES];
+  logic        [     RING_W-1:0] dq_prod            [NUM_SITES];
+  logic        [     RING_W-1:0] dq_cons            [NUM_SITES];
+  addr_t                         cq_base            [NUM_SITES];
+  logic        [     RING_W-1:0] cq_size            [NUM_SITES];
+  logic        [     RING_W-1:0] cq_cons            [NUM_SITES];
+  logic        [     RING_W-1:0] cq_prod            [NUM_SITES];
+  logic        [  NUM_SITES-1:0] cpl_posted;
 
   // Capture and window buffer
-  logic [  NUM_PORTS-1:0] alloc_req;
-  logic [  NUM_PORTS-1:0] alloc_ack;
-  logic [  NUM_PORTS-1:0] alloc_ok;
-  seg_id_t                alloc_seg      [NUM_PORTS];
-  logic [  NUM_PORTS-1:0] wr_valid;
-  logic [  NUM_PORTS-1:0] wr_ready;
-  seg_wr_t                wr             [NUM_PORTS];
-  logic                   commit_valid;
-  commit_t                commit;
-  logic                   claim_valid;
-  claim_t                 claim;
-  logic                   release_valid;
-  seg_id_t                release_seg;
-  logic                   ld_valid;
-  seg_rd_t                ld;
-  logic                   ld_data_valid;
-  row_t                   ld_data;
-  logic [  NUM_SITES-1:0] site_flush;
-  logic [  NUM_SITES-1:0] site_flushed;
+  logic        [  NUM_PORTS-1:0] alloc_req;
+  logic        [  NUM_PORTS-1:0] alloc_ack;
+  logic        [  NUM_PORTS-1:0] alloc_ok;
+  seg_id_t                       alloc_seg          [NUM_PORTS];
+  logic        [  NUM_PORTS-1:0] wr_valid;
+  logic        [  NUM_PORTS-1:0] wr_ready;
+  seg_wr_t                       wr                 [NUM_PORTS];
+  logic                          commit_valid;
+  commit_t                       commit;
+  logic                          claim_valid;
+  claim_t                        claim;
+  logic                          release_valid;
+  seg_id_t                       release_seg;
+  logic                          ld_valid;
+  seg_rd_t                       ld;
+  logic                          ld_data_valid;
+  row_t                          ld_data;
+  logic        [  NUM_SITES-1:0] site_flush;
+  logic        [  NUM_SITES-1:0] site_flushed;
 
   // Dispatch and correlator events
-  logic                   disp_valid;
-  logic                   disp_ready;
-  pulse_t                 disp;
-  logic                   abandon_valid;
-  logic [      CTX_W-1:0] abandon_ctx;
-  logic                   occ_valid;
-  logic [      CTX_W-1:0] occ_ctx;
-  logic                   start_valid;
-  logic [      CTX_W-1:0] start_ctx;
-  logic                   end_valid;
-  logic [      CTX_W-1:0] end_ctx;
+  logic                          disp_valid;
+  logic                          disp_ready;
+  pulse_t                        disp;
+  logic                          abandon_valid;
+  logic        [      CTX_W-1:0] abandon_ctx;
+  logic                          occ_valid;
+  logic        [      CTX_W-1:0] occ_ctx;
+  logic                          start_valid;
+  logic        [      CTX_W-1:0] start_ctx;
+  logic                          end_valid;
+  logic        [      CTX_W-1:0] end_ctx;
   // Boundary and slot state are observed by the assertions below only
-  logic                   boundary;
-  logic [            2:0] slot_busy;
-  logic                   abandoned_valid;
-  logic [      CTX_W-1:0] abandoned_ctx;
+  logic                          boundary;
+  logic        [            2:0] slot_busy;
+  logic                          abandoned_valid;
+  logic        [      CTX_W-1:0] abandoned_ctx;
   // Reference errors reach the job table through the cache's poison strobe,
   // so the correlator's own report is only checked here.
-  logic                   ref_err_valid;
-  logic [      CTX_W-1:0] ref_err_ctx;
+  logic                          ref_err_valid;
+  logic        [      CTX_W-1:0] ref_err_ctx;
 
   // Scheduler and job table
-  logic [    NUM_CTX-1:0] sched_ready;
-  logic [    NUM_CTX-1:0] sched_rt;
-  logic [    NUM_CTX-1:0] sched_last;
-  pulse_t                 sched_pulse    [NUM_CTX];
-  logic [    NUM_CTX-1:0] sched_job_end;
-  logic                   pick_valid;
-  logic [      CTX_W-1:0] pick_ctx;
-  logic                   offer_valid;
-  logic [      CTX_W-1:0] offer_ctx;
-  logic                   demote_valid;
-  logic [      CTX_W-1:0] demote_ctx;
-  logic                   rewind_valid;
-  logic [      CTX_W-1:0] rewind_ctx;
+  logic        [    NUM_CTX-1:0] sched_ready;
+  logic        [    NUM_CTX-1:0] sched_rt;
+  logic        [    NUM_CTX-1:0] sched_last;
+  pulse_t                        sched_pulse        [  NUM_CTX];
+  logic        [    NUM_CTX-1:0] sched_job_end;
+  logic                          pick_valid;
+  logic        [      CTX_W-1:0] pick_ctx;
+  logic                          offer_valid;
+  logic        [      CTX_W-1:0] offer_ctx;
+  logic                          demote_valid;
+  logic        [      CTX_W-1:0] demote_ctx;
+  logic                          rewind_valid;
+  logic        [      CTX_W-1:0] rewind_ctx;
 
   // Correlator and reference presenter
-  logic [      CTX_W-1:0] frac_slot_ctx  [NUM_SLOTS];
-  logic [  NUM_SLOTS-1:0] frac_slot_release;
-  logic                   frac_target_valid;
-  logic                   frac_target_urgent;
-  slot_t                  frac_target_slot;
-  logic [    PHASE_W-1:0] frac_target_phase;
-  logic                   frac_switch_valid;
-  slot_t                  frac_switch_slot;
-  logic [    PHASE_W-1:0] frac_switch_phase;
-  logic                   frac_stop;
-  logic                   frac_advance;
-  logic                   frac_issue_valid;
-  logic                   frac_issue_final;
-  logic [     WROW_W-1:0] frac_beat_index;
-  logic                   frac_beat_full;
-  beat_t                  frac_beat;
-  logic                   frac_switch_ready;
-  logic [  NUM_SLOTS-1:0] frac_slot_latched;
-  line_addr_t             frac_slot_base [NUM_SLOTS];
-  gen_t                   frac_slot_gen  [NUM_SLOTS];
-  logic                   frac_err_valid;
-  slot_t                  frac_err_slot;
+  logic        [      CTX_W-1:0] frac_slot_ctx      [NUM_SLOTS];
+  logic        [  NUM_SLOTS-1:0] frac_slot_release;
+  logic                          frac_target_valid;
+  logic                          frac_target_urgent;
+  slot_t                         frac_target_slot;
+  logic        [    PHASE_W-1:0] frac_target_phase;
+  logic                          frac_switch_valid;
+  slot_t                         frac_switch_slot;
+  logic        [    PHASE_W-1:0] frac_switch_phase;
+  logic                          frac_stop;
+  logic                          frac_advance;
+  logic                          frac_issue_valid;
+  logic                          frac_issue_final;
+  logic        [     WROW_W-1:0] frac_beat_index;
+  logic                          frac_beat_full;
+  beat_t                         frac_beat;
+  logic                          frac_switch_ready;
+  logic        [  NUM_SLOTS-1:0] frac_slot_latched;
+  line_addr_t                    frac_slot_base     [NUM_SLOTS];
+  gen_t                          frac_slot_gen      [NUM_SLOTS];
+  logic                          frac_err_valid;
+  slot_t                         frac_err_slot;
 
   // Normalizer
-  logic                   begin_valid;
-  norm_begin_t            begin_token;
-  logic                   win_valid;
-  norm_win_t              win_token;
-  logic                   ref_valid;
-  norm_ref_t              ref_token;
-  logic                   group_valid;
-  norm_group_t            group_token;
-  logic                   norm_abandon_valid;
-  slot_t                  norm_abandon_slot;
-  logic                   lc_valid;
-  slot_t                  lc_slot;
-  lag_t                   lc;
-  logic                   res_valid;
-  result_t                res;
+  logic                          begin_valid;
+  norm_begin_t                   begin_token;
+  logic                          win_valid;
+  norm_win_t                     win_token;
+  logic                          ref_valid;
+  norm_ref_t                     ref_token;
+  logic                          group_valid;
+  norm_group_t                   group_token;
+  logic                          norm_abandon_valid;
+  slot_t                         norm_abandon_slot;
+  logic                          lc_valid;
+  slot_t                         lc_slot;
+  lag_t                          lc;
+  logic                          res_valid;
+  result_t                       res;
+  logic                          stat_res_valid;
+  result_t                       stat_res;
+  logic                          stat_rd_valid;
+  logic        [      CTX_W-1:0] stat_rd_ctx;
+  logic        [            3:0] stat_rd_word;
+  logic        [AXIL_DATA_W-1:0] stat_rd_data;
+  logic        [  NUM_SITES-1:0] stat_clear;
 
   // Template cache
-  logic                   tc_rd_valid;
-  logic                   tc_rd_ready;
-  tc_req_t                tc_rd;
-  logic                   tc_rsp_valid;
-  tc_rsp_t                tc_rsp;
-  logic                   maint_valid;
-  logic                   maint_ready;
-  tc_maint_t              maint;
-  logic                   poison_valid;
-  logic [    NUM_CTX-1:0] poison_ctx;
-  logic [  NUM_SITES-1:0] tc_site_clean;
+  logic                          tc_rd_valid;
+  logic                          tc_rd_ready;
+  tc_req_t                       tc_rd;
+  logic                          tc_rsp_valid;
+  tc_rsp_t                       tc_rsp;
+  logic                          maint_valid;
+  logic                          maint_ready;
+  tc_maint_t                     maint;
+  logic                          poison_valid;
+  logic        [    NUM_CTX-1:0] poison_ctx;
+  logic        [  NUM_SITES-1:0] tc_site_clean;
 
   // Rings
-  logic [  NUM_SITES-1:0] desc_valid;
-  logic [  NUM_SITES-1:0] desc_ready;
-  logic [      REC_W-1:0] desc           [NUM_SITES];
-  logic                   cpl_valid;
-  logic                   cpl_ready;
-  cpl_t                   cpl;
-  logic [            1:0] cpl_reserve    [NUM_SITES];
-  logic [     RING_W-1:0] cpl_credit     [NUM_SITES];
-  logic                   site_err_valid;
-  logic [     SITE_W-1:0] site_err_site;
-  logic [            1:0] site_err_code;
-  logic [  NUM_SITES-1:0] ctx_site_quiet;
-  logic [  NUM_SITES-1:0] q_site_quiet;
-  logic [  NUM_SITES-1:0] err_timeout;
-  logic [  NUM_SITES-1:0] err_poison;
-  logic [  NUM_SITES-1:0] err_bad_desc;
+  logic        [  NUM_SITES-1:0] desc_valid;
+  logic        [  NUM_SITES-1:0] desc_ready;
+  logic        [      REC_W-1:0] desc               [NUM_SITES];
+  logic                          cpl_valid;
+  logic                          cpl_ready;
+  cpl_t                          cpl;
+  logic        [            1:0] cpl_reserve        [NUM_SITES];
+  logic        [     RING_W-1:0] cpl_credit         [NUM_SITES];
+  logic                          site_err_valid;
+  logic        [     SITE_W-1:0] site_err_site;
+  logic        [            1:0] site_err_code;
+  logic        [  NUM_SITES-1:0] ctx_site_quiet;
+  logic        [  NUM_SITES-1:0] q_site_quiet;
+  logic        [  NUM_SITES-1:0] err_timeout;
+  logic        [  NUM_SITES-1:0] err_poison;
+  logic        [  NUM_SITES-1:0] err_bad_desc;
 
   // ===========================================================================
   // Capture ports
@@ -431,6 +438,23 @@ module saw_top
   );
 
   // ===========================================================================
+  // Statistics
+  // ===========================================================================
+  saw_stat u_stat (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_res_valid (res_valid),
+      .i_res       (res),
+      .o_res_valid (stat_res_valid),
+      .o_res       (stat_res),
+      .i_rd_valid  (stat_rd_valid),
+      .i_rd_ctx    (stat_rd_ctx),
+      .i_rd_word   (stat_rd_word),
+      .o_rd_data   (stat_rd_data),
+      .i_site_clear(stat_clear)
+  );
+
+  // ===========================================================================
   // Template cache
   // ===========================================================================
   saw_tc u_tc (
@@ -509,8 +533,8 @@ module saw_top
       .o_abandon_ctx    (abandon_ctx),
       .i_abandoned_valid(abandoned_valid),
       .i_abandoned_ctx  (abandoned_ctx),
-      .i_res_valid      (res_valid),
-      .i_res            (res),
+      .i_res_valid      (stat_res_valid),
+      .i_res            (stat_res),
       .o_maint_valid    (maint_valid),
       .i_maint_ready    (maint_ready),
       .o_maint          (maint),
@@ -679,7 +703,12 @@ module saw_top
       .o_cq_cons      (cq_cons),
       .i_cq_prod      (cq_prod),
       .i_cpl_posted   (cpl_posted),
-      .o_irq          (o_irq)
+      .o_irq          (o_irq),
+      .o_stat_rd_valid(stat_rd_valid),
+      .o_stat_rd_ctx  (stat_rd_ctx),
+      .o_stat_rd_word (stat_rd_word),
+      .i_stat_rd_data (stat_rd_data),
+      .o_stat_clear   (stat_clear)
   );
 
   // ===========================================================================
@@ -689,9 +718,12 @@ module saw_top
     for (int site = 0; site < NUM_SITES; site++) begin
       site_clean[site] = ctx_site_quiet[site] && site_flushed[site]
                          && tc_site_clean[site] && q_site_quiet[site];
-      err_set[site]    = {err_bad_desc[site], err_poison[site], err_timeout[site],
-                          (site_err_valid && (site_err_site == SITE_W'(site)))
-                          ? site_err_code : 2'b00};
+      err_set[site] = {
+        err_bad_desc[site],
+        err_poison[site],
+        err_timeout[site],
+        (site_err_valid && (site_err_site == SITE_W'(site))) ? site_err_code : 2'b00
+      };
     end
   end
 
@@ -700,12 +732,12 @@ module saw_top
   // ===========================================================================
 `ifndef SYNTHESIS
   a_start_occupied :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   start_valid |-> occ_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_valid |-> occ_valid);
 
   a_events_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !$isunknown({boundary, slot_busy, ref_err_valid}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {boundary, slot_busy, ref_err_valid}
+  ));
 
   a_ref_err_context :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

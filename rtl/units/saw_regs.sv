@@ -73,7 +73,14 @@ module saw_regs
     output logic  [   RING_W-1:0] o_cq_cons   [NUM_SITES],
     input  logic  [   RING_W-1:0] i_cq_prod   [NUM_SITES],
     input  logic  [NUM_SITES-1:0] i_cpl_posted,
-    output logic  [NUM_SITES-1:0] o_irq
+    output logic  [NUM_SITES-1:0] o_irq,
+
+    // Statistics
+    output logic                   o_stat_rd_valid,
+    output logic [      CTX_W-1:0] o_stat_rd_ctx,
+    output logic [            3:0] o_stat_rd_word,
+    input  logic [AXIL_DATA_W-1:0] i_stat_rd_data,
+    output logic [  NUM_SITES-1:0] o_stat_clear
 );
 
   // ---------------------------------------------------------------------------
@@ -187,6 +194,9 @@ module saw_regs
   logic                         ar_fire;
   logic                         wr_apply;
   logic                         rd_go;
+  logic                         ar_aged_r;
+  logic                         wr_stat;
+  logic                         rd_stat;
 
   // Global registers
   logic                         enable_r;
@@ -237,7 +247,7 @@ module saw_regs
   assign w_fire   = i_axil_wvalid && o_axil_wready;
   assign ar_fire  = i_axil_arvalid && o_axil_arready;
   assign wr_apply = aw_held_r && w_held_r;
-  assign rd_go    = ar_held_r && !wr_apply;
+  assign rd_go    = ar_held_r && !wr_apply && (!rd_stat || ar_aged_r);
 
   always_comb begin
     aw_held_nxt = (aw_held_r || aw_fire) && !wr_apply;
@@ -257,6 +267,7 @@ module saw_regs
       ar_held_r <= 1'b0;
       bvalid_r  <= 1'b0;
       rvalid_r  <= 1'b0;
+      ar_aged_r <= 1'b0;
     end else begin
       awready_r <= !aw_held_nxt && !bvalid_nxt;
       wready_r  <= !w_held_nxt && !bvalid_nxt;
@@ -266,6 +277,7 @@ module saw_regs
       ar_held_r <= ar_held_nxt;
       bvalid_r  <= bvalid_nxt;
       rvalid_r  <= rvalid_nxt;
+      ar_aged_r <= ar_held_r && !rd_go;
     end
   end
 
@@ -321,10 +333,32 @@ module saw_regs
     end
     for (int s = 0; s < NUM_SITES; s++) begin
       if (wr_win == WIN_W'(s + 1)) begin
-        wr_err        = !wr_strb_ok || site_wr_err[s] || wr_unaligned;
-        site_wr_en[s] = wr_apply && wr_strb_ok && !wr_unaligned;
+        if (wr_stat) begin
+          wr_err = !wr_strb_ok || wr_unaligned || o_site_rst[s];
+        end else begin
+          wr_err        = !wr_strb_ok || site_wr_err[s] || wr_unaligned;
+          site_wr_en[s] = wr_apply && wr_strb_ok && !wr_unaligned;
+        end
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Statistics window
+  // ---------------------------------------------------------------------------
+  // The statistics block answers one cycle after its read request, so a read
+  // of it is held one cycle longer. The request follows the held address in
+  // every cycle, and the data of the second held cycle is taken.
+  assign wr_stat = aw_addr_r[OFS_W-1] && (32'(aw_addr_r[OFS_W-2:6]) < CTX_PER_SITE);
+  assign rd_stat = ar_addr_r[OFS_W-1] && (32'(ar_addr_r[OFS_W-2:6]) < CTX_PER_SITE)
+      && (rd_win != '0) && (32'(rd_win) <= NUM_SITES);
+
+  assign o_stat_rd_valid = ar_held_r && rd_stat;
+  assign o_stat_rd_ctx = CTX_W'(32'(rd_win - 1'b1) * CTX_PER_SITE + 32'(ar_addr_r[OFS_W-2:6]));
+  assign o_stat_rd_word = ar_addr_r[5:2];
+
+  for (genvar s = 0; s < NUM_SITES; s++) begin : g_stat_clear
+    assign o_stat_clear[s] = o_site_rst[s] && !o_site_keep[s];
   end
 
   // ---------------------------------------------------------------------------
@@ -415,8 +449,13 @@ module saw_regs
     end
     for (int s = 0; s < NUM_SITES; s++) begin
       if (rd_win == WIN_W'(s + 1)) begin
-        rd_err  = site_rd_err[s] || rd_unaligned;
-        rd_data = site_rd_data[s];
+        if (rd_stat) begin
+          rd_err  = rd_unaligned || o_site_rst[s];
+          rd_data = i_stat_rd_data;
+        end else begin
+          rd_err  = site_rd_err[s] || rd_unaligned;
+          rd_data = site_rd_data[s];
+        end
       end
     end
   end

@@ -76,6 +76,22 @@ module tb_regs;
   logic       [        NSITE-1:0] cpl_posted;
   logic       [        NSITE-1:0] irq;
 
+  // Statistics block stand-in: answers a fixed function of context and word
+  // one cycle after the request, like the statistics unit's read port.
+  logic                   stat_rd_valid;
+  logic [      CTX_W-1:0] stat_rd_ctx;
+  logic [            3:0] stat_rd_word;
+  logic [AXIL_DATA_W-1:0] stat_rd_data;
+  logic [        NSITE-1:0] stat_clear;
+
+  function automatic logic [31:0] stat_value(input int ctx, input int word);
+    return 32'hC0DE_0000 ^ (ctx << 8) ^ (word << 2) ^ (ctx * 32'h9E37);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    stat_rd_data <= stat_rd_valid ? stat_value(int'(stat_rd_ctx), int'(stat_rd_word)) : 32'hDEAD_BEEF;
+  end
+
   saw_regs dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
@@ -127,7 +143,12 @@ module tb_regs;
       .o_cq_cons      (cq_cons),
       .i_cq_prod      (cq_prod),
       .i_cpl_posted   (cpl_posted),
-      .o_irq          (irq)
+      .o_irq          (irq),
+      .o_stat_rd_valid(stat_rd_valid),
+      .o_stat_rd_ctx  (stat_rd_ctx),
+      .o_stat_rd_word (stat_rd_word),
+      .i_stat_rd_data (stat_rd_data),
+      .o_stat_clear   (stat_clear)
   );
 
   // ---------------------------------------------------------------------------
@@ -236,6 +257,9 @@ module tb_regs;
         add(cb + 'h10, "SIDE_MAX", ACC_RW, 32'h8000, 32'hFFFF, s, c);
         add(cb + 'h14, "CTX_STATUS", ACC_RO, 0, '0, s, c);
         add(cb + 'h18, "CTX_OVERRUN", ACC_RO, 0, '0, s, c);
+        for (int k = 0; k < 16; k++) begin
+          add(b + 'h800 + 'h40 * c + 4 * k, "STAT", ACC_RO, 0, '0, s, c);
+        end
       end
     end
   endfunction
@@ -339,6 +363,7 @@ module tb_regs;
         value[15:8] = gen[gctx(s, c)];
       end
       "CTX_OVERRUN":    value = 32'(ctx_overrun[gctx(s, c)]);
+      "STAT":           value = stat_value(gctx(s, c), (addr >> 2) & 15);
       default:          value = mdl[addr];
     endcase
   endfunction
