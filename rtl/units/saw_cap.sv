@@ -84,7 +84,7 @@ module saw_cap
     end
   end
 
-  assign o_tready = tready_r;
+  assign o_tready = tready_r && i_rst_n;
   assign accept   = i_tvalid && tready_r;
 
   // ---------------------------------------------------------------------------

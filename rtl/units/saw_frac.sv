@@ -389,7 +389,7 @@ module saw_frac
     end
   end
 
-  assign o_rd_valid = req_valid_r;
+  assign o_rd_valid = req_valid_r && i_rst_n;
   assign o_rd       = req_r;
 
   // ---------------------------------------------------------------------------

@@ -313,13 +313,13 @@ module saw_tc_mshr
     end
   end
 
-  assign o_arvalid = ar_valid_r;
+  assign o_arvalid = ar_valid_r && i_rst_n;
   assign o_arid    = TC_ID_W'(ar_idx_r);
   assign o_araddr  = ar_addr_r;
   assign o_arlen   = BURST_LEN;
   assign o_arsize  = BEAT_SIZE;
   assign o_arburst = BURST_INCR;
-  assign o_rready  = rready_r;
+  assign o_rready  = rready_r && i_rst_n;
 
   // ---------------------------------------------------------------------------
   // Assertions

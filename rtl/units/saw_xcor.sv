@@ -79,11 +79,11 @@ module saw_xcor
   logic        [NUM_SLOTS-1:0] slot_active;
   logic        [NUM_SLOTS-1:0] slot_release;
   logic        [NUM_SLOTS-1:0] kill;
-  pulse_t                      slot_pulse         [NUM_SLOTS];
+  pulse_t                      slot_pulse             [NUM_SLOTS];
   logic        [NUM_SLOTS-1:0] slot_begun;
   logic        [NUM_SLOTS-1:0] slot_loaded;
   logic                        rows_ok;
-  beat_t                       rows               [        3];
+  beat_t                       rows                   [        3];
   slot_t                       run_slot;
   logic signed [ROW_IDX_W-1:0] row_index;
 
@@ -99,6 +99,39 @@ module saw_xcor
   logic                        mac_send_ref;
 
   // ---------------------------------------------------------------------------
+  // Strobes held low in reset
+  // ---------------------------------------------------------------------------
+  // The flops behind these strobes are cleared at the first reset edge, so
+  // the strobes are also gated to stay low before it.
+  logic                        occ_valid_raw;
+  logic                        start_valid_raw;
+  logic                        end_valid_raw;
+  logic                        boundary_raw;
+  logic                        abandoned_valid_raw;
+  logic                        norm_abandon_valid_raw;
+  logic                        frac_target_valid_raw;
+  logic                        frac_switch_valid_raw;
+  logic                        ld_valid_raw;
+  logic                        begin_valid_raw;
+  logic                        win_valid_raw;
+  logic                        ref_valid_raw;
+  logic                        group_valid_raw;
+
+  assign o_occ_valid = occ_valid_raw && i_rst_n;
+  assign o_start_valid = start_valid_raw && i_rst_n;
+  assign o_end_valid = end_valid_raw && i_rst_n;
+  assign o_boundary = boundary_raw && i_rst_n;
+  assign o_abandoned_valid = abandoned_valid_raw && i_rst_n;
+  assign o_norm_abandon_valid = norm_abandon_valid_raw && i_rst_n;
+  assign o_frac_target_valid = frac_target_valid_raw && i_rst_n;
+  assign o_frac_switch_valid = frac_switch_valid_raw && i_rst_n;
+  assign o_ld_valid = ld_valid_raw && i_rst_n;
+  assign o_begin_valid = begin_valid_raw && i_rst_n;
+  assign o_win_valid = win_valid_raw && i_rst_n;
+  assign o_ref_valid = ref_valid_raw && i_rst_n;
+  assign o_group_valid = group_valid_raw && i_rst_n;
+
+  // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
   saw_xcor_seq u_seq (
@@ -112,17 +145,17 @@ module saw_xcor
       .i_lc_valid          (i_lc_valid),
       .i_lc_slot           (i_lc_slot),
       .i_lc                (i_lc),
-      .o_occ_valid         (o_occ_valid),
+      .o_occ_valid         (occ_valid_raw),
       .o_occ_ctx           (o_occ_ctx),
-      .o_start_valid       (o_start_valid),
+      .o_start_valid       (start_valid_raw),
       .o_start_ctx         (o_start_ctx),
-      .o_end_valid         (o_end_valid),
+      .o_end_valid         (end_valid_raw),
       .o_end_ctx           (o_end_ctx),
-      .o_boundary          (o_boundary),
+      .o_boundary          (boundary_raw),
       .o_slot_busy         (o_slot_busy),
-      .o_abandoned_valid   (o_abandoned_valid),
+      .o_abandoned_valid   (abandoned_valid_raw),
       .o_abandoned_ctx     (o_abandoned_ctx),
-      .o_norm_abandon_valid(o_norm_abandon_valid),
+      .o_norm_abandon_valid(norm_abandon_valid_raw),
       .o_norm_abandon_slot (o_norm_abandon_slot),
       .o_slot_active       (slot_active),
       .o_slot_release      (slot_release),
@@ -133,11 +166,11 @@ module saw_xcor
       .i_rows_ok           (rows_ok),
       .o_run_slot          (run_slot),
       .o_row_index         (row_index),
-      .o_target_valid      (o_frac_target_valid),
+      .o_target_valid      (frac_target_valid_raw),
       .o_target_urgent     (o_frac_target_urgent),
       .o_target_slot       (o_frac_target_slot),
       .o_target_phase      (o_frac_target_phase),
-      .o_switch_valid      (o_frac_switch_valid),
+      .o_switch_valid      (frac_switch_valid_raw),
       .o_switch_slot       (o_frac_switch_slot),
       .o_switch_phase      (o_frac_switch_phase),
       .o_stop              (o_frac_stop),
@@ -158,7 +191,7 @@ module saw_xcor
       .o_mac_send_ref      (mac_send_ref)
   );
 
-  assign o_frac_issue_valid  = issue_valid;
+  assign o_frac_issue_valid  = issue_valid && i_rst_n;
   assign o_frac_slot_release = slot_release;
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_ctx
@@ -182,13 +215,13 @@ module saw_xcor
       .o_rows_ok      (rows_ok),
       .o_slot_begun   (slot_begun),
       .o_slot_loaded  (slot_loaded),
-      .o_ld_valid     (o_ld_valid),
+      .o_ld_valid     (ld_valid_raw),
       .o_ld           (o_ld),
       .i_ld_data_valid(i_ld_data_valid),
       .i_ld_data      (i_ld_data),
-      .o_begin_valid  (o_begin_valid),
+      .o_begin_valid  (begin_valid_raw),
       .o_begin        (o_begin),
-      .o_win_valid    (o_win_valid),
+      .o_win_valid    (win_valid_raw),
       .o_win          (o_win)
   );
 
@@ -212,9 +245,9 @@ module saw_xcor
       .i_rows          (rows),
       .i_ref           (i_frac_beat),
       .i_kill          (kill),
-      .o_ref_valid     (o_ref_valid),
+      .o_ref_valid     (ref_valid_raw),
       .o_ref           (o_ref),
-      .o_group_valid   (o_group_valid),
+      .o_group_valid   (group_valid_raw),
       .o_group         (o_group)
   );
 
@@ -236,7 +269,7 @@ module saw_xcor
     end
   end
 
-  assign o_ref_err_valid = ref_err_r;
+  assign o_ref_err_valid = ref_err_r && i_rst_n;
   assign o_ref_err_ctx   = ref_err_ctx_r;
 
   // ---------------------------------------------------------------------------
