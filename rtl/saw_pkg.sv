@@ -14,6 +14,9 @@
 `ifndef SAW_NUM_PHASES
 `define SAW_NUM_PHASES 16
 `endif
+`ifndef SAW_QUANTUM
+`define SAW_QUANTUM 2048
+`endif
 
 package saw_pkg;
 
@@ -133,7 +136,7 @@ package saw_pkg;
   // ---------------------------------------------------------------------------
   // Timing constants of the specification
   // ---------------------------------------------------------------------------
-  localparam int unsigned QUANTUM      = 2048;
+  localparam int unsigned QUANTUM      = `SAW_QUANTUM;
   localparam int unsigned CREDIT_UNIT  = 8;
   localparam int unsigned T_CF         = 16;
   localparam int unsigned DRAIN_MAX    = 64;

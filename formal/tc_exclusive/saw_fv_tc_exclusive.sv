@@ -1,0 +1,371 @@
+// =============================================================================
+// saw_fv_tc_exclusive.sv : exclusive line ownership in the whole cache
+// =============================================================================
+
+module saw_fv_tc_exclusive
+  import saw_pkg::*;
+  import saw_tc_pkg::*;
+#(
+    parameter int unsigned SET_W = 3,
+    parameter int unsigned TAG_W = 2
+) (
+    input logic                                  i_clk,
+    input logic                                  i_rst_n,
+    input logic                                  i_rd_valid,
+    input stream_id_t                            i_rd_stream,
+    input ctx_id_t                               i_rd_ctx,
+    input logic         [  TAG_W-1:0]            i_rd_tag,
+    input logic         [  SET_W-1:0]            i_rd_set,
+    input logic                                  i_rd_half,
+    input logic                                  i_maint_valid,
+    input tc_maint_op_e                          i_maint_op,
+    input ctx_id_t                               i_maint_ctx,
+    input site_id_t                              i_maint_site,
+    input logic                                  i_swap_valid,
+    input ctx_id_t                               i_swap_ctx,
+    input logic         [  TAG_W-1:0]            i_swap_tag,
+    input logic         [  SLOTS-1:0]            i_slot_valid,
+    input logic         [  SLOTS-1:0][TAG_W-1:0] i_slot_tag,
+    input logic         [NUM_CTX-1:0][TAG_W-1:0] i_base_tag,
+    input logic                                  i_arready,
+    input logic                                  i_rvalid,
+    input logic         [TC_ID_W-1:0]            i_rid,
+    input axi_resp_e                             i_rresp
+);
+
+  localparam int unsigned SETS = 1 << SET_W;
+  localparam int unsigned BEAT_W = $clog2(LINE_BEATS);
+
+  typedef logic [TAG_W-1:0] small_tag_t;
+
+  // Line addresses use a few tags in the low sets. A template starts at set 0
+  // and covers TMPL_LINES consecutive sets.
+  function automatic line_addr_t line_of(input small_tag_t tag, input logic [SET_W-1:0] set);
+    tc_line_t line;
+    line.tag = tc_tag_t'(tag);
+    line.set = tc_set_t'(set);
+    return line_addr_t'(line);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reset at the start
+  // ---------------------------------------------------------------------------
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Context templates
+  // ---------------------------------------------------------------------------
+  small_tag_t               base_r        [NUM_CTX];
+  ctx_cfg_t                 ctx_cfg       [NUM_CTX];
+  line_addr_t               slot_base     [  SLOTS];
+  line_addr_t               swap_old_base;
+  logic       [NUM_CTX-1:0] swap_pending;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        base_r[c] <= i_base_tag[c];
+      end
+    end else if (i_swap_valid) begin
+      base_r[i_swap_ctx] <= i_swap_tag;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx_cfg[c]           = '0;
+      ctx_cfg[c].tmpl_base = line_of(base_r[c], '0);
+    end
+    for (int k = 0; k < SLOTS; k++) begin
+      slot_base[k] = line_of(i_slot_tag[k], '0);
+    end
+    swap_old_base = line_of(base_r[i_swap_ctx], '0);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cache
+  // ---------------------------------------------------------------------------
+  logic                      rd_ready;
+  tc_req_t                   rd;
+  logic                      rsp_valid;
+  tc_rsp_t                   rsp;
+  logic                      maint_ready;
+  tc_maint_t                 maint;
+  logic                      poison_valid;
+  logic      [  NUM_CTX-1:0] poison_ctx;
+  logic      [NUM_SITES-1:0] site_clean;
+  logic                      arvalid;
+  logic      [  TC_ID_W-1:0] arid;
+  addr_t                     araddr;
+  logic      [          7:0] arlen;
+  logic      [          2:0] arsize;
+  logic      [          1:0] arburst;
+  logic                      rready;
+  logic                      rlast;
+
+  assign rd.stream  = i_rd_stream;
+  assign rd.ctx     = i_rd_ctx;
+  assign rd.addr    = {line_of(i_rd_tag, i_rd_set), i_rd_half};
+  assign maint.op   = i_maint_op;
+  assign maint.ctx  = i_maint_ctx;
+  assign maint.site = i_maint_site;
+  assign maint.base = line_of(base_r[i_maint_ctx], '0);
+
+  saw_tc u_tc (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_rd_valid       (i_rd_valid),
+      .o_rd_ready       (rd_ready),
+      .i_rd             (rd),
+      .o_rsp_valid      (rsp_valid),
+      .o_rsp            (rsp),
+      .i_slot_base_valid(i_slot_valid),
+      .i_slot_base      (slot_base),
+      .i_ctx_cfg        (ctx_cfg),
+      .i_maint_valid    (i_maint_valid),
+      .o_maint_ready    (maint_ready),
+      .i_maint          (maint),
+      .i_swap_valid     (i_swap_valid),
+      .i_swap_ctx       (i_swap_ctx),
+      .i_swap_old_base  (swap_old_base),
+      .o_swap_pending   (swap_pending),
+      .o_poison_valid   (poison_valid),
+      .o_poison_ctx     (poison_ctx),
+      .o_site_clean     (site_clean),
+      .o_arvalid        (arvalid),
+      .i_arready        (i_arready),
+      .o_arid           (arid),
+      .o_araddr         (araddr),
+      .o_arlen          (arlen),
+      .o_arsize         (arsize),
+      .o_arburst        (arburst),
+      .i_rvalid         (i_rvalid),
+      .o_rready         (rready),
+      .i_rid            (i_rid),
+      .i_rdata          ('0),
+      .i_rresp          (i_rresp),
+      .i_rlast          (rlast)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Requester and memory behaviour
+  // ---------------------------------------------------------------------------
+  logic                     rd_held_r;
+  tc_req_t                  rd_last_r;
+  logic                     maint_held_r;
+  tc_maint_t                maint_last_r;
+  logic      [TC_MSHRS-1:0] burst_open_r;
+  logic      [  BEAT_W-1:0] burst_beat_r [TC_MSHRS];
+
+  assign rlast = burst_beat_r[i_rid] == BEAT_W'(LINE_BEATS - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_held_r    <= 1'b0;
+      maint_held_r <= 1'b0;
+      burst_open_r <= '0;
+      for (int m = 0; m < TC_MSHRS; m++) begin
+        burst_beat_r[m] <= '0;
+      end
+    end else begin
+      rd_held_r    <= i_rd_valid && !rd_ready;
+      maint_held_r <= i_maint_valid && !maint_ready;
+      if (arvalid && i_arready) begin
+        burst_open_r[arid] <= 1'b1;
+        burst_beat_r[arid] <= '0;
+      end
+      if (i_rvalid && rready) begin
+        burst_beat_r[i_rid] <= burst_beat_r[i_rid] + 1'b1;
+        if (rlast) begin
+          burst_open_r[i_rid] <= 1'b0;
+        end
+      end
+    end
+    rd_last_r    <= rd;
+    maint_last_r <= maint;
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      // Requests hold until taken
+      if (rd_held_r) begin
+        assume (i_rd_valid && (rd == rd_last_r));
+      end
+      if (maint_held_r) begin
+        assume (i_maint_valid && (maint == maint_last_r));
+      end
+      if (i_rd_valid) begin
+        assume (32'(i_rd_stream) < TC_STREAMS);
+      end
+      if (i_maint_valid) begin
+        assume (i_maint_op != TCM_PURGE);
+      end
+
+      // TMPL_BASE is not rewritten while its swap is pending
+      if (i_swap_valid) begin
+        assume (!swap_pending[i_swap_ctx]);
+      end
+
+      // Read data only for an open burst, while ready
+      if (i_rvalid) begin
+        assume (burst_open_r[i_rid] && rready && (i_rresp != RESP_EXOKAY));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tag RAMs
+  // ---------------------------------------------------------------------------
+  // The RAM wrappers are cut points. The tag RAMs are modelled here over the
+  // sets in use, with the wrapper's timing: read data one cycle after an
+  // enable without write, held until the next read. Data RAM contents are
+  // free, because no property depends on them.
+  tag_entry_t tag_mem_r [TC_WAYS] [SETS];
+  tag_entry_t tag_read_r[TC_WAYS];
+
+  always_ff @(posedge i_clk) begin
+    for (int w = 0; w < TC_WAYS; w++) begin
+      if (u_tc.u_lookup.tag_en[w]) begin
+        if (u_tc.u_lookup.tag_we[w]) begin
+          tag_mem_r[w][u_tc.u_lookup.tag_addr[SET_W-1:0]] <= u_tc.u_lookup.tag_wdata;
+        end else begin
+          tag_read_r[w] <= tag_mem_r[w][u_tc.u_lookup.tag_addr[SET_W-1:0]];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < TC_WAYS; w++) begin
+      assume (u_tc.u_lookup.tag_rdata[w] == tag_read_r[w]);
+    end
+    if (i_rst_n && (u_tc.u_lookup.tag_en != '0)) begin
+      a_tag_sets : assert (32'(u_tc.u_lookup.tag_addr) < SETS);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completed invalidates
+  // ---------------------------------------------------------------------------
+  // A site or context counts as invalidated from its flash until a read of it
+  // enters the lookup or a touch of it is accepted again.
+  logic [NUM_SITES-1:0] site_gone_r;
+  logic [  NUM_CTX-1:0] ctx_gone_r;
+  logic                 touch_accept;
+
+  assign touch_accept = i_maint_valid && maint_ready && (i_maint_op == TCM_TOUCH);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      site_gone_r <= '0;
+      ctx_gone_r  <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SITES; s++) begin
+        if (u_tc.flash && u_tc.flash_site_mode && (u_tc.flash_site == site_id_t'(s))) begin
+          site_gone_r[s] <= 1'b1;
+        end else if (((u_tc.op.kind == OP_READ) && (u_tc.op.site == site_id_t'(s)))
+                     || (touch_accept && (ctx_site(
+                i_maint_ctx
+            ) == site_id_t'(s)))) begin
+          site_gone_r[s] <= 1'b0;
+        end
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (u_tc.flash && !u_tc.flash_site_mode && (u_tc.flash_ctx == ctx_id_t'(c))) begin
+          ctx_gone_r[c] <= 1'b1;
+        end else if (((u_tc.op.kind == OP_READ) && (u_tc.op.ctx == ctx_id_t'(c)))
+                     || (touch_accept && (i_maint_ctx == ctx_id_t'(c)))) begin
+          ctx_gone_r[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  logic unique_ok;
+  logic site_ok;
+  logic gone_ok;
+  logic bits_ok;
+
+  always_comb begin
+    unique_ok = 1'b1;
+    site_ok   = 1'b1;
+    gone_ok   = 1'b1;
+    bits_ok   = 1'b1;
+    for (int s = 0; s < SETS; s++) begin
+      for (int w = 0; w < TC_WAYS; w++) begin
+        logic       line_valid;
+        ctx_id_t    line_owner;
+        tag_entry_t line_tag;
+        line_valid = u_tc.u_lookup.u_repl.valid_r[s][w];
+        line_owner = u_tc.u_lookup.u_repl.owner_r[s][w];
+        line_tag   = tag_mem_r[w][s];
+
+        // One owner, of the site in the line's tag
+        if (line_valid && (ctx_site(line_owner) != line_tag.site)) begin
+          site_ok = 1'b0;
+        end
+
+        // No owner whose invalidate has completed
+        if (line_valid && (site_gone_r[ctx_site(line_owner)] || ctx_gone_r[line_owner])) begin
+          gone_ok = 1'b0;
+        end
+
+        // One valid way per tag and site
+        for (int v = w + 1; v < TC_WAYS; v++) begin
+          if (line_valid && u_tc.u_lookup.u_repl.valid_r[s][v]
+              && (tag_mem_r[v][s] == line_tag)) begin
+            unique_ok = 1'b0;
+          end
+        end
+      end
+    end
+
+    // No miss register still requests for an invalidated context
+    for (int m = 0; m < TC_MSHRS; m++) begin
+      for (int k = 0; k < CTX_PER_SITE; k++) begin
+        ctx_id_t ctx;
+        ctx = ctx_id_t'(int'(u_tc.u_mshr.site_r[m]) * CTX_PER_SITE + k);
+        if ((u_tc.u_mshr.state_r[m] != MSHR_FREE) && u_tc.u_mshr.bits_r[m][k]
+            && (site_gone_r[u_tc.u_mshr.site_r[m]] || ctx_gone_r[ctx])) begin
+          bits_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n && started_r) begin
+      a_unique_tag : assert (unique_ok);
+      a_owner_site : assert (site_ok);
+      a_gone_lines : assert (gone_ok);
+      a_gone_requests : assert (bits_ok);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reachability
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    if (i_rst_n && started_r) begin
+      c_install : cover (u_tc.u_lookup.install);
+      c_site_flash :
+      cover (u_tc.flash && u_tc.flash_site_mode && (u_tc.u_lookup.u_repl.valid_r[0] != '0));
+      c_merge : cover (u_tc.merge && (u_tc.u_mshr.bits_r[u_tc.merge_idx] != '0));
+      c_drop : cover (u_tc.u_lookup.o_retire && u_tc.retire_drop);
+    end
+  end
+
+endmodule

@@ -1,0 +1,21 @@
+[tasks]
+prove
+
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=32 -D SAW_NUM_PHASES=4 saw_pkg.sv saw_tc_pkg.sv saw_tc_repl.sv saw_fv_tc_lru.sv --top saw_fv_tc_lru
+prep -flatten -top saw_fv_tc_lru
+opt -full
+opt_clean -purge
+
+[files]
+rtl/saw_pkg.sv
+rtl/units/saw_tc_pkg.sv
+rtl/units/saw_tc_repl.sv
+formal/tc_lru/saw_fv_tc_lru.sv

@@ -1,0 +1,265 @@
+// =============================================================================
+// saw_fv_tc_preempt.sv : extra misses after one preemption
+// =============================================================================
+
+module saw_fv_tc_preempt
+  import saw_pkg::*;
+  import saw_tc_pkg::*;
+#(
+    parameter int unsigned LINE_W  = 4,
+    parameter bit          PRIVATE = 1'b0
+) (
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic              i_access,
+    input logic              i_access_other,
+    input logic [LINE_W-1:0] i_access_line,
+    input logic              i_preempt,
+    input logic              i_resume
+);
+
+  localparam tc_set_t SET = '0;
+  localparam ctx_id_t VICTIM_CTX = ctx_id_t'(0);
+  localparam ctx_id_t PREEMPT_CTX = ctx_id_t'(1);
+  localparam int unsigned LINES = 1 << LINE_W;
+  localparam int unsigned COUNT_W = LINE_W + 2;
+
+  typedef logic [LINE_W-1:0] line_t;
+  typedef logic signed [COUNT_W-1:0] count_t;
+
+  // Both contexts belong to site 0, so they can share lines
+  typedef struct packed {
+    site_id_t site;
+    line_t    line;
+  } line_tag_t;
+
+  typedef enum logic [1:0] {
+    PHASE_BEFORE  = 2'd0,
+    PHASE_PREEMPT = 2'd1,
+    PHASE_AFTER   = 2'd2
+  } phase_e;
+
+  // ---------------------------------------------------------------------------
+  // Start
+  // ---------------------------------------------------------------------------
+  // A run starts from any consistent state of two equal copies instead of
+  // reset, so that every cache state is a preemption point within the depth
+  // of a bounded proof. Every state reached from reset is one of them.
+  logic started_r = 1'b0;
+  logic start_ok;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  always_comb begin
+    assume (i_rst_n);
+    if (!started_r) begin
+      assume (start_ok);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Run phases
+  // ---------------------------------------------------------------------------
+  phase_e phase_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= PHASE_BEFORE;
+    end else if ((phase_r == PHASE_BEFORE) && i_preempt) begin
+      phase_r <= PHASE_PREEMPT;
+    end else if ((phase_r == PHASE_PREEMPT) && i_resume) begin
+      phase_r <= PHASE_AFTER;
+    end
+  end
+
+  // Before the preemption either context may run. During it only the
+  // preempting context runs, and after it only the preempted one.
+  logic    access;
+  ctx_id_t access_ctx;
+  logic    access_shadow;
+
+  always_comb begin
+    access        = i_rst_n && i_access;
+    access_ctx    = i_access_other ? PREEMPT_CTX : VICTIM_CTX;
+    access_shadow = access;
+    case (phase_r)
+      PHASE_PREEMPT: begin
+        access_ctx    = PREEMPT_CTX;
+        access_shadow = 1'b0;
+      end
+      PHASE_AFTER: begin
+        access_ctx = VICTIM_CTX;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Two copies of one set: with the preemption and without it
+  // ---------------------------------------------------------------------------
+  line_tag_t                 tag_r         [2] [TC_WAYS];
+  logic      [          1:0] copy_access;
+  logic      [          1:0] copy_hit;
+  tc_way_t                   copy_hit_way  [2];
+  tc_way_t                   copy_victim   [2];
+  logic      [  TC_WAYS-1:0] copy_valid    [2];
+  logic      [NUM_SITES-1:0] copy_site_used[2];
+  line_tag_t                 access_tag;
+
+  assign access_tag  = '{site: ctx_site(access_ctx), line: i_access_line};
+  assign copy_access = {access_shadow, access};
+
+  for (genvar k = 0; k < 2; k++) begin : g_copy
+    always_comb begin
+      copy_hit[k]     = 1'b0;
+      copy_hit_way[k] = '0;
+      for (int w = 0; w < TC_WAYS; w++) begin
+        if (copy_valid[k][w] && (tag_r[k][w] == access_tag)) begin
+          copy_hit[k]     = 1'b1;
+          copy_hit_way[k] = tc_way_t'(w);
+        end
+      end
+    end
+
+    saw_tc_repl u_repl (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_set            (SET),
+        .i_req_ctx        (access_ctx),
+        .o_valid_row      (copy_valid[k]),
+        .o_victim         (copy_victim[k]),
+        .i_access         (copy_access[k]),
+        .i_access_way     (copy_hit[k] ? copy_hit_way[k] : copy_victim[k]),
+        .i_access_ctx     (access_ctx),
+        .i_inval          (1'b0),
+        .i_inval_way      ('0),
+        .i_flash          (1'b0),
+        .i_flash_site_mode(1'b0),
+        .i_flash_ctx      ('0),
+        .i_flash_site     ('0),
+        .o_site_used      (copy_site_used[k])
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (copy_access[k] && !copy_hit[k]) begin
+        tag_r[k][copy_victim[k]] <= access_tag;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counts
+  // ---------------------------------------------------------------------------
+  // Lines of the preempting context accessed during the preemption, hits
+  // included, and the miss difference of the preempted context afterwards.
+  // The difference saturates at its lower end, which can only raise it.
+  logic   [LINES-1:0] touched_r;
+  count_t             touched_count;
+  count_t             extra_r;
+  count_t             extra_nxt;
+
+  always_comb begin
+    touched_count = '0;
+    for (int n = 0; n < LINES; n++) begin
+      touched_count = touched_count + count_t'(touched_r[n]);
+    end
+  end
+
+  always_comb begin
+    extra_nxt = extra_r;
+    if ((phase_r == PHASE_AFTER) && access) begin
+      extra_nxt = extra_r + count_t'(!copy_hit[0]) - count_t'(!copy_hit[1]);
+    end
+    if (extra_nxt < -count_t'(TC_WAYS)) begin
+      extra_nxt = -count_t'(TC_WAYS);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      touched_r <= '0;
+      extra_r   <= '0;
+    end else begin
+      if ((phase_r == PHASE_PREEMPT) && access) begin
+        touched_r[i_access_line] <= 1'b1;
+      end
+      extra_r <= extra_nxt;
+    end
+  end
+
+  // Lines of the preempted context's site that another context owns when the
+  // preemption starts. With PRIVATE the preempted context later accesses such
+  // a line only if the preempting context accessed it during the preemption.
+  // Without this the bound fails: a line owned by the preempting context
+  // before the preemption is evicted as a foreign line by an extra miss and
+  // then missed again.
+  logic [LINES-1:0] foreign_r;
+
+  // The copy without the preemption holds still while it runs, so its state
+  // is read then.
+  always_ff @(posedge i_clk) begin
+    if (phase_r == PHASE_PREEMPT) begin
+      foreign_r <= '0;
+      for (int w = 0; w < TC_WAYS; w++) begin
+        if (copy_valid[1][w] && (tag_r[1][w].site == ctx_site(
+                VICTIM_CTX
+            )) && (g_copy[1].u_repl.owner_r[SET][w] != VICTIM_CTX)) begin
+          foreign_r[tag_r[1][w].line] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (PRIVATE && (phase_r == PHASE_AFTER) && access) begin
+      assume (!foreign_r[i_access_line] || touched_r[i_access_line]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Consistent start state
+  // ---------------------------------------------------------------------------
+  // Ages form a permutation, valid lines are distinct and belong to a context
+  // of their own site, and the two copies are equal.
+  always_comb begin
+    start_ok = (phase_r == PHASE_BEFORE) && (touched_r == '0) && (extra_r == '0);
+    for (int w = 0; w < TC_WAYS; w++) begin
+      if ((g_copy[0].u_repl.valid_r[SET][w] != g_copy[1].u_repl.valid_r[SET][w])
+          || (g_copy[0].u_repl.owner_r[SET][w] != g_copy[1].u_repl.owner_r[SET][w])
+          || (g_copy[0].u_repl.age_r[SET][w] != g_copy[1].u_repl.age_r[SET][w])
+          || (tag_r[0][w] != tag_r[1][w])) begin
+        start_ok = 1'b0;
+      end
+      if (g_copy[0].u_repl.valid_r[SET][w] && (ctx_site(
+              g_copy[0].u_repl.owner_r[SET][w]
+          ) != tag_r[0][w].site)) begin
+        start_ok = 1'b0;
+      end
+      for (int v = w + 1; v < TC_WAYS; v++) begin
+        if (g_copy[0].u_repl.age_r[SET][v] == g_copy[0].u_repl.age_r[SET][w]) begin
+          start_ok = 1'b0;
+        end
+        if (g_copy[0].u_repl.valid_r[SET][v] && g_copy[0].u_repl.valid_r[SET][w]
+            && (tag_r[0][v] == tag_r[0][w])) begin
+          start_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    if (i_rst_n) begin
+      a_extra_bounded : assert (extra_r <= touched_count);
+      if (phase_r == PHASE_BEFORE) begin
+        a_same_before : assert (copy_valid[0] == copy_valid[1]);
+      end
+    end
+  end
+
+endmodule
