@@ -35,7 +35,8 @@ column names the test or run that covers the case, or says that none does yet.
      - Admission requires 32 + N x W_pulse <= Q. Mode and limits are latched at
        acceptance. A real-time job is demoted after Q cycles of occupancy.
      - ``make test-unit-ctx`` (admission at N and N + 1, mode change after
-       acceptance). No top-level test yet.
+       acceptance) and ``make test-top-default-one_port`` (an admitted and a
+       refused real-time job).
    * - R2
      - The 64-cycle slack assumed a single lag-group wait. A waiting real-time
        job could wait for a background boundary and then for another job's
@@ -45,7 +46,8 @@ column names the test or run that covers the case, or says that none does yet.
        waiting job's first MAC within Q of ready. The drain is limited to 64
        cycles with a stage count in the specification.
      - ``make test-unit-sched`` (first MAC within Q). Drain measured by
-       ``make test-unit-xnorm``. Isolation test at the top not yet written.
+       ``make test-unit-xnorm`` (40 cycles to the result, 44 to the records).
+       The isolation test at the top and the W = 128 run are not yet written.
    * - R3
      - The isolation test measured the flooding site's own real-time jobs,
        which the borrowing limit holds back, so it could never pass.
@@ -59,8 +61,10 @@ column names the test or run that covers the case, or says that none does yet.
      - high
      - The bound counts 2Q and one pulse per borrowing site, and demotion after
        Q cycles caps the debt.
-     - Deficit-bound assertion in saw_sched, run by ``make test-unit-sched``.
-       Formal proof not yet run.
+     - Wait-bound assertion in saw_sched, run by ``make test-unit-sched``.
+       ``make formal`` proves the bound without borrowing at 2 to 4 sites to
+       a stated depth, and finds the counterexample of row P1. The
+       borrowing part is not proved.
    * - R5
      - Under Selfish-LRU an idle real-time context's template was evicted
        first, and its first pulses missed on 15 phases.
@@ -114,8 +118,8 @@ column names the test or run that covers the case, or says that none does yet.
      - medium
      - The bound counts distinct lines accessed by the preempting context, hits
        included.
-     - ``make test-unit-tc`` (preemption traces with a shared line). Formal
-       proof not yet run.
+     - ``make test-unit-tc`` (preemption traces with a shared line) and
+       ``make formal`` (tc_preempt, bounded, see row P2).
 
 3. Second Review
 ================
@@ -175,3 +179,49 @@ The cases of the second review are listed in the following table.
      - high
      - The site is part of the cache tag, so sites never share a line.
      - ``make test-unit-tc`` (two sites on one template, invalidate one).
+
+4. Findings of Proofs and Tests
+===============================
+
+Later work found the faults of the plan in the following table. Each one is a
+failing case from a proof or a test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - Weights 4 and 4 with 32-cycle pulses. Site 0 was credited again at
+       turn changes that found site 1 idle and built up a deficit of 89, so
+       when site 1 became backlogged it waited 90 cycles against a bound of
+       64.
+     - medium
+     - Open. The scheduler must cap the credit a site can hold, or the bound
+       must grow by the excess. Listed in the README.
+     - ``make formal-sched_wait.sites2`` (fails).
+   * - P2
+     - A full set in which the preempting context owned one line before the
+       preemption. Its one access evicted the preempted context's oldest
+       line, whose reload then evicted the preempting context's older line,
+       which the preempted context used next, giving two extra misses against
+       a bound of one.
+     - low
+     - The preemption bound is stated for lines the preempted context owned
+       when the preemption began or brought in afterwards (specification,
+       section 9.2). The plan's wider statement cannot hold.
+     - ``make formal-tc_preempt.bmc`` (restricted bound, passes) and
+       ``make formal-tc_preempt.shared`` (original statement, fails).
+   * - P3
+     - Two sites with admitted real-time jobs whose windows arrive 3,000
+       cycles apart. The real-time turn was held across the window gaps and
+       occupancy counted elapsed time, so both jobs were demoted with
+       RT_OVERRUN.
+     - high
+     - A real-time job holds the turn only while it has a ready pulse, and
+       occupancy counts only the cycles its pulses occupy the correlator.
+     - ``make test-top-default-four_ports`` and ``make test-unit-sched``.

@@ -588,9 +588,14 @@ when the line is installed. An access makes its line age 0, ages every younger
 line by one and moves ownership to the accessing context.
 
 As a consequence, a context that is never preempted sees exactly LRU hits,
-misses and victims, and after a preemption the extra misses of the preempted
-context in a set do not exceed the number of distinct lines the preempting
-context accessed in that set, hits included.
+misses and victims. After a preemption, the extra misses of the preempted
+context in a set, on lines it owned when the preemption began or brought in
+afterwards, do not exceed the number of distinct lines the preempting context
+accessed in that set, hits included. A line that another context owned when
+the preemption began is outside this bound. Such a line ranks with the other
+contexts' lines as a victim, so the preempted context's own reload can evict
+it, and a later access to it then misses once more than without the
+preemption.
 
 9.3 Misses
 ----------

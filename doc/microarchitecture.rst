@@ -225,8 +225,10 @@ i_slot_base[3]         line_addr_t  in      that base
 
 Beats of one stream return in request order. Beats of different streams may
 return in any order, so a hit on one stream never waits behind a miss on
-another. saw_frac uses stream 0 for the running and next pulses, stream 1 for
-the first phase of a pending switch target, and stream 2 is reserved. saw_frac
+another. saw_frac sends the running and next pulses on one stream and the first
+phase of a pending switch target on the other, and the two streams exchange
+roles at every switch, so a new running pulse never waits behind reads still
+queued for the pulse it displaced. Stream 2 is reserved. saw_frac
 takes every response in the cycle it is offered, because it issues a request
 only when the phase buffer that will hold its beat has room.
 

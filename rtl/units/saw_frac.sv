@@ -104,6 +104,7 @@ module saw_frac
 
   logic                        req_valid_r;
   tc_req_t                     req_r;
+  logic                        run_stream_r;
   logic                        err_valid_r;
   slot_t                       err_slot_r;
 
@@ -334,21 +335,21 @@ module saw_frac
     pick_valid  = 1'b0;
     pick_buf    = cur_buf_r;
     pick_own    = 1'b1;
-    pick_stream = 1'b0;
-    if (own_want[cur_buf_r] && !route_full[0]) begin
+    pick_stream = run_stream_r;
+    if (own_want[cur_buf_r] && !route_full[run_stream_r]) begin
       pick_valid = 1'b1;
-    end else if (i_target_urgent && own_want[switch_buf_r] && !route_full[1]) begin
+    end else if (i_target_urgent && own_want[switch_buf_r] && !route_full[!run_stream_r]) begin
       pick_valid  = 1'b1;
       pick_buf    = switch_buf_r;
-      pick_stream = 1'b1;
-    end else if (own_want[next_buf_r] && !route_full[0]) begin
+      pick_stream = !run_stream_r;
+    end else if (own_want[next_buf_r] && !route_full[run_stream_r]) begin
       pick_valid = 1'b1;
       pick_buf   = next_buf_r;
-    end else if (own_want[switch_buf_r] && !route_full[1]) begin
+    end else if (own_want[switch_buf_r] && !route_full[!run_stream_r]) begin
       pick_valid  = 1'b1;
       pick_buf    = switch_buf_r;
-      pick_stream = 1'b1;
-    end else if (ahead_want[cur_buf_r] && !route_full[0]) begin
+      pick_stream = !run_stream_r;
+    end else if (ahead_want[cur_buf_r] && !route_full[run_stream_r]) begin
       pick_valid = 1'b1;
       pick_own   = 1'b0;
     end
@@ -370,6 +371,16 @@ module saw_frac
   assign pick_base = base_valid_r[pick_slot] ? base_r[pick_slot]
       : i_ctx_cfg[i_slot_ctx[pick_slot]].tmpl_base;
   assign pick_offset = OFFSET_W'(pick_phase) * OFFSET_W'(BEATS) + OFFSET_W'(pick_beat);
+
+  // The switch target's stream becomes the running stream at a switch, so the
+  // new pulse never waits behind reads still queued for the pulse it displaced.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_stream_r <= 1'b0;
+    end else if (i_switch_valid) begin
+      run_stream_r <= !run_stream_r;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -116,6 +116,8 @@ module saw_sched
   flight_t                   flight_bg_nxt   [  NUM_CTX];
   logic      [  NUM_CTX-1:0] rt_started_r;
   logic      [  NUM_CTX-1:0] rt_started_nxt;
+  logic      [  NUM_CTX-1:0] rt_closed_r;
+  logic      [  NUM_CTX-1:0] rt_closed_nxt;
   logic      [  NUM_CTX-1:0] mac_started_r;
   logic      [  NUM_CTX-1:0] mac_started_nxt;
   rt_count_t                 wait_r          [  NUM_CTX];
@@ -375,6 +377,7 @@ module saw_sched
     flight_rt_nxt   = flight_rt_r;
     flight_bg_nxt   = flight_bg_r;
     rt_started_nxt  = rt_started_r;
+    rt_closed_nxt   = rt_closed_r;
     mac_started_nxt = mac_started_r;
     occ_nxt         = occ_r;
     finish          = 1'b0;
@@ -383,6 +386,7 @@ module saw_sched
     for (int c = 0; c < NUM_CTX; c++) begin
       if (i_job_end[c]) begin
         rt_started_nxt[c]  = 1'b0;
+        rt_closed_nxt[c]   = 1'b0;
         mac_started_nxt[c] = 1'b0;
         occ_nxt[c]         = '0;
         if (is_cur[c]) begin
@@ -396,7 +400,7 @@ module saw_sched
     if (i_end_valid) begin
       if (flight_rt_r[i_end_ctx] != '0) begin
         flight_rt_nxt[i_end_ctx] = flight_rt_r[i_end_ctx] - 1'b1;
-        if ((flight_rt_r[i_end_ctx] == FLIGHT_W'(1)) && !is_cur[i_end_ctx]) begin
+        if ((flight_rt_r[i_end_ctx] == FLIGHT_W'(1)) && rt_closed_r[i_end_ctx]) begin
           finish = 1'b1;
         end
       end else if (flight_bg_r[i_end_ctx] != '0) begin
@@ -415,11 +419,18 @@ module saw_sched
       occ_nxt[i_occ_ctx] = occ_r[i_occ_ctx] + 1'b1;
     end
 
+    // The turn is held only while its job has a pulse to run, so a job that
+    // waits for its next window lets another site's real-time job in.
+    if (cur_valid_r && !ready_v[cur_ctx_r]) begin
+      cur_valid_nxt = 1'b0;
+    end
+
     // Dispatch
     if (load) begin
       if (pick_rt) begin
         flight_rt_nxt[pick]  = flight_rt_nxt[pick] + 1'b1;
         rt_started_nxt[pick] = 1'b1;
+        rt_closed_nxt[pick]  = i_last[pick];
         if (sel_rt) begin
           rt_site_nxt   = pick_site;
           cur_ctx_nxt   = pick;
@@ -456,6 +467,7 @@ module saw_sched
         rt_site_nxt   = ctx_site(waiter);
       end
     end else if (over_any) begin
+      rt_closed_nxt[over_ctx] = 1'b1;
       if (is_cur[over_ctx]) begin
         cur_valid_nxt = 1'b0;
       end
@@ -520,6 +532,7 @@ module saw_sched
       cur_valid_r   <= 1'b0;
       cur_ctx_r     <= '0;
       rt_started_r  <= '0;
+      rt_closed_r   <= '0;
       mac_started_r <= '0;
       has_credit_r  <= '0;
       may_borrow_r  <= '0;
@@ -542,6 +555,7 @@ module saw_sched
       cur_valid_r   <= cur_valid_nxt;
       cur_ctx_r     <= cur_ctx_nxt;
       rt_started_r  <= rt_started_nxt;
+      rt_closed_r   <= rt_closed_nxt;
       mac_started_r <= mac_started_nxt;
       if (load) begin
         disp_valid_r <= 1'b1;
@@ -645,6 +659,10 @@ module saw_sched
 
   a_cur_is_rt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load && sel_cur |-> i_rt[cur_ctx_r]);
+
+  a_turn_needs_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   cur_valid_r && !ready_v[cur_ctx_r] && !trigger |=> !cur_valid_r);
 
   a_one_abandon :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trigger |-> blocker != waiter);

@@ -148,6 +148,8 @@ module tb_sched;
   bit        measuring;
   int        rt_dispatch_count[  NUM_CTX];
   int        bg_dispatch_count[  NUM_CTX];
+  int        arrival          [  NUM_CTX] [$];
+  int        start_log        [  NUM_CTX] [$];
 
   function automatic void activate(input int c);
     job_spec_t j;
@@ -354,6 +356,7 @@ module tb_sched;
       if (start_valid && rt_live[int'(start_ctx)] && t_first_mac[int'(start_ctx)] < 0) begin
         t_first_mac[int'(start_ctx)] = cycle;
       end
+      if (start_valid) start_log[int'(start_ctx)].push_back(cycle);
       if (end_valid) begin
         automatic int c = int'(end_ctx);
         done_count[c]++;
@@ -404,9 +407,13 @@ module tb_sched;
       abandon_valid <= abandon_v;
       abandon_ctx   <= CTX_W'(abandon_c);
 
-      // Drain and job ends
+      // Drain, window arrivals and job ends
       for (int c = 0; c < NUM_CTX; c++) begin
         if (drain[c] > 0) drain[c]--;
+        if (arrival[c].size() != 0 && arrival[c][0] == cycle) begin
+          void'(arrival[c].pop_front());
+          avail[c]++;
+        end
         if (end_at[c] == cycle) begin
           job_end_v[c] = 1;
           end_at[c] = -1;
@@ -470,6 +477,8 @@ module tb_sched;
       job_started[c] = 0;
       rt_dispatch_count[c] = 0;
       bg_dispatch_count[c] = 0;
+      arrival[c].delete();
+      start_log[c].delete();
     end
     for (int s = 0; s < NUM_SITES; s++) begin
       occ_site[s] = 0;
@@ -687,6 +696,73 @@ module tb_sched;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Two real-time sites whose windows come far apart
+  // ---------------------------------------------------------------------------
+  // Each job gives up the real-time turn while it waits for its next window,
+  // so every pulse starts within one pulse after its window arrives, and
+  // neither job is abandoned. Demotion counts correlator occupancy only,
+  // never the time spent waiting for windows.
+  task automatic test_rt_sparse(input int stall_b, input bit expect_demote);
+    const int SPACING = 3000;
+    const int OFFSET = 750;
+    const int PULSES_A = 3;
+    const int PULSES_B = 6;
+    int a;
+    int b;
+    int t0;
+    int wait_cycles;
+    int window_a[$];
+    int window_b[$];
+    reset_all();
+    for (int s = 0; s < NUM_SITES; s++) backlog(s * CTX_PER_SITE);
+    run(2000);
+    a  = 1 * CTX_PER_SITE + 2;
+    b  = (NUM_SITES > 2 ? 2 : 0) * CTX_PER_SITE + 2;
+    t0 = cycle + 100;
+    add_job(a, PULSES_A, 1, 0, 0);
+    add_job(b, PULSES_B, 1, 1, stall_b);
+    for (int i = 0; i < PULSES_A; i++) window_a.push_back(t0 + SPACING * i);
+    for (int i = 0; i < PULSES_B; i++) window_b.push_back(t0 + OFFSET + SPACING * i);
+    arrival[a] = window_a;
+    arrival[b] = window_b;
+    run(OFFSET + SPACING * PULSES_B + 2000);
+
+    $display("tb_sched: sparse windows (stall %0d): waits A %0d, B %0d, B occupancy %0d", stall_b,
+             t_first_mac[a] - t_ready[a], t_first_mac[b] - t_ready[b], rt_occ[b]);
+    check(done_count[a] == PULSES_A && done_count[b] == PULSES_B, "both sparse jobs completed");
+    check(n_rewind[a] == 0 && t_demote[a] < 0, "first sparse job neither abandoned nor demoted");
+    check(rt_dispatch_count[a] == PULSES_A, "first sparse job ran every pulse as real-time");
+    check(n_rewind[b] == 0, "second sparse job never abandoned");
+    check(start_log[a].size() == PULSES_A && start_log[b].size() == PULSES_B,
+          "every sparse pulse started once");
+
+    // A pulse waits for at most one running pulse, real-time or background,
+    // after its window arrives.
+    for (int i = 0; i < PULSES_A; i++) begin
+      wait_cycles = start_log[a][i] - window_a[i];
+      check(wait_cycles <= PULSE_WORK_EXH + stall_b + 64, $sformatf(
+            "first sparse job pulse %0d waited %0d cycles", i, wait_cycles));
+    end
+    if (!expect_demote) begin
+      check(t_demote[b] < 0, "second sparse job kept real-time");
+      check(rt_dispatch_count[b] == PULSES_B, "second sparse job ran every pulse as real-time");
+      for (int i = 0; i < PULSES_B; i++) begin
+        wait_cycles = start_log[b][i] - window_b[i];
+        check(wait_cycles <= PULSE_WORK_EXH + stall_b + 64, $sformatf(
+              "second sparse job pulse %0d waited %0d cycles", i, wait_cycles));
+      end
+    end else begin
+      // By then the job has existed for far longer than Q
+      check(t_demote[b] >= 0, "stalled sparse job demoted");
+      check(rt_occ_at_demote[b] >= QUANTUM - 2 && rt_occ_at_demote[b] <= QUANTUM + 2,
+            "sparse job demoted after Q cycles of occupancy");
+      check(t_demote[b] - window_b[0] > 2 * QUANTUM,
+            "demotion came from occupancy, not elapsed time");
+      check(bg_dispatch_count[b] >= 1, "demoted sparse job finished as background work");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Demotion after Q cycles of occupancy with nothing waiting
   // ---------------------------------------------------------------------------
   task automatic test_demotion();
@@ -746,6 +822,59 @@ module tb_sched;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Eviction in the cycle a real-time job becomes ready
+  // ---------------------------------------------------------------------------
+  // The probe makes a real-time job ready in the cycle after a background
+  // pulse of another context than the running one enters the next slot. That
+  // pulse is the only one of its context in the correlator, so the scheduler
+  // must name it for eviction in that very cycle.
+  bit probe_armed;
+  int probe_rt_ctx;
+  int probe_victim;
+  int probe_cycle;
+  bit probe_seen;
+  bit probe_rewound;
+
+  always @(posedge clk) begin
+    if (rst_n && probe_armed && !probe_seen && disp_valid && disp_ready && !disp.rt) begin
+      probe_seen <= 1'b1;
+      probe_victim <= int'(disp.ctx);
+      probe_cycle <= cycle;
+      avail[probe_rt_ctx] <= 1;
+    end
+    if (rst_n && probe_seen && cycle == probe_cycle + 1) begin
+      probe_rewound <= rewind_valid && int'(rewind_ctx) == probe_victim;
+    end
+  end
+
+  task automatic test_evict_at_once();
+    int c;
+    reset_all();
+    probe_armed   = 0;
+    probe_seen    = 0;
+    probe_rewound = 0;
+    backlog(0);
+    if (CTX_PER_SITE > 1) backlog(1);
+    run(3000);
+    c = ((NUM_SITES > 1) ? 1 : 0) * CTX_PER_SITE + 3 % CTX_PER_SITE;
+    add_job(c, 1, 1, 0, 0);
+    avail[c]     = 0;
+    probe_rt_ctx = c;
+    probe_armed  = 1;
+    run(2000);
+    probe_armed = 0;
+    check(probe_seen, "no background dispatch seen by the eviction probe");
+    $display("tb_sched: eviction probe: background pulse of context %0d at cycle %0d, rewound %0d",
+             probe_victim, probe_cycle, probe_rewound);
+    if (CTX_PER_SITE > 1) begin
+      check(probe_rewound,
+            "next-slot pulse not evicted in the cycle the real-time job became ready");
+    end
+    check(done_count[c] == 1 && t_first_mac[c] >= 0, "real-time job after the eviction completed");
+    check(rt_dispatch_count[c] == 1, "real-time job ran as real-time");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -763,9 +892,13 @@ module tb_sched;
     test_idle_clamp();
     test_rt_preempt(0, 64, "next slot evicted");
     test_rt_preempt(128, PULSE_WORK_EXH + 64, "same context in next slot");
+    test_evict_at_once();
     test_rt_two_sites(0, 0);
     test_rt_two_sites(400, 1);
     test_rt_three_sites();
+    test_rt_sparse(0, 0);
+    test_rt_sparse(100, 0);
+    test_rt_sparse(250, 1);
     test_demotion();
     test_enable_and_reset();
 
