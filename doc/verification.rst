@@ -225,18 +225,16 @@ self-test passes. The outcome of each run is given in the following table.
 Run                 Result   Measured
 ==================  =======  ===================================================
 default/one_port    pass     80 checks
-default/stats       fail     every statistics register answers SLVERR
-default/four_ports  fail     RT_OVERRUN set on both real-time jobs, 234 of 236
-                             checks pass
+default/stats       pass     400 checks
+default/four_ports  pass     236 checks, both real-time jobs without RT_OVERRUN
 default/zero        pass     83 checks
 default/registers   pass     336 checks
-default/site_reset  fail     the two statistics reads after the reset answer
-                             SLVERR, 156 of 158 checks pass
+default/site_reset  pass     158 checks, site 1 reset took 93 cycles
 default/edge        pass     110 checks
 default/errors      pass     watchdog record 2,125 cycles after activation
 default/reset       pass     83 checks
 default/throughput  pass     busy 99.9 % over the burst, target-rate jobs
-                             94,168 cycles against a limit of 98,400, no drop
+                             94,171 cycles against a limit of 98,400, no drop
 default/accuracy*   pass     2,016 pulses, worst error 3.05e-5 (2^-15.0), lag
                              and phase exact
 small/one_port      pass     80 checks
@@ -245,7 +243,4 @@ small/accuracy      pass     2,000 pulses, worst error 3.05e-5 (2^-15.0)
 
 The accuracy parts take about 90 seconds each under full load, and the single
 2,000-pulse run of the default build takes about 5 minutes alone. The large
-build was not run. The real-time case of four_ports fails because the design
-demotes both real-time jobs when two sites hold real-time work whose windows
-arrive 3,000 samples apart, which the specification does not allow. The
-statistics block is not yet part of the design.
+build was not run.

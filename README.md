@@ -85,9 +85,23 @@ reason.
 
 - saw_fault is not built. Site resets and site errors are sequenced by
   saw_regs and saw_ctx, and a dedicated containment unit does not exist yet.
+- `make formal-sched_wait.sites2` fails. A site that finds the other sites idle
+  at turn changes is credited again and can hold more than one credit, so a
+  site that becomes backlogged waits longer than the bound of the
+  specification, section 8.4 (90 cycles against 64 in the reduced build).
+- `make formal-tc_preempt.shared` fails by design of the policy. It checks the
+  plan's preemption bound including lines that another context owned when the
+  preemption began, which Selfish-LRU cannot meet. The bound of the
+  specification, section 9.2, excludes them and passes as `tc_preempt.bmc`.
+- The proofs are bounded except the LRU equivalence and the ownership proof of
+  the replacement state, and the real-time borrowing part of the wait bound is
+  not proved. `make formal` is not part of CI yet, because it takes about 23
+  minutes of CPU time.
 - The isolation test (three backlogged sites and a flooding fourth port), the
   top-level fairness test, a template swap in use, a preemption in the middle
-  of a fill and a site reset with owned lines and segments at the top level
-  are not written yet.
-- The coverage target and the formal target are not part of CI yet.
+  of a fill, a window FIFO overrun, a refused segment and descriptor or
+  completion errors at the top level are not written yet.
+- The top-level runs of the large build are not in CI and have not been run.
+- Coverage is not measured yet.
+- The mutants of saw_stat are not drawn yet.
 - `make pnr` has not been run on the whole block.
