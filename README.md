@@ -103,5 +103,8 @@ reason.
   completion errors at the top level are not written yet.
 - The top-level runs of the large build are not in CI and have not been run.
 - Coverage is not measured yet.
-- The mutants of saw_stat are not drawn yet.
+- `make mutants` fails. Five mutants of the first draw survive their unit
+  tests (M02 in saw_norm, M07 in saw_sched, M14 and M16 in saw_tc, M21 in
+  saw_ctx), and the tests that kill them, or the equivalence proofs, are not
+  finished. The mutants of saw_stat are not drawn yet.
 - `make pnr` has not been run on the whole block.
