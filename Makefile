@@ -109,7 +109,7 @@ test-top-%:
 mutants:
 	@$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
 
-include formal/formal.mk
+-include formal/formal.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -210,6 +210,19 @@ module xcor_bench
   logic                        rsp_valid;
   tc_rsp_t                     rsp;
 
+  // The presenter sends a switch target's first phase on the stream that the
+  // running pulse does not use, and the two streams exchange roles at every
+  // switch, so the target stream is followed here.
+  logic target_stream;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      target_stream <= 1'b1;
+    end else if (frac_switch_valid) begin
+      target_stream <= !target_stream;
+    end
+  end
+
   saw_xcor dut (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
@@ -376,7 +389,7 @@ module xcor_bench
     int         latency;
 
     requests++;
-    if (req.stream == 2'd1) begin
+    if (req.stream == TC_STREAM_W'(target_stream)) begin
       stream1_requests++;
       last_stream1_ctx = req.ctx;
     end

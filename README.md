@@ -20,8 +20,7 @@ guaranteed shares, bounded real-time latency and per-site fault containment.
 The specification is `doc/interface.rst`. The unit interfaces are in
 `doc/microarchitecture.rst`, the review record in `doc/design_review.rst`, the
 test plan in `doc/verification.rst`, the mutant table in `doc/mutants.rst`,
-the proofs in `doc/formal.rst` and the implementation results in
-`doc/implementation.rst`. Software uses the register header `sw/saw_regs.h`.
+and the proofs in `doc/formal.rst`. Software uses the register header `sw/saw_regs.h`.
 
 ## Building and testing
 
@@ -107,4 +106,5 @@ reason.
   tests (M02 in saw_norm, M07 in saw_sched, M14 and M16 in saw_tc, M21 in
   saw_ctx), and the tests that kill them, or the equivalence proofs, are not
   finished. The mutants of saw_stat are not drawn yet.
-- `make pnr` has not been run on the whole block.
+- Synthesis and timing on ASAP7 (`make synth`, `make pnr`) are not part of
+  this repository yet, so the 360 MHz target is unmeasured.
