@@ -10,30 +10,41 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
 
 TOP = pathlib.Path(__file__).resolve().parents[2]
 TABLE = TOP / "dv" / "mutants" / "mutants.csv"
-COPIED = ["rtl", "dv", "syn", "Makefile"]
+EQY_DIR = TOP / "dv" / "mutants" / "eqy"
+SKIPPED = {"build", ".git"}
 MAX_WAIVERS = 2
+PROOF_PREFIX = "eqy:"
+
+# The Verilator runtime is the same for every unit test, so it is compiled by
+# the baselines and linked from one place into every mutant build.
+RUNTIME = ["verilated.o", "verilated_timing.o", "verilated_threads.o"]
 
 
 class StaleRow(Exception):
     pass
 
 
+# -----------------------------------------------------------------------------
+# Copies
+# -----------------------------------------------------------------------------
 def copy_sources(root):
     if root.exists():
         shutil.rmtree(root)
     root.mkdir(parents=True)
-    for name in COPIED:
-        source = TOP / name
+    for source in TOP.iterdir():
+        if source.name in SKIPPED or source.name.startswith("."):
+            continue
         if source.is_dir():
-            shutil.copytree(source, root / name)
-        elif source.exists():
-            shutil.copy2(source, root / name)
+            shutil.copytree(source, root / source.name)
+        else:
+            shutil.copy2(source, root / source.name)
 
 
 def prepare(row, root):
@@ -80,18 +91,47 @@ def relocate(rows):
         writer.writerows(kept)
 
 
-def run_target(root, target, timeout, jobs):
+# -----------------------------------------------------------------------------
+# Simulation rows
+# -----------------------------------------------------------------------------
+def run_group(command, timeout):
+    """Run a command in its own process group, which a time-out ends whole."""
+    with subprocess.Popen(
+        command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, start_new_session=True
+    ) as process:
+        try:
+            output, _ = process.communicate(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.communicate()
+            raise
+    return process.returncode, output.strip().splitlines()
+
+
+def run_target(root, target, timeout, jobs, runtime=None):
     command = ["make", "-C", str(root), target, "BUILD=build", f"JOBS={jobs}"]
-    done = subprocess.run(
-        command, capture_output=True, text=True, timeout=timeout, start_new_session=True
-    )
-    output = (done.stdout + done.stderr).strip().splitlines()
+    if runtime and target.startswith("test-unit-"):
+        objects = " ".join(str(runtime / name) for name in RUNTIME)
+        command += ["VM_GLOBAL_FAST=", "VM_GLOBAL_SLOW=", f"LOADLIBES={objects}"]
+    code, output = run_group(command, timeout)
     verdicts = [line for line in output if re.search(r"passed|failed|%Fatal|%Error|Error \d", line)]
     summary = verdicts[-1] if verdicts else (output[-1] if output else "")
-    return done.returncode, summary.strip()
+    return code, summary.strip()
 
 
-def run_baseline(target, build, timeout, jobs):
+def keep_runtime(root, target, runtime):
+    """Save the runtime objects of a passing unit-test baseline."""
+    if not target.startswith("test-unit-") or all((runtime / name).exists() for name in RUNTIME):
+        return
+    obj = root / "build" / "unit" / target.removeprefix("test-unit-") / "obj"
+    if all((obj / name).exists() for name in RUNTIME):
+        runtime.mkdir(parents=True, exist_ok=True)
+        for name in RUNTIME:
+            shutil.copy2(obj / name, runtime / (name + ".part"))
+            os.replace(runtime / (name + ".part"), runtime / name)
+
+
+def run_baseline(target, build, timeout, jobs, runtime):
     """The unchanged sources must pass a target before its mutants count."""
     root = build / ("base-" + target)
     copy_sources(root)
@@ -99,19 +139,23 @@ def run_baseline(target, build, timeout, jobs):
         code, tail = run_target(root, target, timeout, jobs)
     except subprocess.TimeoutExpired:
         return target, False, "wall-clock limit reached"
-    shutil.rmtree(root, ignore_errors=True)
+    if code == 0:
+        keep_runtime(root, target, runtime)
+        shutil.rmtree(root, ignore_errors=True)
     return target, code == 0, tail
 
 
-def run_row(row, build, timeout, jobs):
+def run_row(row, build, timeout, jobs, runtime):
     root = build / row["id"]
     started = time.monotonic()
     try:
         prepare(row, root)
     except StaleRow as error:
         return row, "stale", str(error), 0.0
+    if row["target"].startswith(PROOF_PREFIX):
+        return prove_row(row, root, timeout, jobs, started)
     try:
-        code, tail = run_target(root, row["target"], timeout, jobs)
+        code, tail = run_target(root, row["target"], timeout, jobs, runtime)
     except subprocess.TimeoutExpired:
         return row, "timeout", "wall-clock limit reached", time.monotonic() - started
     elapsed = time.monotonic() - started
@@ -122,12 +166,75 @@ def run_row(row, build, timeout, jobs):
     return row, "survived", tail, elapsed
 
 
+# -----------------------------------------------------------------------------
+# Equivalence rows
+# -----------------------------------------------------------------------------
+# A row whose target is eqy:<module> names a mutant that cannot change what
+# the unit does. eqy compares that module in the copy with and without the
+# mutant, with the sources and defines of the unit test's file list.
+def proof_sources(row, root):
+    unit = row["unit"].removeprefix("saw_")
+    listing = root / "dv" / "unit" / unit / "files.f"
+    original = root / "eqy" / pathlib.Path(row["file"]).name
+    lines = (root / row["file"]).read_text().split("\n")
+    number = int(row["line"])
+    lines[number - 1] = lines[number - 1].replace(row["new"], row["old"], 1)
+    original.write_text("\n".join(lines))
+    defines = []
+    gold = []
+    gate = []
+    for line in listing.read_text().split():
+        if line.startswith("+define+"):
+            defines.append("-D " + line.removeprefix("+define+"))
+        elif line.startswith("rtl/"):
+            gold.append(str(original if line == row["file"] else root / line))
+            gate.append(str(root / line))
+    return " ".join(defines), gold, gate
+
+
+def proof_config(row, root):
+    module = row["target"].removeprefix(PROOF_PREFIX)
+    (root / "eqy").mkdir(parents=True, exist_ok=True)
+    defines, gold, gate = proof_sources(row, root)
+    sections = []
+    for side, files in (("gold", gold), ("gate", gate)):
+        sections.append(
+            f"[{side}]\n"
+            f"read_slang -D SYNTHESIS {defines} {' '.join(files)} --top {module}\n"
+            f"prep -top {module}\n"
+        )
+    extra = EQY_DIR / (row["id"] + ".eqy")
+    sections.append(extra.read_text() if extra.exists() else "[strategy sat]\nuse sat\ndepth 5\n")
+    config = root / "eqy" / (row["id"] + ".eqy")
+    config.write_text("\n".join(sections))
+    return config
+
+
+def prove_row(row, root, timeout, jobs, started):
+    config = proof_config(row, root)
+    command = ["eqy", "-f", "-j", str(jobs), "-d", str(root / "eqy" / "work"), str(config)]
+    try:
+        code, output = run_group(command, timeout)
+    except subprocess.TimeoutExpired:
+        return row, "timeout", "eqy wall-clock limit reached", time.monotonic() - started
+    elapsed = time.monotonic() - started
+    tail = output[-1].strip() if output else ""
+    if code == 0 and any("Successfully proved designs equivalent" in x for x in output):
+        return row, "equivalent", tail, elapsed
+    return row, "survived", tail, elapsed
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser(description="Run the mutant table against its tests.")
     parser.add_argument("--build", default=str(TOP / "build" / "mutants"))
     parser.add_argument("--units", nargs="*", help="only rows of these units")
     parser.add_argument("--ids", nargs="*", help="only these rows")
-    parser.add_argument("--parallel", type=int, default=4)
+    parser.add_argument(
+        "--jobs", "--parallel", type=int, default=4, help="mutants run at once (default 4)"
+    )
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per mutant")
     parser.add_argument("--keep", action="store_true", help="keep the copies")
     parser.add_argument(
@@ -150,13 +257,17 @@ def main():
 
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
-    jobs = max(1, (os.cpu_count() or 4) // args.parallel)
+    runtime = build / "runtime"
+    shutil.rmtree(runtime, ignore_errors=True)
+    threads = max(1, (os.cpu_count() or 4) // args.jobs)
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
-        targets = sorted({row["target"] for row in rows})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        targets = sorted(
+            {row["target"] for row in rows if not row["target"].startswith(PROOF_PREFIX)}
+        )
         broken = set()
         for target, passed, tail in pool.map(
-            lambda t: run_baseline(t, build, args.timeout, jobs), targets
+            lambda t: run_baseline(t, build, args.timeout, threads, runtime), targets
         ):
             print(f"baseline {target}: {'passes' if passed else 'fails'}  {tail}", flush=True)
             if not passed:
@@ -165,12 +276,13 @@ def main():
             if row["target"] in broken:
                 results.append((row, "no-baseline", "its test fails without the mutant", 0.0))
         rows = [row for row in rows if row["target"] not in broken]
-        futures = [pool.submit(run_row, row, build, args.timeout, jobs) for row in rows]
+        usable = runtime if all((runtime / name).exists() for name in RUNTIME) else None
+        futures = [pool.submit(run_row, row, build, args.timeout, threads, usable) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, status, detail, elapsed = future.result()
             results.append((row, status, detail, elapsed))
-            print(f"{row['id']} {row['unit']:10s} {status:9s} {elapsed:6.0f} s  {detail}", flush=True)
-            if status in ("killed", "no-build") and not args.keep:
+            print(f"{row['id']} {row['unit']:10s} {status:10s} {elapsed:6.0f} s  {detail}", flush=True)
+            if status in ("killed", "no-build", "equivalent") and not args.keep:
                 shutil.rmtree(build / row["id"], ignore_errors=True)
 
     results.sort(key=lambda item: int(item[0]["id"][1:]))
@@ -181,20 +293,24 @@ def main():
             writer.writerow([row["id"], row["unit"], row["class"], row["target"], status, f"{elapsed:.0f}", detail])
 
     killed = sum(status == "killed" for _, status, _, _ in results)
+    proven = sum(status == "equivalent" for _, status, _, _ in results)
     survived = [row for row, status, _, _ in results if status in ("survived", "timeout")]
+    unwaived = [row for row in survived if not row.get("waiver", "").strip()]
     not_built = sum(status == "no-build" for _, status, _, _ in results)
     stale = [row for row, status, _, _ in results if status == "stale"]
-    print(f"mutants: {killed} killed, {len(survived)} survived, {not_built} not built")
+    print(
+        f"mutants: {killed} killed, {len(unwaived)} survived, {not_built} not built, "
+        f"{proven} proven equivalent, {len(survived) - len(unwaived)} waived"
+    )
     for row, status, _, _ in results:
         if status == "no-baseline":
             print(f"run_mutants: {row['id']} not run, {row['target']} fails on the unchanged design")
     for row in stale:
         print(f"run_mutants: {row['id']} old text is not on its line, see --relocate")
-    unwaived = [row for row in survived if not row.get("waiver", "").strip()]
     for row in unwaived:
         print(f"run_mutants: {row['id']} survived {row['target']}: {row['old']} -> {row['new']}")
     unrun = any(status == "no-baseline" for _, status, _, _ in results)
-    sys.exit(1 if unwaived or stale or unrun else 0)
+    sys.exit(1 if unwaived or stale or unrun or not_built else 0)
 
 
 if __name__ == "__main__":

@@ -111,6 +111,40 @@ task automatic test_bad_descriptors();
 endtask
 
 // ---------------------------------------------------------------------------
+// Every descriptor bit set alone on a good descriptor
+// ---------------------------------------------------------------------------
+// A reserved bit gives BAD_DESCRIPTOR, a field bit gives a job that runs. The
+// upper pulse-count bits are left out because those jobs would need thousands
+// of windows.
+task automatic test_descriptor_bits();
+  logic [255:0] d;
+  bit busy;
+  reset_all();
+  $display("tb_ctx: case descriptor_bits from cycle %0d", cyc);
+  for (int b = 0; b < 256; b++) begin
+    if (b >= 35 && b < 48) continue;
+    d = make_desc(1, 1, 0, 1, 0, 32'hB175_0000 + b);
+    d[b] = 1'b1;
+    post(3, d);
+  end
+
+  // Windows until every job of the site has its pulses
+  busy = 1'b1;
+  for (int k = 0; k < 600 && busy; k++) begin
+    busy = desc_q[3].size() > 0;
+    for (int c = 3 * CPS; c < 4 * CPS; c++) busy |= mj[c][0].valid || mj[c][1].valid;
+    if (busy) begin
+      commits(3, 1);
+      run(60);
+    end
+  end
+  check(!busy, "descriptor bit case finished its jobs");
+  settle(20000);
+  expect_drained("descriptor bits");
+  expect_no_leak("descriptor bits");
+endtask
+
+// ---------------------------------------------------------------------------
 // Real-time admission at the limit and one past it
 // ---------------------------------------------------------------------------
 task automatic test_admission();
@@ -436,6 +470,7 @@ initial begin
   test_overrun();
   test_pending_claims();
   test_bad_descriptors();
+  test_descriptor_bits();
   test_admission();
   test_mode_change();
   test_watchdog();

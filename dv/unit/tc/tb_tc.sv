@@ -885,6 +885,43 @@ module tb_tc;
     check(owner_of(0, base + TMPL_LINES) == 1, "purge removed a line past the template");
   endtask
 
+  // The templates just below and just above a purged one stay resident, so
+  // none of their lines is fetched a second time.
+  task automatic case_purge_neighbours();
+    line_addr_t base;
+    line_addr_t below;
+    line_addr_t above;
+    $display("tb_tc: purge between two resident templates of the same site");
+    reset_dut(1'b0);
+    issue_pct = 100;
+    base      = line_addr_t'(34'h11000);
+    below     = base - TMPL_LINES;
+    above     = base + TMPL_LINES;
+    for (int k = 0; k < TMPL_LINES; k++) begin
+      read_line(2, 0, below + k, 1'b0, 1'b0);
+      read_line(2, 0, base + k, 1'b0, 1'b0);
+      read_line(2, 0, above + k, 1'b1, 1'b0);
+    end
+    wait_quiet("three templates");
+    send_maint(TCM_PURGE, 2, 0, base);
+    wait_cycles(4);
+    wait_quiet("purge between templates");
+
+    for (int k = 0; k < TMPL_LINES; k++) begin
+      read_line(2, 1, below + k, 1'b1, 1'b0);
+      read_line(2, 1, above + k, 1'b0, 1'b0);
+    end
+    read_line(2, 1, base, 1'b0, 1'b0);
+    read_line(2, 1, base + TMPL_LINES - 1, 1'b0, 1'b0);
+    wait_quiet("reads after the purge");
+    for (int k = 0; k < TMPL_LINES; k++) begin
+      check(fills_of(below + k) == 1, $sformatf("purge removed line %0d of the template below", k));
+      check(fills_of(above + k) == 1, $sformatf("purge removed line %0d of the template above", k));
+    end
+    check(fills_of(base) == 2 && fills_of(base + TMPL_LINES - 1) == 2,
+          "first or last line of the purged template survived");
+  endtask
+
   task automatic case_touch_then_swap();
     line_addr_t old_base;
     line_addr_t new_base;
@@ -1053,6 +1090,7 @@ module tb_tc;
     case_flash_in_flight();
     case_swap_during_fill();
     case_purge_request();
+    case_purge_neighbours();
     case_touch_then_swap();
     case_reset_in_traffic();
     case_stress(6000);
