@@ -4,6 +4,8 @@
 # =============================================================================
 
 import argparse
+import glob
+import importlib
 import math
 import os
 import sys
@@ -1136,7 +1138,18 @@ for _part in range(1, 9):
     TESTS["accuracy%d" % _part] = lambda sc: test_accuracy(sc, 250)
 
 
+def load_test_modules():
+    """Add the tests of every tests_*.py module beside this file."""
+    sys.modules.setdefault("gen_top", sys.modules[__name__])
+    here = os.path.dirname(os.path.abspath(__file__))
+    sys.path.insert(0, here)
+    for path in sorted(glob.glob(os.path.join(here, "tests_*.py"))):
+        name = os.path.splitext(os.path.basename(path))[0]
+        TESTS.update(importlib.import_module(name).TESTS)
+
+
 def main():
+    load_test_modules()
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--test", required=True, choices=sorted(TESTS))
     parser.add_argument("--build", default="default",

@@ -29,6 +29,12 @@ CI_RUNS    := default/one_port default/stats default/four_ports default/zero \
               default/reset default/throughput $(ACCURACY_PARTS) \
               small/one_port small/accuracy
 EXTRA_RUNS := default/accuracy large/one_port large/accuracy
+
+# Isolation and fairness, cache and scheduling corner cases, site containment
+ISOLATION_RUNS :=
+CORNER_RUNS    :=
+SITE_RUNS      :=
+CI_RUNS        += $(ISOLATION_RUNS) $(CORNER_RUNS) $(SITE_RUNS)
 BUILDS     := default small large
 
 SOURCES := $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv dv/top/*.sv dv/top/*.svh dv/top/files.f)
