@@ -24,14 +24,16 @@ Proof                 Unit       Obligation                   Size              
 ====================  =========  ===========================  =====================  ========  ============  ======
 seg_refs.bmc          saw_seg    no free while referenced,    256 segments, 2 sites  abc bmc3  bounded, 7    pass
                                  no leak
-sched_wait.sites2     saw_sched  backlogged-site wait bound   2 sites, 32-cycle      abc bmc3  bounded, 110  fails
-                                                              pulses
-sched_wait.steady2    saw_sched  wait bound, site backlogged  2 sites, 32-cycle      abc bmc3  bounded, 110  pass
-                                 from reset                   pulses
-sched_wait.steady3    saw_sched  as above                     3 sites, 16-cycle      abc bmc3  bounded, 100  pass
-                                                              pulses
-sched_wait.steady4    saw_sched  as above                     4 sites, 16-cycle      abc bmc3  bounded, 120  pass
-                                                              pulses
+sched_wait.sites2     saw_sched  backlogged-site wait bound   2 sites, 32-cycle      smtbmc    unbounded     pass
+                                                              pulses                 yices     k-induction
+sched_wait.steady2    saw_sched  wait bound, site backlogged  2 sites, 32-cycle      smtbmc    unbounded     pass
+                                 from reset                   pulses                 yices     k-induction
+sched_wait.steady3    saw_sched  as above                     3 sites, 16-cycle      smtbmc    unbounded     pass
+                                                              pulses                 yices     k-induction
+sched_wait.steady4    saw_sched  as above                     4 sites, 16-cycle      smtbmc    unbounded     pass
+                                                              pulses                 yices     k-induction
+sched_wait.borrow2    saw_sched  wait bound and debt limit    2 sites, 8-cycle       abc bmc3  bounded, 80   pass
+                                 with real-time borrowing     pulses, Q of 16
 tc_lru.prove          saw_tc     LRU equivalence without      1 set, 8 ways,         smtbmc    unbounded     pass
                                  preemption                   1 context, 16 lines    yices     k-induction
 tc_preempt.shared     saw_tc     extra misses after a         1 set, 8 ways,         smtbmc    bounded, 5    fails
@@ -54,10 +56,10 @@ prints one line per proof with its status and time, and fails when any proof
 fails, errors or ends undecided. One proof runs alone with its own target, for
 example ``make formal-tc_owner.prove``. Each proof leaves its SymbiYosys folder
 and log in ``build/formal/``, and a failing proof leaves its counterexample as
-``engine_0/trace.vcd`` in that folder. The proofs take about 23 minutes of CPU
-time together, and the longest, ``seg_refs.bmc``, about 5 minutes. The two
-failing proofs stay in the set until the specification or the design is
-changed (sections 4.2 and 5.3).
+``engine_0/trace.vcd`` in that folder, and a failed induction step leaves
+``engine_0/trace_induct.vcd``. The scheduler proofs take 5 to 20 minutes
+each. The failing proof ``tc_preempt.shared`` stays in the set until the
+specification or the design is changed (section 5.3).
 
 3. Window Buffer
 ================
@@ -140,68 +142,155 @@ invariants over every free-list entry, did not finish in 25 minutes.
 ``saw_fv_sched_wait`` drives ``saw_sched`` with a correlator model of one
 next slot and one running pulse. A pulse occupies the correlator for exactly
 its nominal work and starts in the cycle after the previous one ends, so
-stalls and switch cycles are left out. Every context may become ready or idle
-in any cycle, and every pulse may be exhaustive or coarse-then-fine. One site,
-chosen freely during reset, is watched. It waits while one of its contexts is
-ready and none of its pulses occupies the correlator, and ``a_wait_bound``
-states that the wait never exceeds T_wait of the specification, section 8.4,
-with B of zero.
+stalls, switch cycles and preemption are left out. Every context may become
+ready in any cycle, and every pulse may be exhaustive or coarse-then-fine. A
+ready context stops being ready on its own only in the cycle after its pick,
+or together with every context of its site. The pick is registered one cycle
+ahead of the load (microarchitecture, section 3.4.1), and ready flags that
+moved between the contexts of a site in every cycle would keep it stale
+forever. One site, chosen freely during reset, is watched. It waits while one
+of its contexts is ready and none of its pulses occupies the correlator, and
+``a_wait_bound`` states that the wait never exceeds T_wait of the
+specification, section 8.4.
 
-The scheduler sees the window only through the pulse work, so the proofs use
-short pulses to let a bounded proof pass the bound. The builds are listed in
-the following table. Every weight is at least the one whose credit covers an
-exhaustive pulse, for the reason given in section 4.2.
+With ``BORROW`` set, every job that starts on a site other than the watched one
+may be real-time, with any number of pulses. A job ends only after one of its
+pulses was picked and all of them have left the correlator. A demotion clears
+the real-time flag in the next cycle. A rewind becomes an abandon as saw_ctx
+issues it, once neither the pick nor the offer names the context, and the
+context is not ready until then. B is then the number of other sites.
 
-=============  =====  ====  ===  ========  ===========  =========  =======  =====
-Proof          Sites  W     P    W_EXH     Modes        Weights    T_wait   Depth
-=============  =====  ====  ===  ========  ===========  =========  =======  =====
-sites2         2      16    4    32        both         4 to 6     at most  110
-                                                                   80
-steady2        2      16    4    32        both         4 to 6     at most  110
-                                                                   80
-steady3        3      16    2    16        exhaustive   2 to 3     at most  100
-                                                                   80
-steady4        4      16    2    16        exhaustive   2          96       120
-=============  =====  ====  ===  ========  ===========  =========  =======  =====
+The builds are listed in the following table. The scheduler sees the window
+only through the pulse work, so the proofs use short pulses. Every weight is
+at least the one whose credit covers an exhaustive pulse, because a site with
+a smaller credit needs several visits to run one pulse and the formula does
+not apply to it.
 
-4.2 Results
+=============  =====  ========  =====  ========  ===========  =======  ========
+Proof          Sites  Contexts  Q      W_EXH     Modes        Weights  T_wait
+=============  =====  ========  =====  ========  ===========  =======  ========
+sites2         2      4         2048   32        both         4 to 6   at most
+                                                                       80
+steady2        2      4         2048   32        both         4 to 6   at most
+                                                                       80
+steady3        3      6         2048   16        exhaustive   2 to 3   at most
+                                                                       80
+steady4        4      4         2048   16        exhaustive   2        96
+borrow2        2      2         16     8         exhaustive   1 to 2   at most
+                                                                       64
+=============  =====  ========  =====  ========  ===========  =======  ========
+
+The steady proofs keep the watched site backlogged from reset on. The others
+let it become backlogged at any time, in particular after another site has run
+alone.
+
+4.2 Invariants
+--------------
+
+The wait bound is proved by k-induction with a depth above the longest wait.
+The assertions of the following table strengthen it, and each is proved with
+it. They hold without ``BORROW``, where no job is real-time.
+
+==================  ===========================================================
+Assertion           Statement
+==================  ===========================================================
+a_pending_held      the pending work of a site equals the work of its pulses
+                    in the offer register, the next slot and the rest of the
+                    running pulse
+a_flight_held       the flight counts of a context equal its pulses in the
+                    offer register and the two slots
+a_credit_cap        the deficit of a site never exceeds one credit
+a_debt_floor        the deficit less the pending work stays above -W_EXH
+a_next_turn         the offer and the next slot hold pulses of the turn site
+                    only
+a_no_rt_turn        no real-time turn is held
+==================  ===========================================================
+
+``a_debt_bound`` states that the deficit of every site stays at or above
+-(2Q + W_EXH), in every build. Assertions on the ranges of the watched site,
+the weights, the turn, the round-robin pointers, the settle counter and the
+slot contents rule out states with no meaning.
+
+4.3 Results
 -----------
 
-The bound fails in the general case (``sched_wait.sites2``). A site that runs
-alone is visited again at every turn change and collects a credit each time,
-so its deficit grows to about one credit and two pulses while its pulses fill
-the running and next slots. A site that becomes backlogged then waits for all
-of that work. The shortest counterexample has weights 4 and 4, so T_wait is 64
-cycles. The following table traces it.
+The deficit rule of the first design added a credit at every visit, so a site
+that was visited again while the other sites were idle banked credit ahead of
+them. With weights 4 and 4 a site that became backlogged waited 90 cycles
+against a T_wait of 64 (design review, P1). A visit now leaves at most one
+credit.
+
+That cap alone failed too, at step 122, which the earlier bounded proof of
+depth 110 did not reach. The shortest trace is given below.
 
 ========  ===================================================================
-Cycle     Event
+Step      Event
 ========  ===================================================================
-2 to 7    site 0 takes its credit and starts pulse A (7 to 38)
-7 to 13   turn changes find site 1 idle, so site 0 is credited twice more and
-          its deficit reaches 89 with 25 cycles pending
-13        site 1 becomes backlogged
-17, 40    site 0 still has a positive projected deficit and dispatches pulses
-          B (39 to 70) and C (71 to 102)
-76        site 1 is dispatched, to start at cycle 103
-77        the wait of site 1 reaches 65, above T_wait
+3         site 0 holds a credit of 32 but has no ready pulse, so its deficit
+          is clamped to 0, while its credit flag, registered from the previous
+          deficit, stays set for one more cycle
+4         site 0 becomes ready and dispatches with that stale flag, so its
+          deficit ends at -32, one whole pulse of debt
+57        site 0 becomes backlogged behind a pulse of site 1
+71        its visit adds 32 and leaves it at 0, so it needs a second visit
+122       the wait of site 0 passes T_wait = 64
 ========  ===================================================================
 
-The formula also fails when the credit of the waiting site is smaller than one
-pulse, because the site then needs several visits to run one pulse. With
-weights 1 and 1 and 32-cycle pulses the wait passes T_wait = 40 at cycle 58.
+The credit flag is now cleared in the cycle of the clamp, and the registered
+pick checks the flag a cycle after the ready flag is seen, so no site
+dispatches without credit.
 
-The steady proofs keep the watched site backlogged from reset on, so no other
-site runs alone before it, and they check the bound with two, three and four
-sites.
+The induction step of ``steady4``, with one context per site, found that the
+round-robin pointer of a site took the low bit of the global context number.
+With one context per site that bit is 1 for every odd site, which names no
+context of the site, so the site could keep a stale pick and never load. The
+pointer now takes the context number modulo the contexts per site. Builds with
+two or more contexts per site were not affected.
 
-4.3 Real-Time Borrowing
+The results are listed in the following table.
+
+=============  ==============  ===========  ======  ======  ========
+Proof          Engine          Kind         Depth   Result  Time
+=============  ==============  ===========  ======  ======  ========
+sites2         smtbmc yices    k-induction  90      pass    8 min
+steady2        smtbmc yices    k-induction  90      pass    5 min
+steady3        smtbmc yices    k-induction  90      pass    13 min
+steady4        smtbmc yices    k-induction  106     pass    7 min
+borrow2        abc bmc3        bounded      80      pass    19 min
+=============  ==============  ===========  ======  ======  ========
+
+4.4 Real-Time Borrowing
 -----------------------
 
-The quantum Q is a constant of the package, 2,048 cycles, and the borrowing
-term of T_wait is at least 2Q. No bounded proof reaches it, so the harness
-runs background work only, and the wait bound with real-time borrowing is not
-proved.
+The borrowing term of T_wait rests on the debt limit of section 8.4 of the
+specification. The first design let a site start a real-time job with its
+deficit just above -Q while background pulses of its own were still waiting
+to be charged, and let a real-time job keep a pulse in the next slot when it
+reached Q cycles of occupancy, so the debt could reach 2Q plus several pulses.
+A job now starts only when the deficit less the pending work is above -Q, and
+dispatches a further pulse only while its occupancy and the nominal work it
+has in flight stay under Q. At nominal speed a demoted job then leaves one
+pulse to finish, and the debt stays within 2Q + W_EXH.
+
+``borrow2`` checks ``a_wait_bound`` with B of 1 and ``a_debt_bound`` on a build
+with a window of 8 samples, 8-cycle pulses and a Q of 16, the smallest in which
+a real-time job runs several pulses. With a Q of 128 or less the abandon leads
+of saw_sched are Q/4 and Q/2 instead of 24 and 64 cycles. There the debt limit
+is 40 cycles and T_wait at most 64, and the depth of 80 cycles covers debt
+built up from reset and every wait that begins in the first 16 cycles. The
+proof found that a job that ended in the cycle its pulse was picked left its
+context holding the real-time turn, although the next job of the context was
+not real-time. The context then dispatched real-time pulses that no occupancy
+counted, and the debt of its site grew without limit (step 47). The turn is now
+held only by a context whose job is real-time. A second trace ended real-time
+jobs of the other site in every cycle, so its real-time flag changed every
+cycle and kept every registered pick stale, and the watched site waited past
+T_wait at step 58. A background pick now loads even when a real-time job has
+become ready since it was registered. A context can still change between real-
+time and background work in every cycle if its jobs end that often, which
+saw_ctx does not do, and the harness rules it out. An unbounded proof of this
+case by PDR did not finish in 15 minutes with a Q of 32, and k-induction would
+need invariants over the abandon and demotion paths that are not written yet.
 
 5. Template Cache
 =================
@@ -271,6 +360,13 @@ accesses such a line only if context 1 accessed it during the preemption. This
 keeps the sharing case of the specification, a line taken over by the
 preempting context.
 
+The cache testbench replays the shortest case as a directed trace section,
+with the expected hits, misses and victims from the reference model. It checks
+that the extra misses on lines the preempted context owned stay within the
+one line the preempting context brought in, and that the line the other
+context owned misses exactly once more than in the run without the
+preemption (``make test-unit-tc``).
+
 5.4 Exclusive Ownership
 -----------------------
 
@@ -305,9 +401,12 @@ register still requests for such a context).
 
 The proofs do not cover the items below.
 
-- The wait bound with real-time borrowing, for the reason given in section 4.3.
-- The wait bound of a site that becomes backlogged while another runs alone,
-  which fails (section 4.2).
+- Stalls, switch cycles and the recomputed work of preempted pulses, which
+  the correlator model of the scheduler proofs leaves out (section 4.1). With
+  them a site is charged more than the nominal work of its pulses.
+- Sites whose credit is smaller than one exhaustive pulse (section 4.1).
+- The wait bound and the debt limit with real-time borrowing beyond the depth
+  of ``borrow2``, in larger builds, and with preemption (section 4.4).
 - The preemption bound when the preempted context reuses a line that another
   context owned at the preemption, which fails (section 5.3).
 - Segments that come round the free list a second time in the bounded proof of

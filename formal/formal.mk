@@ -13,6 +13,7 @@ FORMAL_PROOFS := seg_refs.bmc \
                  sched_wait.steady2 \
                  sched_wait.steady3 \
                  sched_wait.steady4 \
+                 sched_wait.borrow2 \
                  tc_lru.prove \
                  tc_preempt.shared \
                  tc_preempt.bmc \
@@ -39,7 +40,7 @@ formal-all: $(FORMAL_TARGETS)
 # timeout all end the target with a nonzero status.
 $(FORMAL_TARGETS): formal-%:
 	@name=$(word 1,$(subst ., ,$*)); task=$(word 2,$(subst ., ,$*)); \
-	dir=$(BUILD)/formal/$$name.$$task; \
+	dir=$(BUILD)/formal/$$name.$$task; mkdir -p $(BUILD)/formal; \
 	$(SBY) -f -d $$dir formal/$$name/$$name.sby $$task > $(BUILD)/formal/$*.log 2>&1; rc=$$?; \
 	status=$$(grep -o 'DONE ([A-Z]*' $(BUILD)/formal/$*.log | tail -1 | sed 's/DONE (//'); \
 	[ -n "$$status" ] || status=ERROR; \

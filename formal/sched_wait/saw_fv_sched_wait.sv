@@ -7,14 +7,18 @@ module saw_fv_sched_wait
 #(
     parameter int unsigned WEIGHT_MAX = 6,
     parameter bit          STEADY     = 1'b0,
-    parameter bit          EXH_ONLY   = 1'b0
+    parameter bit          EXH_ONLY   = 1'b0,
+    parameter bit          BORROW     = 1'b0
 ) (
     input logic                      i_clk,
     input logic                      i_rst_n,
     input logic [   SITE_W-1:0]      i_watch,
     input logic [NUM_SITES-1:0][7:0] i_weight,
     input logic [  NUM_CTX-1:0]      i_ready,
-    input logic [  NUM_CTX-1:0]      i_coarse_fine
+    input logic [  NUM_CTX-1:0]      i_coarse_fine,
+    input logic [  NUM_CTX-1:0]      i_job_end,
+    input logic [  NUM_CTX-1:0]      i_job_rt,
+    input logic [  NUM_CTX-1:0]      i_last
 );
 
   localparam int unsigned WORK_W = 8;
@@ -98,6 +102,15 @@ module saw_fv_sched_wait
     end
   end
 
+  logic [NUM_CTX-1:0] rt_r;
+  logic [NUM_CTX-1:0] job_end;
+  logic [NUM_CTX-1:0] last;
+  logic               abandon_valid_r;
+  ctx_t               abandon_ctx_r;
+
+  assign job_end = BORROW ? i_job_end : '0;
+  assign last    = BORROW ? i_last : '0;
+
   saw_sched u_sched (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -105,12 +118,12 @@ module saw_fv_sched_wait
       .i_weight       (weight_r),
       .i_site_rst     ('0),
       .i_ready        (i_ready),
-      .i_rt           ('0),
-      .i_last         ('0),
+      .i_rt           (rt_r),
+      .i_last         (last),
       .i_pulse        (pulse),
-      .i_job_end      ('0),
-      .i_abandon_valid(1'b0),
-      .i_abandon_ctx  ('0),
+      .i_job_end      (job_end),
+      .i_abandon_valid(abandon_valid_r),
+      .i_abandon_ctx  (abandon_ctx_r),
       .o_pick_valid   (pick_valid),
       .o_pick_ctx     (pick_ctx),
       .o_offer_valid  (offer_valid),
@@ -129,6 +142,85 @@ module saw_fv_sched_wait
       .i_end_valid    (end_valid),
       .i_end_ctx      (occ_ctx)
   );
+
+  // ---------------------------------------------------------------------------
+  // Job table
+  // ---------------------------------------------------------------------------
+  // A context stops being ready on its own only in the cycle after its pick.
+  // Otherwise it drops together with every context of its site, as it does
+  // when the site loses its ring room or its enable. Without this, ready
+  // flags that move between contexts of one site every cycle would make
+  // every registered pick stale.
+  logic [NUM_CTX-1:0] ready_r;
+  logic [NUM_CTX-1:0] picked_r;
+
+  always_ff @(posedge i_clk) begin
+    ready_r <= i_ready;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      picked_r[c] <= pick_valid && (pick_ctx == ctx_t'(c));
+    end
+  end
+
+  always_comb begin
+    if (started_r) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ready_r[c] && !picked_r[c] && !i_ready[c]) begin
+          for (int k = 0; k < NUM_CTX; k++) begin
+            if (ctx_site(ctx_t'(k)) == ctx_site(ctx_t'(c))) begin
+              assume (!i_ready[k]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Real-time jobs and abandons
+  // A new job of a site other than the watched one may be real-time when
+  // borrowing is allowed, and a demotion clears the flag in the next cycle.
+  // A rewind becomes an abandon once neither the pick nor the offer names
+  // the context, and the context is not ready until its abandon is issued.
+  logic [NUM_CTX-1:0] abandon_pending_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rt_r              <= '0;
+      abandon_pending_r <= '0;
+      abandon_valid_r   <= 1'b0;
+      abandon_ctx_r     <= '0;
+    end else begin
+      abandon_valid_r <= 1'b0;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (job_end[c]) begin
+          rt_r[c] <= i_job_rt[c] && (ctx_site(ctx_t'(c)) != watch_r);
+        end else if (demote_valid && (demote_ctx == ctx_t'(c))) begin
+          rt_r[c] <= 1'b0;
+        end
+        if (rewind_valid && (rewind_ctx == ctx_t'(c))) begin
+          abandon_pending_r[c] <= 1'b1;
+        end
+      end
+      for (int c = NUM_CTX - 1; c >= 0; c--) begin
+        if (abandon_pending_r[c] && !(rewind_valid && (rewind_ctx == ctx_t'(c))) &&
+            !(offer_valid && (offer_ctx == ctx_t'(c))) &&
+            !(pick_valid && (pick_ctx == ctx_t'(c)))) begin
+          abandon_valid_r <= 1'b1;
+          abandon_ctx_r   <= ctx_t'(c);
+        end
+      end
+      if (abandon_valid_r) begin
+        abandon_pending_r[abandon_ctx_r] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (abandon_pending_r[c] || (abandon_valid_r && (abandon_ctx_r == ctx_t'(c)))) begin
+        assume (!i_ready[c]);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Correlator
@@ -179,6 +271,46 @@ module saw_fv_sched_wait
         next_work_r  <= (disp.mode == MODE_COARSE_FINE) ? work_t'(PULSE_WORK_CF)
                                                         : work_t'(PULSE_WORK_EXH);
       end
+
+      // An abandon drops the context's pulses, one offered in the same cycle too
+      if (abandon_valid_r) begin
+        if (run_done ? (next_ctx_r == abandon_ctx_r) : (run_ctx_r == abandon_ctx_r)) begin
+          run_valid_r <= 1'b0;
+        end
+        if ((disp_valid && disp_ready) ? (disp.ctx == abandon_ctx_r) :
+            (next_ctx_r == abandon_ctx_r)) begin
+          next_valid_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // A job ends only after one of its pulses was picked and every pulse it
+  // dispatched has left the correlator.
+  logic [NUM_CTX-1:0] job_picked_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_picked_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (job_end[c]) begin
+          job_picked_r[c] <= 1'b0;
+        end else if (pick_valid && (pick_ctx == ctx_t'(c))) begin
+          job_picked_r[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (i_rst_n && started_r && job_end[c]) begin
+        assume (job_picked_r[c] && !(pick_valid && (pick_ctx == ctx_t'(c))) &&
+                !(disp_valid && (disp.ctx == ctx_t'(c))) &&
+                !(next_valid_r && (next_ctx_r == ctx_t'(c))) &&
+                !(run_valid_r && (run_ctx_r == ctx_t'(c))));
+      end
     end
   end
 
@@ -204,6 +336,9 @@ module saw_fv_sched_wait
       if (site_t'(s) != watch_r) begin
         wait_bound = wait_bound + wait_t'(CREDIT_UNIT) * wait_t'(weight_r[s])
                      + wait_t'(PULSE_WORK_EXH);
+        if (BORROW) begin
+          wait_bound = wait_bound + wait_t'(2 * QUANTUM + PULSE_WORK_EXH);
+        end
       end
     end
   end
@@ -232,6 +367,104 @@ module saw_fv_sched_wait
   always_comb begin
     if (i_rst_n && started_r) begin
       a_wait_bound : assert (wait_r <= wait_bound);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Strengthening invariants
+  // ---------------------------------------------------------------------------
+  // These make the wait bound k-inductive. The pending work and flight counts
+  // of the scheduler match the pulses held by the correlator model, no visit
+  // leaves more than one credit, and no site dispatches below a projected
+  // deficit of zero, so its debt stays under one pulse.
+  localparam int unsigned CTX_PER = NUM_CTX / NUM_SITES;
+
+  function automatic int unsigned work_of(input mode_e mode);
+    return (mode == MODE_COARSE_FINE) ? PULSE_WORK_CF : PULSE_WORK_EXH;
+  endfunction
+
+  int unsigned held_work [NUM_SITES];
+  int unsigned held_count[  NUM_CTX];
+
+  always_comb begin
+    for (int s = 0; s < NUM_SITES; s++) begin
+      held_work[s] = 0;
+      if (disp_valid && (disp.site == site_t'(s))) begin
+        held_work[s] += work_of(disp.mode);
+      end
+      if (next_valid_r && (ctx_site(next_ctx_r) == site_t'(s))) begin
+        held_work[s] += 32'(next_work_r);
+      end
+      if (run_valid_r && (ctx_site(run_ctx_r) == site_t'(s))) begin
+        held_work[s] += 32'(run_left_r);
+      end
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      held_count[c] = 0;
+      if (disp_valid && (disp.ctx == ctx_t'(c))) begin
+        held_count[c] += 1;
+      end
+      if (next_valid_r && (next_ctx_r == ctx_t'(c))) begin
+        held_count[c] += 1;
+      end
+      if (run_valid_r && (run_ctx_r == ctx_t'(c))) begin
+        held_count[c] += 1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (started_r) begin
+      a_watch_range : assert (32'(watch_r) < NUM_SITES);
+      a_turn_range : assert (32'(u_sched.turn_r) < NUM_SITES);
+      a_settle_range : assert (32'(u_sched.settle_r) <= 2);
+      a_no_rt_turn : assert (BORROW || !u_sched.cur_valid_r);
+      a_offer_whole : assert (!disp_valid || ((32'(disp.ctx) < NUM_CTX) && (disp.site == ctx_site(
+          disp.ctx
+      )) && (BORROW || !disp.rt) && (!EXH_ONLY || (disp.mode == MODE_EXHAUSTIVE))));
+      a_next_whole : assert (!next_valid_r || ((32'(next_ctx_r) < NUM_CTX) && ((32'(next_work_r) ==
+                                                                              PULSE_WORK_EXH) || (!EXH_ONLY && (32'(next_work_r) == PULSE_WORK_CF)))));
+      a_run_whole : assert (!run_valid_r || ((32'(run_ctx_r) < NUM_CTX) && (run_left_r != '0) &&
+                                             (32'(run_left_r) <= PULSE_WORK_EXH)));
+      a_next_turn : assert (BORROW || ((!disp_valid || (disp.site == u_sched.turn_r)) &&
+                                       (!next_valid_r || (ctx_site(next_ctx_r) == u_sched.turn_r))));
+    end
+  end
+
+  // One bit wider than the deficit, so the projection cannot wrap
+  localparam int unsigned DEFICIT_W = 21;
+
+  typedef logic signed [DEFICIT_W-1:0] deficit_t;
+
+  for (genvar s = 0; s < NUM_SITES; s++) begin : g_site
+    deficit_t credit;
+    deficit_t projected;
+
+    assign credit = deficit_t'(CREDIT_UNIT) * deficit_t'(weight_r[s]);
+    assign projected = deficit_t'(u_sched.deficit_r[s]) - deficit_t'(u_sched.pending_r[s]);
+
+    always_comb begin
+      if (started_r) begin
+        a_weight_range : assert ((32'(weight_r[s]) >= WEIGHT_MIN) && (32'(weight_r[s]) <= WEIGHT_MAX));
+        a_rr_range : assert (32'(u_sched.rr_r[s]) < CTX_PER);
+        a_credit_cap : assert (deficit_t'(u_sched.deficit_r[s]) <= credit);
+        a_debt_bound : assert (deficit_t'(u_sched.deficit_r[s]) >= -deficit_t'(
+            2 * QUANTUM + PULSE_WORK_EXH
+        ));
+        if (!BORROW) begin
+          a_pending_held : assert (32'(u_sched.pending_r[s]) == held_work[s]);
+          a_debt_floor : assert (projected > -deficit_t'(PULSE_WORK_EXH));
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
+    always_comb begin
+      if (started_r && !BORROW) begin
+        a_flight_held : assert ((u_sched.flight_rt_r[c] == '0) &&
+                                (32'(u_sched.flight_bg_r[c]) == held_count[c]));
+      end
     end
   end
 

@@ -3,22 +3,33 @@ sites2
 steady2
 steady3
 steady4
+borrow2
 
 [options]
-mode bmc
-sites2: depth 110
-steady2: depth 110
-steady3: depth 100
-steady4: depth 120
+sites2: mode prove
+sites2: depth 90
+steady2: mode prove
+steady2: depth 90
+steady3: mode prove
+steady3: depth 90
+steady4: mode prove
+steady4: depth 106
+borrow2: mode bmc
+borrow2: depth 80
 
 [engines]
-abc bmc3
+sites2: smtbmc yices
+steady2: smtbmc yices
+steady3: smtbmc yices
+steady4: smtbmc yices
+borrow2: abc bmc3
 
 [script]
 sites2: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=16 -D SAW_NUM_PHASES=4 -G WEIGHT_MAX=6 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
 steady2: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=16 -D SAW_NUM_PHASES=4 -G WEIGHT_MAX=6 -G STEADY=1 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
 steady3: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=3 -D SAW_NUM_CTX=6 -D SAW_WIN_LEN=16 -D SAW_NUM_PHASES=2 -G WEIGHT_MAX=3 -G STEADY=1 -G EXH_ONLY=1 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
 steady4: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=4 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=16 -D SAW_NUM_PHASES=2 -G WEIGHT_MAX=2 -G STEADY=1 -G EXH_ONLY=1 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
+borrow2: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=2 -D SAW_WIN_LEN=8 -D SAW_NUM_PHASES=2 -D SAW_QUANTUM=16 -G WEIGHT_MAX=2 -G EXH_ONLY=1 -G BORROW=1 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
 prep -flatten -top saw_fv_sched_wait
 opt -full
 opt_clean -purge

@@ -51,8 +51,9 @@ module saw_sched
   // Wait allowed before a blocking real-time job is abandoned: the pulse of
   // the waiting job either sits behind it in the correlator or still has to be
   // dispatched, loaded and switched in.
-  localparam int unsigned LEAD_SHORT = SWITCH_MAX + 8;
-  localparam int unsigned LEAD_LONG = 64;
+  // The short quanta of the reduced proof builds scale both leads down.
+  localparam int unsigned LEAD_SHORT = (QUANTUM > 128) ? SWITCH_MAX + 8 : QUANTUM / 4;
+  localparam int unsigned LEAD_LONG = (QUANTUM > 128) ? 64 : QUANTUM / 2;
 
   localparam logic signed [DEFICIT_W-1:0] DEFICIT_MIN = {1'b1, {(DEFICIT_W - 1) {1'b0}}};
   localparam logic signed [DEFICIT_W-1:0] BORROW_LIMIT = -DEFICIT_W'(QUANTUM);
@@ -161,18 +162,35 @@ module saw_sched
   // ---------------------------------------------------------------------------
   // Selection
   // ---------------------------------------------------------------------------
-  logic              can_load;
-  logic              sel_cur;
-  logic              sel_rt;
-  logic              sel_bg;
-  logic              load;
-  logic              advance;
-  logic [SITE_W-1:0] next_turn;
-  logic [ CTX_W-1:0] rt_pick;
-  logic [ CTX_W-1:0] bg_pick;
-  logic [ CTX_W-1:0] pick;
-  logic [SITE_W-1:0] pick_site;
-  logic              pick_rt;
+  logic                can_load;
+  logic                sel_cur;
+  logic                sel_rt;
+  logic                sel_bg;
+  logic                load;
+  logic                advance;
+  logic [  SITE_W-1:0] next_turn;
+  logic [   CTX_W-1:0] rt_pick;
+  logic [   CTX_W-1:0] bg_pick;
+  logic [   CTX_W-1:0] pick;
+  logic [  SITE_W-1:0] pick_site;
+  logic                pick_rt;
+
+  // A real-time job dispatches another pulse only while its occupancy and the
+  // nominal work it has in flight stay under Q, so a demoted job leaves at
+  // most one pulse behind at nominal speed. One cycle of margin covers the
+  // pick register.
+  logic                cur_room;
+  logic [RT_CNT_W+1:0] cur_budget;
+
+  always_comb begin
+    cur_budget = (RT_CNT_W + 2)'(occ_r[cur_ctx_r]) + 1'b1;
+    for (int k = 0; k < 3; k++) begin
+      if (32'(flight_rt_r[cur_ctx_r]) > k) begin
+        cur_budget = cur_budget + (RT_CNT_W + 2)'(pulse_work(i_pulse[cur_ctx_r].mode));
+      end
+    end
+    cur_room = 32'(cur_budget) < QUANTUM;
+  end
 
   // Real-time jobs take turns by site, lowest context first within a site
   always_comb begin
@@ -239,15 +257,51 @@ module saw_sched
 
   // The offer register loads only while the next slot is free, so a loaded
   // pulse is taken at once and the payload never waits on a stale decision.
-  assign can_load  = !disp_valid_r && i_disp_ready && i_global_enable && (settle_r == '0);
-  assign sel_cur   = cur_valid_r && ready_v[cur_ctx_r];
-  assign sel_rt    = !cur_valid_r && (|rt_cand);
-  assign sel_bg    = bg_any[turn_r] && has_credit_r[turn_r];
-  assign load      = can_load && (sel_cur || sel_rt || sel_bg);
-  assign advance   = can_load && !sel_cur && !sel_rt && !sel_bg && (|bg_any);
-  assign pick      = sel_cur ? cur_ctx_r : (sel_rt ? rt_pick : bg_pick);
-  assign pick_rt   = sel_cur || sel_rt;
+  assign can_load = !disp_valid_r && i_disp_ready && i_global_enable && (settle_r == '0);
+  assign sel_cur  = cur_valid_r && i_rt[cur_ctx_r] && ready_v[cur_ctx_r] && cur_room;
+  assign sel_rt   = !cur_valid_r && (|rt_cand);
+  assign sel_bg   = bg_any[turn_r] && has_credit_r[turn_r];
+  assign advance  = can_load && !sel_cur && !sel_rt && !sel_bg && (|bg_any);
+
+  // Pick register
+  // The selection is registered one cycle ahead of the load, so the job
+  // table's ready flags reach the pick through a single mux instead of the
+  // round-robin searches. A pick that is stale by the load cycle is dropped
+  // and the fresh selection loads one cycle later. A background pick still
+  // loads when a real-time job has become ready since, so real-time flags
+  // that change every cycle cannot hold background work off. The real-time
+  // pulse then takes the next slot by eviction.
+  logic             pick_valid_r;
+  logic             pick_cur_r;
+  logic             pick_rt_r;
+  logic [CTX_W-1:0] pick_ctx_r;
+  logic             pick_cur_ok;
+  logic             pick_rt_ok;
+  logic             pick_bg_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+      pick_cur_r   <= 1'b0;
+      pick_rt_r    <= 1'b0;
+      pick_ctx_r   <= '0;
+    end else begin
+      pick_valid_r <= sel_cur || sel_rt || sel_bg;
+      pick_cur_r   <= sel_cur;
+      pick_rt_r    <= !sel_cur && sel_rt;
+      pick_ctx_r   <= sel_cur ? cur_ctx_r : (sel_rt ? rt_pick : bg_pick);
+    end
+  end
+
+  assign pick_cur_ok = pick_cur_r && cur_valid_r && (cur_ctx_r == pick_ctx_r) && i_rt[pick_ctx_r] &&
+                       ready_v[pick_ctx_r];
+  assign pick_rt_ok = pick_rt_r && !cur_valid_r && rt_cand[pick_ctx_r];
+  assign pick = pick_ctx_r;
+  assign pick_rt = pick_cur_r || pick_rt_r;
   assign pick_site = ctx_site(pick);
+  assign pick_bg_ok = !pick_cur_r && !pick_rt_r && !sel_cur && has_credit_r[turn_r] &&
+                      bg_cand[pick_ctx_r] && (pick_site == turn_r);
+  assign load = can_load && pick_valid_r && (pick_cur_ok || pick_rt_ok || pick_bg_ok);
 
   // ---------------------------------------------------------------------------
   // Real-time waits, abandon and demotion
@@ -420,8 +474,10 @@ module saw_sched
     end
 
     // The turn is held only while its job has a pulse to run, so a job that
-    // waits for its next window lets another site's real-time job in.
-    if (cur_valid_r && !ready_v[cur_ctx_r]) begin
+    // waits for its next window lets another site's real-time job in. A job
+    // that ended in the cycle of its pick leaves a context that is no longer
+    // real-time, and gives the turn up too.
+    if (cur_valid_r && (!ready_v[cur_ctx_r] || !i_rt[cur_ctx_r])) begin
       cur_valid_nxt = 1'b0;
     end
 
@@ -431,7 +487,7 @@ module saw_sched
         flight_rt_nxt[pick]  = flight_rt_nxt[pick] + 1'b1;
         rt_started_nxt[pick] = 1'b1;
         rt_closed_nxt[pick]  = i_last[pick];
-        if (sel_rt) begin
+        if (pick_rt_r) begin
           rt_site_nxt   = pick_site;
           cur_ctx_nxt   = pick;
           cur_valid_nxt = !i_last[pick];
@@ -440,7 +496,7 @@ module saw_sched
         end
       end else begin
         flight_bg_nxt[pick] = flight_bg_nxt[pick] + 1'b1;
-        rr_nxt[pick_site]   = LCTX_W'(pick);
+        rr_nxt[pick_site]   = LCTX_W'(32'(pick) & (CTX_PER_SITE - 1));
       end
     end
 
@@ -499,9 +555,11 @@ module saw_sched
       charge = i_occ_valid && (ctx_site(i_occ_ctx) == SITE_W'(s));
       add    = (load && (pick_site == SITE_W'(s))) ? pulse_work(i_pulse[pick].mode) : '0;
 
+      // A visit never leaves more than one credit, so a site that is visited
+      // again while the others are idle does not bank credit ahead of them.
       value = deficit_r[s];
       if (advance && (next_turn == SITE_W'(s))) begin
-        value = value + credit_of(i_weight[s]);
+        value = (deficit_r[s] > 0) ? credit_of(i_weight[s]) : value + credit_of(i_weight[s]);
       end
       if (charge && (deficit_r[s] != DEFICIT_MIN)) begin
         value = value - 1'b1;
@@ -563,11 +621,14 @@ module saw_sched
         disp_valid_r <= 1'b0;
       end
       for (int s = 0; s < NUM_SITES; s++) begin
-        deficit_r[s]    <= deficit_nxt[s];
-        pending_r[s]    <= pending_nxt[s];
-        rr_r[s]         <= rr_nxt[s];
-        has_credit_r[s] <= (deficit_r[s] - $signed({4'b0000, pending_r[s]})) > 0;
-        may_borrow_r[s] <= deficit_r[s] > BORROW_LIMIT;
+        deficit_r[s] <= deficit_nxt[s];
+        pending_r[s] <= pending_nxt[s];
+        rr_r[s] <= rr_nxt[s];
+        // An idle site is clamped in this cycle, so it has no credit next cycle
+        has_credit_r[s] <= ((deficit_r[s] - $signed(
+            {4'b0000, pending_r[s]}
+        )) > 0) && (site_ready[s] || site_flight[s]);
+        may_borrow_r[s] <= (deficit_r[s] - $signed({4'b0000, pending_r[s]})) > BORROW_LIMIT;
       end
       for (int c = 0; c < NUM_CTX; c++) begin
         flight_rt_r[c] <= flight_rt_nxt[c];
@@ -649,7 +710,7 @@ module saw_sched
   ) == turn_r);
 
   a_rt_within_borrow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) load && sel_rt |-> may_borrow_r[ctx_site(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load && pick_rt_r |-> may_borrow_r[ctx_site(
       pick
   )]);
 
@@ -657,8 +718,14 @@ module saw_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    advance |-> !(bg_any[turn_r] && has_credit_r[turn_r]));
 
+  // The debt limit of a site follows from a_rt_within_borrow and this rule at
+  // nominal pulse work. Stall and recompute cycles are charged too, so the
+  // limit itself is proved on the formal harness and not asserted here.
+  a_rt_budget :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load && pick_cur_r |-> 32'(occ_r[pick]) < QUANTUM);
+
   a_cur_is_rt :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) load && sel_cur |-> i_rt[cur_ctx_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load && pick_cur_r |-> i_rt[cur_ctx_r]);
 
   a_turn_needs_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -670,7 +737,13 @@ module saw_sched
   for (genvar s = 0; s < NUM_SITES; s++) begin : g_site_check
     a_deficit_upper :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) deficit_r[s] <= $signed(
-        DEFICIT_W'(CREDIT_UNIT * 255 + PULSE_WORK_EXH)
+        DEFICIT_W'(CREDIT_UNIT * 255)
+    ));
+
+    a_visit_cap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     advance && (next_turn == SITE_W'(s)) |-> deficit_nxt[s] <= credit_of(
+        i_weight[s]
     ));
 
     // The backlogged-site wait bound with every other site allowed to borrow

@@ -146,6 +146,9 @@ module tb_sched;
   int        log_rt           [        $];
   int        log_cycle        [        $];
   bit        measuring;
+  bit        ahead_on;
+  int        ahead_site;
+  int        ahead_cycles;
   int        rt_dispatch_count[  NUM_CTX];
   int        bg_dispatch_count[  NUM_CTX];
   int        arrival          [  NUM_CTX] [$];
@@ -351,6 +354,7 @@ module tb_sched;
       // Events of the previous cycle
       if (occ_valid) begin
         if (measuring) occ_site[int'(occ_ctx)/CTX_PER_SITE]++;
+        if (ahead_on && int'(occ_ctx) / CTX_PER_SITE != ahead_site) ahead_cycles++;
         if (rt_live[int'(occ_ctx)] && job_started[int'(occ_ctx)] != 0) rt_occ[int'(occ_ctx)]++;
       end
       if (start_valid && rt_live[int'(start_ctx)] && t_first_mac[int'(start_ctx)] < 0) begin
@@ -455,6 +459,7 @@ module tb_sched;
     global_enable = 1;
     site_rst = '0;
     measuring = 0;
+    ahead_on = 0;
     for (int c = 0; c < NUM_CTX; c++) begin
       jobs[c].delete();
       avail[c] = 0;
@@ -601,6 +606,43 @@ module tb_sched;
     $display("tb_sched: idle clamp: first turn after refill served %0d pulses", run_len);
     check(run_len == (CREDIT_UNIT * w[0] + PULSE_WORK_EXH - 1) / PULSE_WORK_EXH,
           "a turn after idling serves one visit of credit");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // A site that runs alone banks no credit
+  // ---------------------------------------------------------------------------
+  // Site 0, with a credit far below one pulse, runs alone for many turns,
+  // then site 1 becomes backlogged. A visit leaves site 0 at most one credit,
+  // dispatched work included, so the correlator runs at most one credit of
+  // site 0 plus the overshoot of its last pulse before site 1 starts.
+  task automatic test_alone_then_backlogged();
+    int c;
+    int limit;
+    int worst;
+    if (NUM_SITES < 2) return;
+    limit = CREDIT_UNIT * 8 + PULSE_WORK_EXH - 1;
+    worst = 0;
+    for (int k = 0; k < 24; k++) begin
+      reset_all();
+      for (int s = 0; s < NUM_SITES; s++) weight[s] = 8'(64);
+      weight[0] = 8'(8);
+      backlog(0);
+      run(3000 + 53 * k);
+      c = CTX_PER_SITE;
+      add_job(c, 1, 0, 0, 0);
+      avail[c]     = 1;
+      ahead_site   = 1;
+      ahead_cycles = 0;
+      ahead_on     = 1;
+      wait (start_log[c].size() != 0);
+      ahead_on = 0;
+      if (ahead_cycles > worst) worst = ahead_cycles;
+      check(ahead_cycles <= limit, $sformatf(
+            "site that ran alone held more than one credit: %0d cycles ahead", ahead_cycles));
+    end
+    $display(
+        "tb_sched: site alone: at most %0d cycles of other work before the new site, limit %0d",
+        worst, limit);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -890,6 +932,7 @@ module tb_sched;
     test_shares(equal, "equal");
     test_shares(skewed, "skewed");
     test_idle_clamp();
+    test_alone_then_backlogged();
     test_rt_preempt(0, 64, "next slot evicted");
     test_rt_preempt(128, PULSE_WORK_EXH + 64, "same context in next slot");
     test_evict_at_once();

@@ -17,6 +17,7 @@ Files written to the build directory:
   tc_trace.hex   commands, one 128-bit word per line
   tc_events.hex  expected hit, miss and fill events, per section and set
   tc_bound.hex   preemption bound inputs, per section and set
+  tc_lines.hex   per-line misses after a preemption, with the line's class
 """
 
 import os
@@ -115,6 +116,7 @@ class Trace:
         self.words = []
         self.events = []
         self.bounds = []
+        self.lines = []
 
     def command(self, cmd, ctx=0, stream=0, aux=0, arg=0, addr=0):
         word = (cmd << 120) | (ctx << 112) | (stream << 104) | (aux << 96)
@@ -217,6 +219,70 @@ def preemption(trace, section, victim_ctx, intruder_ctx, shared):
     trace.close(section, full)
 
 
+LINE_OWN = 0
+LINE_FOREIGN = 1
+LINE_LIMIT = 2
+
+
+def preemption_foreign(trace, section, set_index):
+    """A full set in which the preempting context already owns the oldest
+    line. Its one new line evicts the preempted context's oldest line, whose
+    reload then evicts the preempting context's old line, and the preempted
+    context uses that line next. The bound of the specification covers the
+    first extra miss. The second falls on a line another context owned when
+    the preemption began, which the bound leaves out, and costs exactly one
+    more miss than the run without the preemption."""
+    victim_ctx, intruder_ctx = 0, 1
+    foreign = line_of(0x3503, set_index)
+    own = [line_of(0x3500 + k, set_index) for k in (11, 4, 5, 6, 7, 8, 9)]
+    new_line = line_of(0x350A, set_index)
+
+    full = Cache()
+    alone = Cache()
+    trace.command(CMD_SECTION, arg=section)
+    full.access(intruder_ctx, foreign)
+    alone.access(intruder_ctx, foreign)
+    trace.read(intruder_ctx, foreign)
+    for line in own:
+        full.access(victim_ctx, line)
+        alone.access(victim_ctx, line)
+        trace.read(victim_ctx, line)
+
+    model = full.selfish
+    held = {model.tag[set_index][w][1]: model.owner[set_index][w]
+            for w in range(WAYS) if model.tag[set_index][w] is not None}
+    assert len(held) == WAYS and held[foreign] == intruder_ctx
+
+    middle = [new_line]
+    for line in middle:
+        full.access(intruder_ctx, line)
+        trace.read(intruder_ctx, line)
+    limit = len(set(middle))
+    trace.command(CMD_DRAIN)
+    trace.command(CMD_RESUME, ctx=victim_ctx)
+    resume = [own[0], foreign] + own[1:] + [own[0], foreign]
+    full_miss = {}
+    alone_miss = {}
+    for line in resume:
+        full_miss[line] = full_miss.get(line, 0) + int(full.access(victim_ctx, line))
+        alone_miss[line] = alone_miss.get(line, 0) + int(alone.access(victim_ctx, line))
+        trace.read(victim_ctx, line)
+
+    own_extra = 0
+    for line in full_miss:
+        kind = LINE_FOREIGN if held.get(line, victim_ctx) != victim_ctx else LINE_OWN
+        extra = full_miss[line] - alone_miss[line]
+        if kind == LINE_FOREIGN:
+            assert extra == 1, "foreign line does not miss once more"
+        else:
+            own_extra += extra
+        trace.lines.append((section << 56) | (set_index << 48) | (kind << 40)
+                           | (alone_miss[line] << 32) | (full_miss[line] << 24) | line)
+    assert 0 < own_extra <= limit, "owned lines outside the bound or not provoked"
+    trace.lines.append((section << 56) | (set_index << 48) | (LINE_LIMIT << 40) | (limit << 32))
+    trace.close(section, full)
+
+
 def mixed(trace, section):
     """Several contexts of three sites with a touch sequence in the middle."""
     rng = trace.rng
@@ -252,6 +318,7 @@ def main():
     preemption(trace, 3, victim_ctx=1, intruder_ctx=2, shared=2)
     preemption(trace, 4, victim_ctx=0, intruder_ctx=6, shared=0)
     mixed(trace, 5)
+    preemption_foreign(trace, 6, set_index=45)
     trace.command(CMD_END)
 
     with open(os.path.join(out_dir, "tc_trace.hex"), "w") as handle:
@@ -260,6 +327,8 @@ def main():
         handle.writelines(f"{word:08x}\n" for word in trace.events + [SENTINEL])
     with open(os.path.join(out_dir, "tc_bound.hex"), "w") as handle:
         handle.writelines(f"{word:08x}\n" for word in trace.bounds + [SENTINEL])
+    with open(os.path.join(out_dir, "tc_lines.hex"), "w") as handle:
+        handle.writelines(f"{word:016x}\n" for word in trace.lines + [(1 << 64) - 1])
 
 
 if __name__ == "__main__":

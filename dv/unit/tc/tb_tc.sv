@@ -13,6 +13,10 @@ module tb_tc;
   localparam int unsigned TRACE_MAX = 8192;
   localparam int unsigned EVENT_MAX = 16384;
   localparam int unsigned BOUND_MAX = 256;
+  localparam int unsigned LINE_MAX = 256;
+  localparam int unsigned LINE_OWN = 0;
+  localparam int unsigned LINE_FOREIGN = 1;
+  localparam int unsigned LINE_LIMIT = 2;
 
   localparam logic [7:0] CMD_SECTION = 8'h01;
   localparam logic [7:0] CMD_READ = 8'h02;
@@ -269,6 +273,7 @@ module tb_tc;
   bit                 resume_on;
   ctx_id_t            resume_ctx;
   int unsigned        resume_miss [TC_SETS];
+  int unsigned        line_miss   [int];
   int unsigned        hits_seen;
   int unsigned        misses_seen;
 
@@ -288,6 +293,7 @@ module tb_tc;
           misses_seen++;
           if (resume_on && (dut.u_lookup.s2_r.ctx == resume_ctx)) begin
             resume_miss[set]++;
+            line_miss[int'(dut.u_lookup.s2_r.line)]++;
           end
         end
       end
@@ -302,6 +308,7 @@ module tb_tc;
       events[s].delete();
       resume_miss[s] = 0;
     end
+    line_miss.delete();
     resume_on = 1'b0;
   endfunction
 
@@ -507,6 +514,7 @@ module tb_tc;
   logic [127:0] trace_mem[TRACE_MAX];
   logic [ 31:0] event_mem[EVENT_MAX];
   logic [ 31:0] bound_mem[BOUND_MAX];
+  logic [ 63:0] line_mem [ LINE_MAX];
 
   task automatic compare_section(input int section);
     int unsigned compared;
@@ -569,6 +577,69 @@ module tb_tc;
       $display("tb_tc: section %0d set %3d extra misses %0d, preempting lines %0d", section, set,
                int'(resume_miss[set]) - base, limit);
     end
+    // Misses by line after a preemption: lines the preempted context owned
+    // or brought in keep the bound, and a line another context owned when
+    // the preemption began misses exactly once more than without it.
+    begin
+      int own_extra[int];
+      for (int i = 0; i < LINE_MAX; i++) begin
+        int set;
+        int kind;
+        int alone;
+        int model;
+        int line;
+        int seen;
+        if (line_mem[i] == '1) begin
+          break;
+        end
+        if (int'(line_mem[i][63:56]) != section) begin
+          continue;
+        end
+        set   = int'(line_mem[i][55:48]);
+        kind  = int'(line_mem[i][47:40]);
+        alone = int'(line_mem[i][39:32]);
+        model = int'(line_mem[i][31:24]);
+        line  = int'(line_mem[i][23:0]);
+        if (kind == LINE_LIMIT) begin
+          check(own_extra.exists(set), $sformatf(
+                "section %0d set %0d: no owned line checked", section, set));
+          check(own_extra[set] <= alone, $sformatf(
+                "section %0d set %0d: %0d extra misses on owned lines, bound %0d",
+                section,
+                set,
+                own_extra[set],
+                alone
+                ));
+          $display("tb_tc: section %0d set %3d owned-line extra misses %0d, preempting lines %0d",
+                   section, set, own_extra[set], alone);
+          continue;
+        end
+        seen = line_miss.exists(line) ? int'(line_miss[line]) : 0;
+        check(seen == model, $sformatf(
+              "section %0d line %h: %0d misses after resumption, model %0d",
+              section,
+              line,
+              seen,
+              model
+              ));
+        if (!own_extra.exists(set)) begin
+          own_extra[set] = 0;
+        end
+        if (kind == LINE_FOREIGN) begin
+          check(seen == alone + 1, $sformatf(
+                "section %0d line %h owned by another context: %0d misses, %0d without preemption",
+                section,
+                line,
+                seen,
+                alone
+                ));
+          $display("tb_tc: section %0d line %h owned by another context: %0d extra miss", section,
+                   line, seen - alone);
+        end else begin
+          own_extra[set] += seen - alone;
+        end
+      end
+    end
     $display("tb_tc: section %0d matched %0d events", section, compared);
   endtask
 
@@ -577,6 +648,7 @@ module tb_tc;
     $readmemh("tc_trace.hex", trace_mem);
     $readmemh("tc_events.hex", event_mem);
     $readmemh("tc_bound.hex", bound_mem);
+    $readmemh("tc_lines.hex", line_mem);
     section = 0;
     for (int i = 0; i < TRACE_MAX; i++) begin
       logic    [127:0] word;
