@@ -12,7 +12,7 @@ rtl/units/saw_ctx.sv
 rtl/units/saw_ctx_context.sv
 rtl/units/saw_ctx_intake.sv
 rtl/units/saw_ctx_recq.sv
-rtl/units/saw_ctx_site.sv
+rtl/units/saw_fault.sv
 rtl/units/saw_frac.sv
 rtl/units/saw_frac_route.sv
 rtl/units/saw_norm.sv

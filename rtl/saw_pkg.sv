@@ -394,6 +394,23 @@ package saw_pkg;
     logic [31:0] committed;
   } cap_cnt_t;
 
+  // Site containment, ERR_CAUSE bits and sequencer states
+  localparam int unsigned CAUSE_W          = 5;
+  localparam int unsigned CAUSE_DESC_FETCH = 0;
+  localparam int unsigned CAUSE_CPL_WRITE  = 1;
+  localparam int unsigned CAUSE_TIMEOUT    = 2;
+  localparam int unsigned CAUSE_POISON     = 3;
+  localparam int unsigned CAUSE_BAD_DESC   = 4;
+  localparam int unsigned RING_ERR_W       = 2;
+
+  typedef enum logic [2:0] {
+    FAULT_RUN    = 3'd0,
+    FAULT_ABORT  = 3'd1,
+    FAULT_FLUSH  = 3'd2,
+    FAULT_CLEAN  = 3'd3,
+    FAULT_HALTED = 3'd4
+  } fault_state_e;
+
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------

@@ -87,7 +87,6 @@ module saw_top
   // ===========================================================================
   localparam int unsigned NUM_SLOTS = 3;
   localparam int unsigned RING_W = 16;
-  localparam int unsigned ERR_W = 5;
 
   // Registers
   logic                          global_enable;
@@ -111,10 +110,8 @@ module saw_top
   logic        [    NUM_CTX-1:0] job_pending;
   logic        [           15:0] overrun_count      [  NUM_CTX];
   logic        [  NUM_SITES-1:0] site_enable;
-  logic        [  NUM_SITES-1:0] site_rst;
-  logic        [  NUM_SITES-1:0] site_keep;
-  logic        [  NUM_SITES-1:0] site_clean;
-  logic        [      ERR_W-1:0] err_set            [NUM_SITES];
+  logic        [  NUM_SITES-1:0] reset_req;
+  logic        [  NUM_SITES-1:0] restart_req;
   addr_t                         dq_base            [NUM_SITES];
   logic        [     RING_W-1:0] dq_size            [NUM_SITES];
   logic        [     RING_W-1:0] dq_prod            [NUM_SITES];
@@ -261,6 +258,20 @@ module saw_top
   logic        [  NUM_SITES-1:0] err_timeout;
   logic        [  NUM_SITES-1:0] err_poison;
   logic        [  NUM_SITES-1:0] err_bad_desc;
+  logic        [  NUM_SITES-1:0] claim_overrun;
+
+  // Site containment
+  logic        [  NUM_SITES-1:0] site_abort;
+  logic        [  NUM_SITES-1:0] site_down;
+  logic        [  NUM_SITES-1:0] site_keep;
+  logic        [  NUM_SITES-1:0] site_halted;
+  logic        [  NUM_SITES-1:0] site_halt;
+  logic        [  NUM_SITES-1:0] site_restore;
+  logic        [  NUM_SITES-1:0] site_inval_req;
+  logic        [  NUM_SITES-1:0] site_inval_grant;
+  logic        [  NUM_SITES-1:0] site_inval_done;
+  logic        [  NUM_PORTS-1:0] seg_refused;
+  logic        [    CAUSE_W-1:0] err_set            [NUM_SITES];
 
   // ===========================================================================
   // Capture ports
@@ -275,7 +286,8 @@ module saw_top
         .o_tready   (o_cap_tready[port]),
         .i_tdata    (i_cap_tdata[port]),
         .i_cfg      (cap_cfg[port]),
-        .i_site_rst (site_rst[port]),
+        .i_site_rst (site_abort[port]),
+        .i_site_keep(site_keep[port]),
         .o_alloc_req(alloc_req[port]),
         .i_alloc_ack(alloc_ack[port]),
         .i_alloc_ok (alloc_ok[port]),
@@ -497,63 +509,64 @@ module saw_top
   // Job table and scheduler
   // ===========================================================================
   saw_ctx u_ctx (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_ctx_cfg        (ctx_cfg),
-      .i_cycle          (cycle[31:0]),
-      .i_global_enable  (global_enable),
-      .i_site_enable    (site_enable),
-      .i_site_rst       (site_rst),
-      .o_job_active     (job_active),
-      .o_job_pending    (job_pending),
-      .o_overrun_count  (overrun_count),
-      .o_err_timeout    (err_timeout),
-      .o_err_poison     (err_poison),
-      .o_err_bad_desc   (err_bad_desc),
-      .o_site_quiet     (ctx_site_quiet),
-      .i_desc_valid     (desc_valid),
-      .o_desc_ready     (desc_ready),
-      .i_desc           (desc),
-      .o_cpl_valid      (cpl_valid),
-      .i_cpl_ready      (cpl_ready),
-      .o_cpl            (cpl),
-      .o_cpl_reserve    (cpl_reserve),
-      .i_cpl_credit     (cpl_credit),
-      .i_site_err_valid (site_err_valid),
-      .i_site_err_site  (site_err_site),
-      .i_commit_valid   (commit_valid),
-      .i_commit         (commit),
-      .o_claim_valid    (claim_valid),
-      .o_claim          (claim),
-      .o_release_valid  (release_valid),
-      .o_release_seg    (release_seg),
-      .o_site_flush     (site_flush),
-      .i_site_flushed   (site_flushed),
-      .o_abandon_valid  (abandon_valid),
-      .o_abandon_ctx    (abandon_ctx),
-      .i_abandoned_valid(abandoned_valid),
-      .i_abandoned_ctx  (abandoned_ctx),
-      .i_res_valid      (stat_res_valid),
-      .i_res            (stat_res),
-      .o_maint_valid    (maint_valid),
-      .i_maint_ready    (maint_ready),
-      .o_maint          (maint),
-      .i_poison_valid   (poison_valid),
-      .i_poison_ctx     (poison_ctx),
-      .i_site_clean     (tc_site_clean),
-      .o_sched_ready    (sched_ready),
-      .o_sched_rt       (sched_rt),
-      .o_sched_last     (sched_last),
-      .o_sched_pulse    (sched_pulse),
-      .o_sched_job_end  (sched_job_end),
-      .i_pick_valid     (pick_valid),
-      .i_pick_ctx       (pick_ctx),
-      .i_offer_valid    (offer_valid),
-      .i_offer_ctx      (offer_ctx),
-      .i_demote_valid   (demote_valid),
-      .i_demote_ctx     (demote_ctx),
-      .i_rewind_valid   (rewind_valid),
-      .i_rewind_ctx     (rewind_ctx)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_ctx_cfg         (ctx_cfg),
+      .i_cycle           (cycle[31:0]),
+      .i_global_enable   (global_enable),
+      .i_site_enable     (site_enable),
+      .i_site_rst        (site_abort),
+      .i_site_down       (site_down),
+      .i_site_keep       (site_keep),
+      .o_job_active      (job_active),
+      .o_job_pending     (job_pending),
+      .o_overrun_count   (overrun_count),
+      .o_err_timeout     (err_timeout),
+      .o_err_poison      (err_poison),
+      .o_err_bad_desc    (err_bad_desc),
+      .o_claim_overrun   (claim_overrun),
+      .o_site_quiet      (ctx_site_quiet),
+      .i_desc_valid      (desc_valid),
+      .o_desc_ready      (desc_ready),
+      .i_desc            (desc),
+      .o_cpl_valid       (cpl_valid),
+      .i_cpl_ready       (cpl_ready),
+      .o_cpl             (cpl),
+      .o_cpl_reserve     (cpl_reserve),
+      .i_cpl_credit      (cpl_credit),
+      .i_commit_valid    (commit_valid),
+      .i_commit          (commit),
+      .o_claim_valid     (claim_valid),
+      .o_claim           (claim),
+      .o_release_valid   (release_valid),
+      .o_release_seg     (release_seg),
+      .o_abandon_valid   (abandon_valid),
+      .o_abandon_ctx     (abandon_ctx),
+      .i_abandoned_valid (abandoned_valid),
+      .i_abandoned_ctx   (abandoned_ctx),
+      .i_res_valid       (stat_res_valid),
+      .i_res             (stat_res),
+      .o_maint_valid     (maint_valid),
+      .i_maint_ready     (maint_ready),
+      .o_maint           (maint),
+      .i_poison_valid    (poison_valid),
+      .i_poison_ctx      (poison_ctx),
+      .i_site_inval_req  (site_inval_req),
+      .o_site_inval_grant(site_inval_grant),
+      .o_site_inval_done (site_inval_done),
+      .o_sched_ready     (sched_ready),
+      .o_sched_rt        (sched_rt),
+      .o_sched_last      (sched_last),
+      .o_sched_pulse     (sched_pulse),
+      .o_sched_job_end   (sched_job_end),
+      .i_pick_valid      (pick_valid),
+      .i_pick_ctx        (pick_ctx),
+      .i_offer_valid     (offer_valid),
+      .i_offer_ctx       (offer_ctx),
+      .i_demote_valid    (demote_valid),
+      .i_demote_ctx      (demote_ctx),
+      .i_rewind_valid    (rewind_valid),
+      .i_rewind_ctx      (rewind_ctx)
   );
 
   saw_sched u_sched (
@@ -561,7 +574,7 @@ module saw_top
       .i_rst_n        (i_rst_n),
       .i_global_enable(global_enable),
       .i_weight       (weight),
-      .i_site_rst     (site_rst),
+      .i_site_rst     (site_abort),
       .i_ready        (sched_ready),
       .i_rt           (sched_rt),
       .i_last         (sched_last),
@@ -633,7 +646,7 @@ module saw_top
       .o_cq_prod       (cq_prod),
       .o_cpl_posted    (cpl_posted),
       .i_site_enable   (site_enable),
-      .i_site_rst      (site_rst),
+      .i_site_rst      (site_abort),
       .i_site_keep     (site_keep),
       .o_site_quiet    (q_site_quiet),
       .o_desc_valid    (desc_valid),
@@ -690,9 +703,12 @@ module saw_top
       .i_ctx_pending  (job_pending),
       .i_ctx_overrun  (overrun_count),
       .o_site_enable  (site_enable),
-      .o_site_rst     (site_rst),
-      .o_site_keep    (site_keep),
-      .i_site_clean   (site_clean),
+      .o_reset_req    (reset_req),
+      .o_restart_req  (restart_req),
+      .i_site_abort   (site_abort),
+      .i_site_halted  (site_halted),
+      .i_site_halt    (site_halt),
+      .i_site_restore (site_restore),
       .i_err_set      (err_set),
       .o_dq_base      (dq_base),
       .o_dq_size      (dq_size),
@@ -707,25 +723,44 @@ module saw_top
       .o_stat_rd_valid(stat_rd_valid),
       .o_stat_rd_ctx  (stat_rd_ctx),
       .o_stat_rd_word (stat_rd_word),
-      .i_stat_rd_data (stat_rd_data),
-      .o_stat_clear   (stat_clear)
+      .i_stat_rd_data (stat_rd_data)
   );
 
   // ===========================================================================
   // Site containment
   // ===========================================================================
-  always_comb begin
-    for (int site = 0; site < NUM_SITES; site++) begin
-      site_clean[site] = ctx_site_quiet[site] && site_flushed[site]
-                         && tc_site_clean[site] && q_site_quiet[site];
-      err_set[site] = {
-        err_bad_desc[site],
-        err_poison[site],
-        err_timeout[site],
-        (site_err_valid && (site_err_site == SITE_W'(site))) ? site_err_code : 2'b00
-      };
-    end
-  end
+  assign seg_refused = alloc_ack & ~alloc_ok;
+
+  saw_fault u_fault (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_reset_req     (reset_req),
+      .i_restart_req   (restart_req),
+      .i_err_timeout   (err_timeout),
+      .i_err_poison    (err_poison),
+      .i_err_bad_desc  (err_bad_desc),
+      .i_ring_err_valid(site_err_valid),
+      .i_ring_err_site (site_err_site),
+      .i_ring_err_code (site_err_code),
+      .i_seg_refused   (seg_refused),
+      .i_claim_overrun (claim_overrun),
+      .i_ctx_quiet     (ctx_site_quiet),
+      .i_seg_flushed   (site_flushed),
+      .i_tc_clean      (tc_site_clean),
+      .i_q_quiet       (q_site_quiet),
+      .o_site_abort    (site_abort),
+      .o_site_down     (site_down),
+      .o_site_keep     (site_keep),
+      .o_seg_flush     (site_flush),
+      .o_tc_inval_req  (site_inval_req),
+      .i_tc_inval_grant(site_inval_grant),
+      .i_tc_inval_done (site_inval_done),
+      .o_stat_clear    (stat_clear),
+      .o_halted        (site_halted),
+      .o_halt          (site_halt),
+      .o_restore       (site_restore),
+      .o_err_set       (err_set)
+  );
 
   // ===========================================================================
   // Assertions

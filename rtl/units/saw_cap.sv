@@ -18,6 +18,7 @@ module saw_cap
     // Configuration and site reset
     input cap_cfg_t i_cfg,
     input logic     i_site_rst,
+    input logic     i_site_keep,
 
     // Segment allocation
     output logic    o_alloc_req,
@@ -435,7 +436,7 @@ module saw_cap
         out_final_r <= final_nxt;
         out_r       <= out_nxt;
       end
-      if (i_site_rst) begin
+      if (i_site_rst && !i_site_keep) begin
         seq_r <= '0;
       end else if (final_send && (final_nxt == FINAL_COMMIT)) begin
         seq_r <= seq_r + 1'b1;
@@ -539,7 +540,7 @@ module saw_cap
   count_t cnt_committed_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_site_rst) begin
+    if (!i_rst_n || (i_site_rst && !i_site_keep)) begin
       cnt_triggers_r  <= '0;
       cnt_noseg_r     <= '0;
       cnt_drain_r     <= '0;

@@ -15,35 +15,34 @@ module saw_ctx
     input  logic                     i_global_enable,
     input  logic     [NUM_SITES-1:0] i_site_enable,
     input  logic     [NUM_SITES-1:0] i_site_rst,
+    input  logic     [NUM_SITES-1:0] i_site_down,
+    input  logic     [NUM_SITES-1:0] i_site_keep,
     output logic     [  NUM_CTX-1:0] o_job_active,
     output logic     [  NUM_CTX-1:0] o_job_pending,
     output logic     [         15:0] o_overrun_count[NUM_CTX],
     output logic     [NUM_SITES-1:0] o_err_timeout,
     output logic     [NUM_SITES-1:0] o_err_poison,
     output logic     [NUM_SITES-1:0] o_err_bad_desc,
+    output logic     [NUM_SITES-1:0] o_claim_overrun,
     output logic     [NUM_SITES-1:0] o_site_quiet,
 
     // Descriptor and completion rings
     input  logic [NUM_SITES-1:0] i_desc_valid,
     output logic [NUM_SITES-1:0] o_desc_ready,
-    input  logic [   DESC_W-1:0] i_desc          [NUM_SITES],
+    input  logic [   DESC_W-1:0] i_desc       [NUM_SITES],
     output logic                 o_cpl_valid,
     input  logic                 i_cpl_ready,
     output cpl_t                 o_cpl,
-    output logic [          1:0] o_cpl_reserve   [NUM_SITES],
-    input  logic [ CREDIT_W-1:0] i_cpl_credit    [NUM_SITES],
-    input  logic                 i_site_err_valid,
-    input  logic [   SITE_W-1:0] i_site_err_site,
+    output logic [          1:0] o_cpl_reserve[NUM_SITES],
+    input  logic [ CREDIT_W-1:0] i_cpl_credit [NUM_SITES],
 
     // Window buffer
-    input  logic                    i_commit_valid,
-    input  commit_t                 i_commit,
-    output logic                    o_claim_valid,
-    output claim_t                  o_claim,
-    output logic                    o_release_valid,
-    output seg_id_t                 o_release_seg,
-    output logic    [NUM_SITES-1:0] o_site_flush,
-    input  logic    [NUM_SITES-1:0] i_site_flushed,
+    input  logic    i_commit_valid,
+    input  commit_t i_commit,
+    output logic    o_claim_valid,
+    output claim_t  o_claim,
+    output logic    o_release_valid,
+    output seg_id_t o_release_seg,
 
     // Correlator and normalizer
     output logic                o_abandon_valid,
@@ -59,7 +58,9 @@ module saw_ctx
     output tc_maint_t                 o_maint,
     input  logic                      i_poison_valid,
     input  logic      [  NUM_CTX-1:0] i_poison_ctx,
-    input  logic      [NUM_SITES-1:0] i_site_clean,
+    input  logic      [NUM_SITES-1:0] i_site_inval_req,
+    output logic      [NUM_SITES-1:0] o_site_inval_grant,
+    output logic      [NUM_SITES-1:0] o_site_inval_done,
 
     // Scheduler
     output logic   [NUM_CTX-1:0] o_sched_ready,
@@ -124,7 +125,7 @@ module saw_ctx
   logic        [   NUM_CTX-1:0] ctx_err_timeout;
   logic        [   NUM_CTX-1:0] ctx_err_poison;
   logic        [   NUM_CTX-1:0] ctx_down;
-  logic        [   NUM_CTX-1:0] ctx_idle;
+  logic        [   NUM_CTX-1:0] ctx_overrun;
 
   // ---------------------------------------------------------------------------
   // Site signals
@@ -135,7 +136,8 @@ module saw_ctx
   logic        [ NUM_SITES-1:0] site_inval_req;
   logic        [ NUM_SITES-1:0] site_inval_grant;
   logic        [ NUM_SITES-1:0] site_contexts_down;
-  logic        [ NUM_SITES-1:0] site_contexts_idle;
+  logic        [ NUM_SITES-1:0] site_quiet_r;
+  logic        [ NUM_SITES-1:0] claim_overrun_r;
   logic        [ NUM_SITES-1:0] credit_ok;
   logic        [ NUM_SITES-1:0] good_take;
   logic        [ NUM_SITES-1:0] bad_req;
@@ -268,7 +270,7 @@ module saw_ctx
         .o_err_timeout    (ctx_err_timeout[c]),
         .o_err_poison     (ctx_err_poison[c]),
         .o_down           (ctx_down[c]),
-        .o_idle           (ctx_idle[c])
+        .o_overrun        (ctx_overrun[c])
     );
 
     // Window claims of the committing site
@@ -308,26 +310,12 @@ module saw_ctx
   for (genvar s = 0; s < NUM_SITES; s++) begin : g_site
     localparam int unsigned FIRST = s * CTX_PER_SITE;
 
-    saw_ctx_site u_site (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_site_rst     (i_site_rst[s]),
-        .i_site_error   (i_site_err_valid && (i_site_err_site == SITE_W'(s))),
-        .i_site_enable  (i_site_enable[s]),
-        .i_contexts_down(site_contexts_down[s]),
-        .i_contexts_idle(site_contexts_idle[s]),
-        .i_flushed      (i_site_flushed[s]),
-        .i_clean        (i_site_clean[s]),
-        .i_inval_grant  (site_inval_grant[s]),
-        .o_down         (site_down[s]),
-        .o_reset        (site_reset[s]),
-        .o_flush        (o_site_flush[s]),
-        .o_inval_req    (site_inval_req[s]),
-        .o_quiet        (o_site_quiet[s])
-    );
-
+    // The fault sequencer owns the site state. A site is quiet once every
+    // context has left the datapath and dropped its claims.
+    assign site_down[s] = i_site_down[s];
+    assign site_reset[s] = i_site_rst[s] && !i_site_keep[s];
     assign site_contexts_down[s] = &ctx_down[FIRST+:CTX_PER_SITE];
-    assign site_contexts_idle[s] = &ctx_idle[FIRST+:CTX_PER_SITE];
+    assign site_inval_req[s] = i_site_inval_req[s];
     assign site_enable[s] = i_global_enable && i_site_enable[s] && !i_site_rst[s] && !site_down[s];
 
     // Descriptor intake and ring reservations
@@ -529,6 +517,7 @@ module saw_ctx
 
     side_entry = bad_hold_r;
     if (!bad_hold_valid_r) begin
+      side_entry.job = 1'b1;
       side_entry.site = ctx_site(abort_rec_ctx);
       side_entry.data = job_record(local_ctx(abort_rec_ctx), ctx_record_status[abort_rec_ctx],
                                    ctx_job[abort_rec_ctx].report);
@@ -705,26 +694,40 @@ module saw_ctx
   assign o_maint_valid = maint_valid_r;
   assign o_maint       = maint_r;
 
+  always_comb begin
+    for (int s = 0; s < NUM_SITES; s++) begin
+      o_site_inval_grant[s] = site_inval_grant[s];
+      o_site_inval_done[s]  = maint_valid_r && i_maint_ready && (maint_r.op == TCM_INVAL_SITE) &&
+                              (maint_r.site == SITE_W'(s));
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Error causes
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      err_timeout_r  <= '0;
-      err_poison_r   <= '0;
-      err_bad_desc_r <= '0;
+      err_timeout_r   <= '0;
+      err_poison_r    <= '0;
+      err_bad_desc_r  <= '0;
+      claim_overrun_r <= '0;
+      site_quiet_r    <= '0;
     end else begin
       for (int s = 0; s < NUM_SITES; s++) begin
-        err_timeout_r[s]  <= |ctx_err_timeout[s*CTX_PER_SITE+:CTX_PER_SITE];
-        err_poison_r[s]   <= |ctx_err_poison[s*CTX_PER_SITE+:CTX_PER_SITE];
-        err_bad_desc_r[s] <= bad_grant[s];
+        err_timeout_r[s]   <= |ctx_err_timeout[s*CTX_PER_SITE+:CTX_PER_SITE];
+        err_poison_r[s]    <= |ctx_err_poison[s*CTX_PER_SITE+:CTX_PER_SITE];
+        err_bad_desc_r[s]  <= bad_grant[s];
+        claim_overrun_r[s] <= |ctx_overrun[s*CTX_PER_SITE+:CTX_PER_SITE];
       end
+      site_quiet_r <= site_contexts_down;
     end
   end
 
-  assign o_err_timeout  = err_timeout_r;
-  assign o_err_poison   = err_poison_r;
-  assign o_err_bad_desc = err_bad_desc_r;
+  assign o_err_timeout   = err_timeout_r;
+  assign o_err_poison    = err_poison_r;
+  assign o_err_bad_desc  = err_bad_desc_r;
+  assign o_claim_overrun = claim_overrun_r;
+  assign o_site_quiet    = site_quiet_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -770,7 +773,36 @@ module saw_ctx
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick_valid && ctx_site(
         i_pick_ctx
     ) == SITE_W'(s) |-> !i_site_rst[s]);
+
+    a_inval_site_requested :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     o_site_inval_grant[s] |-> i_site_inval_req[s] && i_site_down[s]);
   end
+
+  // Containment: only a site's own abort takes down its contexts, drops its
+  // results and claims, and invalidates its lines.
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_contain_check
+    a_down_own_site :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     ctx_state[c] == CTX_DOWN_DRAIN |-> site_down[ctx_site(
+        CTX_W'(c)
+    )]);
+  end
+
+  a_result_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_res_valid && ctx_head_dispatched[res_ctx]
+                   && (ctx_head_ticket[res_ctx] == i_res.ticket) && !res_match
+                   |-> site_down[res_site]);
+
+  a_commit_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_commit_valid && !site_down[i_commit.site]
+                   |-> ctx_commit[int'(i_commit.site)*CTX_PER_SITE+:CTX_PER_SITE] == '1);
+
+  a_inval_site_only_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_maint_valid && (o_maint.op == TCM_INVAL_SITE) |-> site_down[o_maint.site]);
 `endif
 
 endmodule

@@ -70,7 +70,7 @@ module saw_ctx_context
     output logic        o_err_timeout,
     output logic        o_err_poison,
     output logic        o_down,
-    output logic        o_idle
+    output logic        o_overrun
 );
 
   // ---------------------------------------------------------------------------
@@ -491,8 +491,7 @@ module saw_ctx_context
   assign o_err_timeout = err_timeout_r;
   assign o_err_poison = err_poison_r;
   assign o_down = (state_r == CTX_DOWN);
-  assign o_idle = (state_r == CTX_RUN) && !job_r[0].valid && !job_r[1].valid &&
-                  (count_r == '0) && !abandon_req_r && !touch_req_r && !inval_req_r;
+  assign o_overrun = i_commit && claim_want && !push;
 
   // ---------------------------------------------------------------------------
   // Assertions

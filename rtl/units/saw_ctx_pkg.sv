@@ -53,13 +53,6 @@ package saw_ctx_pkg;
     CTX_DOWN          = 3'd6
   } ctx_state_e;
 
-  typedef enum logic [1:0] {
-    SITE_UP     = 2'd0,
-    SITE_DRAIN  = 2'd1,
-    SITE_FLUSH  = 2'd2,
-    SITE_HALTED = 2'd3
-  } site_state_e;
-
   // Job fields that go into its record
   typedef struct packed {
     logic                rt;

@@ -389,6 +389,20 @@ module saw_q_cpl
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      load_hit[s] |-> wr_addr_r[s]
                      == i_cq_base[s] + (addr_t'(wr_idx_r[s]) << RING_LSB));
+
+    // Only a site's own abort or halt drops its records and voids its writes
+    a_record_drop_own_site :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_cpl_valid && ready_r && (i_cpl.site == SITE_W'(s)) && !push
+                     |-> i_site_rst[s] || halt_r[s]);
+
+    a_head_drop_own_site :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     head_drop && (head.site == SITE_W'(s)) |-> i_site_rst[s] || halt_r[s]);
+
+    a_response_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     b_hit[s] && !b_bad && !i_site_rst[s] && !halt_r[s] |-> b_ok[s]);
   end
 
   if (BEATS != 2) begin : g_beats

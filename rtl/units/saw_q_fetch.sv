@@ -246,6 +246,12 @@ module saw_q_fetch
     a_desc_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      held_d && !i_site_rst[s] |-> o_desc_valid[s] && buf_r[s] == desc_d);
+
+    // Only a site's own abort or halt completes its read without effect
+    a_read_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     r_hit[s] && i_rlast && !i_site_rst[s] && !halt_r[s]
+                     |-> done_ok[s] || done_bad[s]);
   end
 
   if (BEATS != 2) begin : g_beats

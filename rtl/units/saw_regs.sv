@@ -6,7 +6,6 @@ module saw_regs
   import saw_pkg::*;
 #(
     localparam int unsigned RING_W    = 16,
-    localparam int unsigned ERR_W     = 5,
     localparam int unsigned WEIGHT_W  = 8,
     localparam int unsigned CYCLE_W   = 64,
     localparam int unsigned OVERRUN_W = 16
@@ -58,10 +57,13 @@ module saw_regs
 
     // Sites
     output logic [NUM_SITES-1:0] o_site_enable,
-    output logic [NUM_SITES-1:0] o_site_rst,
-    output logic [NUM_SITES-1:0] o_site_keep,
-    input  logic [NUM_SITES-1:0] i_site_clean,
-    input  logic [    ERR_W-1:0] i_err_set    [NUM_SITES],
+    output logic [NUM_SITES-1:0] o_reset_req,
+    output logic [NUM_SITES-1:0] o_restart_req,
+    input  logic [NUM_SITES-1:0] i_site_abort,
+    input  logic [NUM_SITES-1:0] i_site_halted,
+    input  logic [NUM_SITES-1:0] i_site_halt,
+    input  logic [NUM_SITES-1:0] i_site_restore,
+    input  logic [  CAUSE_W-1:0] i_err_set     [NUM_SITES],
 
     // Rings
     output addr_t                 o_dq_base   [NUM_SITES],
@@ -79,8 +81,7 @@ module saw_regs
     output logic                   o_stat_rd_valid,
     output logic [      CTX_W-1:0] o_stat_rd_ctx,
     output logic [            3:0] o_stat_rd_word,
-    input  logic [AXIL_DATA_W-1:0] i_stat_rd_data,
-    output logic [  NUM_SITES-1:0] o_stat_clear
+    input  logic [AXIL_DATA_W-1:0] i_stat_rd_data
 );
 
   // ---------------------------------------------------------------------------
@@ -334,7 +335,7 @@ module saw_regs
     for (int s = 0; s < NUM_SITES; s++) begin
       if (wr_win == WIN_W'(s + 1)) begin
         if (wr_stat) begin
-          wr_err = !wr_strb_ok || wr_unaligned || o_site_rst[s];
+          wr_err = !wr_strb_ok || wr_unaligned || i_site_abort[s];
         end else begin
           wr_err        = !wr_strb_ok || site_wr_err[s] || wr_unaligned;
           site_wr_en[s] = wr_apply && wr_strb_ok && !wr_unaligned;
@@ -356,10 +357,6 @@ module saw_regs
   assign o_stat_rd_valid = ar_held_r && rd_stat;
   assign o_stat_rd_ctx = CTX_W'(32'(rd_win - 1'b1) * CTX_PER_SITE + 32'(ar_addr_r[OFS_W-2:6]));
   assign o_stat_rd_word = ar_addr_r[5:2];
-
-  for (genvar s = 0; s < NUM_SITES; s++) begin : g_stat_clear
-    assign o_stat_clear[s] = o_site_rst[s] && !o_site_keep[s];
-  end
 
   // ---------------------------------------------------------------------------
   // Global registers
@@ -450,7 +447,7 @@ module saw_regs
     for (int s = 0; s < NUM_SITES; s++) begin
       if (rd_win == WIN_W'(s + 1)) begin
         if (rd_stat) begin
-          rd_err  = rd_unaligned || o_site_rst[s];
+          rd_err  = rd_unaligned || i_site_abort[s];
           rd_data = i_stat_rd_data;
         end else begin
           rd_err  = site_rd_err[s] || rd_unaligned;
@@ -486,9 +483,12 @@ module saw_regs
         .o_swap_lctx    (swap_lctx[s]),
         .o_swap_old_base(swap_old[s]),
         .o_site_enable  (o_site_enable[s]),
-        .o_site_rst     (o_site_rst[s]),
-        .o_site_keep    (o_site_keep[s]),
-        .i_site_clean   (i_site_clean[s]),
+        .o_reset_req    (o_reset_req[s]),
+        .o_restart_req  (o_restart_req[s]),
+        .i_site_abort   (i_site_abort[s]),
+        .i_site_halted  (i_site_halted[s]),
+        .i_site_halt    (i_site_halt[s]),
+        .i_site_restore (i_site_restore[s]),
         .i_err_set      (i_err_set[s]),
         .o_fault        (site_fault[s]),
         .o_irq          (o_irq[s]),

@@ -6,7 +6,6 @@ module saw_regs_site
   import saw_pkg::*;
 #(
     localparam int unsigned RING_W = 16,
-    localparam int unsigned ERR_W  = 5,
     localparam int unsigned WORD_W = 10
 ) (
     input logic i_clk,
@@ -27,13 +26,16 @@ module saw_regs_site
     output line_addr_t              o_swap_old_base,
 
     // Site control
-    output logic             o_site_enable,
-    output logic             o_site_rst,
-    output logic             o_site_keep,
-    input  logic             i_site_clean,
-    input  logic [ERR_W-1:0] i_err_set,
-    output logic             o_fault,
-    output logic             o_irq,
+    output logic               o_site_enable,
+    output logic               o_reset_req,
+    output logic               o_restart_req,
+    input  logic               i_site_abort,
+    input  logic               i_site_halted,
+    input  logic               i_site_halt,
+    input  logic               i_site_restore,
+    input  logic [CAUSE_W-1:0] i_err_set,
+    output logic               o_fault,
+    output logic               o_irq,
 
     // Rings
     output addr_t              o_dq_base,
@@ -76,8 +78,6 @@ module saw_regs_site
   localparam int unsigned PRE_W = 7;
   localparam int unsigned SWAP_GUARD = 3;
   localparam int unsigned GUARD_W = 2;
-  localparam int unsigned RST_MIN = 4;
-  localparam int unsigned RST_AGE_W = 3;
 
   localparam logic [OFS_W-1:0] OFS_SITE_CTRL = 12'h000;
   localparam logic [OFS_W-1:0] OFS_SITE_STATUS = 12'h004;
@@ -108,8 +108,6 @@ module saw_regs_site
   localparam int unsigned CTRL_RESET = 1;
   localparam int unsigned IRQ_CPL = 0;
   localparam int unsigned IRQ_ERR = 1;
-  localparam int unsigned ERR_DESC_FETCH = 0;
-  localparam int unsigned ERR_CPL_WRITE = 1;
   localparam int unsigned CFG_MODE = 0;
   localparam int unsigned CFG_SPAN_LSB = 8;
 
@@ -220,21 +218,13 @@ module saw_regs_site
   logic                          enable_nxt;
   logic                          reset_req_r;
   logic                          reset_req_nxt;
-  logic                          rst_active_r;
-  logic                          rst_active_nxt;
-  logic                          keep_r;
-  logic                          keep_nxt;
-  logic                          halted_r;
-  logic                          halted_nxt;
-  logic       [   RST_AGE_W-1:0] rst_age_r;
-  logic       [   RST_AGE_W-1:0] rst_age_nxt;
   logic       [       IRQ_W-1:0] irq_status_r;
   logic       [       IRQ_W-1:0] irq_status_nxt;
   logic       [       IRQ_W-1:0] irq_enable_r;
   logic       [       IRQ_W-1:0] irq_enable_nxt;
   logic                          irq_r;
-  logic       [       ERR_W-1:0] err_cause_r;
-  logic       [       ERR_W-1:0] err_cause_nxt;
+  logic       [     CAUSE_W-1:0] err_cause_r;
+  logic       [     CAUSE_W-1:0] err_cause_nxt;
 
   logic       [   RING_LO_W-1:0] dq_base_lo_r;
   logic       [   RING_LO_W-1:0] dq_base_lo_nxt;
@@ -287,8 +277,6 @@ module saw_regs_site
   logic       [ AXIL_DATA_W-1:0] wdata;
   logic                          ctrl_wr;
   logic                          reset_wr;
-  logic                          ring_err;
-  logic                          finish;
   logic                          site_clear;
 
   // ---------------------------------------------------------------------------
@@ -306,60 +294,41 @@ module saw_regs_site
 
   // Only SITE_CTRL stays reachable while the site is being reset or aborted
   assign o_wr_err = (wr_dec.sel == SR_NONE)
-      || (rst_active_r && wr_dec.sel != SR_SITE_CTRL)
+      || (i_site_abort && wr_dec.sel != SR_SITE_CTRL)
       || (wr_dec.sel == SR_TMPL_BASE_LO && swap_busy[wr_dec.lctx]);
-  assign o_rd_err = (rd_dec.sel == SR_NONE) || (rst_active_r && rd_dec.sel != SR_SITE_CTRL);
+  assign o_rd_err = (rd_dec.sel == SR_NONE) || (i_site_abort && rd_dec.sel != SR_SITE_CTRL);
 
   assign wr_ok = i_wr_en && !o_wr_err;
   assign ctrl_wr = wr_ok && wr_dec.sel == SR_SITE_CTRL;
   assign reset_wr = ctrl_wr && wdata[CTRL_RESET];
-  assign ring_err = i_err_set[ERR_DESC_FETCH] || i_err_set[ERR_CPL_WRITE];
-  assign finish = rst_active_r && (rst_age_r == RST_AGE_W'(RST_MIN)) && i_site_clean;
 
   // A finished site reset returns every register of the window to its reset
   // value through the same path as the global reset.
-  assign site_clear = finish && !keep_r && !reset_wr;
+  assign site_clear = i_site_restore;
 
   // ---------------------------------------------------------------------------
-  // Site control, reset and abort
+  // Site control
   // ---------------------------------------------------------------------------
+  // The fault sequencer runs resets and aborts. ENABLE is cleared when it
+  // halts the site, and a write of ENABLE restarts a halted site.
   always_comb begin
-    enable_nxt     = enable_r;
-    reset_req_nxt  = reset_req_r;
-    rst_active_nxt = rst_active_r;
-    keep_nxt       = keep_r;
-    halted_nxt     = halted_r;
-    rst_age_nxt    = rst_age_r;
-
-    if (rst_active_r && rst_age_r != RST_AGE_W'(RST_MIN)) begin
-      rst_age_nxt = rst_age_r + 1'b1;
-    end
+    enable_nxt    = enable_r;
+    reset_req_nxt = reset_req_r;
+    o_restart_req = 1'b0;
 
     if (reset_wr) begin
-      reset_req_nxt  = 1'b1;
-      rst_active_nxt = 1'b1;
-      keep_nxt       = 1'b0;
-      rst_age_nxt    = '0;
-    end else if (ctrl_wr && !rst_active_r) begin
-      enable_nxt = wdata[CTRL_ENABLE];
-      if (wdata[CTRL_ENABLE]) begin
-        halted_nxt = 1'b0;
-      end
+      reset_req_nxt = 1'b1;
+    end else if (ctrl_wr && !i_site_abort) begin
+      enable_nxt    = wdata[CTRL_ENABLE];
+      o_restart_req = wdata[CTRL_ENABLE];
     end
 
-    if (ring_err && !rst_active_r && !reset_wr) begin
-      rst_active_nxt = 1'b1;
-      keep_nxt       = 1'b1;
-      rst_age_nxt    = '0;
-    end
-
-    if (finish && keep_r && !reset_wr) begin
-      rst_active_nxt = 1'b0;
-      keep_nxt       = 1'b0;
-      halted_nxt     = 1'b1;
-      enable_nxt     = 1'b0;
+    if (i_site_halt) begin
+      enable_nxt = 1'b0;
     end
   end
+
+  assign o_reset_req = reset_wr;
 
   // ---------------------------------------------------------------------------
   // Interrupts, errors, rings and capture
@@ -385,7 +354,7 @@ module saw_regs_site
       case (wr_dec.sel)
         SR_IRQ_STATUS:    irq_status_nxt = irq_status_r & ~wdata[IRQ_W-1:0];
         SR_IRQ_ENABLE:    irq_enable_nxt = wdata[IRQ_W-1:0];
-        SR_ERR_CAUSE:     err_cause_nxt = err_cause_r & ~wdata[ERR_W-1:0];
+        SR_ERR_CAUSE:     err_cause_nxt = err_cause_r & ~wdata[CAUSE_W-1:0];
         SR_DQ_BASE_LO:    dq_base_lo_nxt = wdata[31:RING_LSB];
         SR_DQ_BASE_HI:    dq_base_hi_nxt = wdata[ADDR_HI_W-1:0];
         SR_DQ_SIZE:       dq_size_nxt = wdata[RING_W-1:0];
@@ -458,10 +427,6 @@ module saw_regs_site
     if (!i_rst_n || site_clear) begin
       enable_r        <= 1'b0;
       reset_req_r     <= 1'b0;
-      rst_active_r    <= 1'b0;
-      keep_r          <= 1'b0;
-      halted_r        <= 1'b0;
-      rst_age_r       <= '0;
       irq_status_r    <= '0;
       irq_enable_r    <= '0;
       irq_r           <= 1'b0;
@@ -482,10 +447,6 @@ module saw_regs_site
     end else begin
       enable_r        <= enable_nxt;
       reset_req_r     <= reset_req_nxt;
-      rst_active_r    <= rst_active_nxt;
-      keep_r          <= keep_nxt;
-      halted_r        <= halted_nxt;
-      rst_age_r       <= rst_age_nxt;
       irq_status_r    <= irq_status_nxt;
       irq_enable_r    <= irq_enable_nxt;
       irq_r           <= |(irq_status_nxt & irq_enable_nxt);
@@ -499,7 +460,7 @@ module saw_regs_site
       cq_size_r       <= cq_size_nxt;
       cq_cons_r       <= cq_cons_nxt;
       cap_enable_r    <= cap_enable_nxt;
-      cap_on_r        <= cap_enable_nxt && enable_nxt && !rst_active_nxt;
+      cap_on_r        <= cap_enable_nxt && enable_nxt && !i_site_abort && !reset_wr;
       cap_threshold_r <= cap_threshold_nxt;
       cap_holdoff_r   <= cap_holdoff_nxt;
       cap_pre_r       <= cap_pre_nxt;
@@ -542,10 +503,10 @@ module saw_regs_site
         o_rd_data[CTRL_ENABLE] = enable_r;
         o_rd_data[CTRL_RESET]  = reset_req_r;
       end
-      SR_SITE_STATUS:    o_rd_data[2:0] = {o_fault, halted_r, rst_active_r};
+      SR_SITE_STATUS:    o_rd_data[2:0] = {o_fault, i_site_halted, i_site_abort};
       SR_IRQ_STATUS:     o_rd_data[IRQ_W-1:0] = irq_status_r;
       SR_IRQ_ENABLE:     o_rd_data[IRQ_W-1:0] = irq_enable_r;
-      SR_ERR_CAUSE:      o_rd_data[ERR_W-1:0] = err_cause_r;
+      SR_ERR_CAUSE:      o_rd_data[CAUSE_W-1:0] = err_cause_r;
       SR_DQ_BASE_LO:     o_rd_data[31:RING_LSB] = dq_base_lo_r;
       SR_DQ_BASE_HI:     o_rd_data[ADDR_HI_W-1:0] = dq_base_hi_r;
       SR_DQ_SIZE:        o_rd_data[RING_W-1:0] = dq_size_r;
@@ -587,8 +548,6 @@ module saw_regs_site
   // Outputs
   // ---------------------------------------------------------------------------
   assign o_site_enable = enable_r;
-  assign o_site_rst    = rst_active_r;
-  assign o_site_keep   = keep_r;
   assign o_fault       = err_cause_r != '0;
   assign o_irq         = irq_r;
 
@@ -622,28 +581,22 @@ module saw_regs_site
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_keep_only_in_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) keep_r |-> rst_active_r);
-
   a_reset_req_in_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) reset_req_r |-> rst_active_r && !keep_r);
-
-  a_reset_min_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
-      rst_active_r
-  ) |-> rst_active_r [* RST_MIN + 1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reset_req_r |-> i_site_abort);
 
   a_no_write_in_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   wr_ok && rst_active_r |-> wr_dec.sel == SR_SITE_CTRL);
+                   wr_ok && i_site_abort |-> wr_dec.sel == SR_SITE_CTRL);
 
   a_swap_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_swap_fire |-> !swap_busy[wr_dec.lctx]);
 
-  a_enable_clear_after_abort :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
-      rst_active_r
-  ) && halted_r |-> !enable_r);
+  a_halted_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_site_halted |-> !enable_r);
+
+  a_restore_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_site_restore || i_site_halt |-> i_site_abort);
 `endif
 
 endmodule

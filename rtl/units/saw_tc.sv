@@ -528,6 +528,16 @@ module saw_tc
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> ##1 !o_rd_ready && !o_maint_ready
                                                  && !o_arvalid && !o_rsp_valid && !o_rready);
+
+  // A site invalidate reaches the lines and miss bits of that site only
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_flash_check
+    site_id_t owner;
+    assign owner = ctx_site(CTX_W'(c));
+
+    a_flash_own_site :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     flash && flash_site_mode && flash_mask[c] |-> owner == flash_site);
+  end
 `endif
 
 endmodule

@@ -115,11 +115,11 @@ def build_episodes(win):
     episodes = []
 
     def add(name, stream, pre, holdoff, thr, ready, refuse=0, gap=0,
-            site_reset=0, disable=0, tail_reset=0, drops=0):
+            site_reset=0, disable=0, tail_reset=0, drops=0, site_keep=0):
         episodes.append(dict(name=name, stream=stream, pre=pre, holdoff=holdoff,
                              threshold=thr, ready=ready, refuse=refuse, gap=gap,
                              site_reset=site_reset, disable=disable,
-                             tail_reset=tail_reset, drops=drops))
+                             tail_reset=tail_reset, drops=drops, site_keep=site_keep))
 
     # Half-window pretrigger, blanking, gaps, write backpressure, a pause
     s = Stream(rng, 2400)
@@ -181,6 +181,11 @@ def build_episodes(win):
     s.constant(4000, 16, -2048, -2048)
     add("full_scale", s, win // 2, win, 1 << 26, READY_ALWAYS)
 
+    # Site-error abort in the middle of traffic, counters and sequence kept
+    s = Stream(rng, 2400)
+    random_pulses(rng, s, 40, 16, (win, 400), win)
+    add("site_keep", s, win // 2, win, threshold, READY_ALWAYS, site_reset=500, site_keep=1)
+
     # Compute expectations
     for ep in episodes:
         st = ep["stream"]
@@ -200,7 +205,8 @@ def write(build, win):
     for ep in episodes:
         words = [len(ep["beats"]), len(beats), len(ep["trig"]), len(trig), ep["pre"],
                  ep["holdoff"], ep["threshold"], ep["ready"], ep["refuse"], ep["gap"],
-                 ep["site_reset"], ep["disable"], ep["tail_reset"], ep["drops"]]
+                 ep["site_reset"], ep["disable"], ep["tail_reset"], ep["drops"],
+                 ep["site_keep"]]
         cfg += words + [0] * (CFG_WORDS - len(words))
         beats += ep["beats"]
         trig += ep["trig"]

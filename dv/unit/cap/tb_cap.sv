@@ -38,6 +38,7 @@ module tb_cap #(
   logic     [TDATA_W-1:0] tdata;
   cap_cfg_t               cfg;
   logic                   site_rst;
+  logic                   site_keep;
   logic                   alloc_req;
   logic                   alloc_ack;
   logic                   alloc_ok;
@@ -59,6 +60,7 @@ module tb_cap #(
       .i_tdata    (tdata),
       .i_cfg      (cfg),
       .i_site_rst (site_rst),
+      .i_site_keep(site_keep),
       .o_alloc_req(alloc_req),
       .i_alloc_ack(alloc_ack),
       .i_alloc_ok (alloc_ok),
@@ -91,6 +93,7 @@ module tb_cap #(
   int ep_disable;
   int ep_tail_reset;
   int ep_drops;
+  int ep_site_keep;
 
   // ---------------------------------------------------------------------------
   // Check bookkeeping
@@ -139,6 +142,7 @@ module tb_cap #(
   int                        seq_expect;
   int                        last_trig;
   int                        reset_beats;
+  int                        keep_beats;
   int                        granted_open;
   bit                        scoring;
 
@@ -149,6 +153,7 @@ module tb_cap #(
   // Signals of the previous cycle
   bit                        prev_enable;
   bit                        prev_site_rst;
+  bit                        prev_site_keep;
   bit                        prev_rst_n;
   bit                        prev_wr_wait;
   seg_wr_t                   prev_wr;
@@ -176,6 +181,7 @@ module tb_cap #(
     ack_pending  = 1'b0;
     prev_wr_wait = 1'b0;
     reset_beats  = 0;
+    keep_beats   = 0;
   endfunction
 
   function automatic int find_trigger(logic [63:0] ts);
@@ -196,6 +202,7 @@ module tb_cap #(
     end
     prev_enable   = cfg.enable;
     prev_site_rst = site_rst;
+    prev_site_keep = site_keep;
     prev_rst_n    = rst_n;
   end
 
@@ -292,12 +299,15 @@ module tb_cap #(
       endcase
     end
 
-    // The sequence number restarts once a site reset ends
-    if (site_rst) begin
+    // The sequence number restarts once a site reset ends, and runs on
+    // through a site-error abort
+    if (site_rst && site_keep) begin
+      keep_beats = accepted;
+    end else if (site_rst) begin
       headers     = 0;
       reset_beats = accepted;
     end
-    if (prev_site_rst && !site_rst) begin
+    if (prev_site_rst && !site_rst && !prev_site_keep) begin
       seq_expect = 0;
     end
   endtask
@@ -363,6 +373,7 @@ module tb_cap #(
     ep_disable    = int'(cfg_mem[b+11]);
     ep_tail_reset = int'(cfg_mem[b+12]);
     ep_drops      = int'(cfg_mem[b+13]);
+    ep_site_keep  = int'(cfg_mem[b+14]);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -381,6 +392,7 @@ module tb_cap #(
     rst_n         = 1'b0;
     tvalid        = 1'b0;
     site_rst      = 1'b0;
+    site_keep     = 1'b0;
     alloc_ack     = 1'b0;
     cfg.enable    = 1'b1;
     cfg.pre       = 7'(ep_pre);
@@ -409,14 +421,22 @@ module tb_cap #(
         ep_disable = 0;
       end
 
-      // Site reset in the middle of traffic
+      // Site reset or site-error abort in the middle of traffic
       if ((ep_site_reset != 0) && (beat_ptr >= ep_site_reset) && (wr_valid || alloc_req)) begin
-        site_rst = 1'b1;
+        int triggers_held = int'(cnt.triggers);
+        site_rst  = 1'b1;
+        site_keep = ep_site_keep != 0;
         repeat (SITE_RESET_CYCLES) begin
           step();
-          check(cnt == '0, "counters not clear in a site reset");
+          if (site_keep) begin
+            check(int'(cnt.committed) == headers, "committed count lost in a site-error abort");
+            check(int'(cnt.triggers) >= triggers_held, "trigger count lost in a site-error abort");
+          end else begin
+            check(cnt == '0, "counters not clear in a site reset");
+          end
         end
         site_rst = 1'b0;
+        site_keep = 1'b0;
         ep_site_reset = 0;
       end
     end
@@ -431,7 +451,14 @@ module tb_cap #(
 
     // Counters and completeness
     check(granted_open == 0, "a granted segment was neither committed nor cancelled");
-    if (reset_beats == 0) begin
+    if (keep_beats != 0) begin
+      expect_trig = ep_trig_n;
+      for (int t = 0; t < ep_trig_n; t++) begin
+        if (trig_mem[ep_trig_base+t] >= 64'(8 * keep_beats)) begin
+          check(committed[t], $sformatf("trigger %0d after the site-error abort not stored", t));
+        end
+      end
+    end else if (reset_beats == 0) begin
       expect_trig = ep_trig_n;
     end else begin
       expect_trig = 0;
@@ -445,7 +472,9 @@ module tb_cap #(
     check(int'(cnt.triggers) == expect_trig, $sformatf(
           "trigger count %0d, expected %0d", cnt.triggers, expect_trig));
     check(int'(cnt.committed) == headers, "committed count wrong");
-    if (reset_beats == 0) begin
+    if (keep_beats != 0) begin
+      check(headers > 0, "no window stored around the site-error abort");
+    end else if (reset_beats == 0) begin
       // A window dropped before its request gets no segment and no cancel
       check(int'(cnt.drop_noseg) == refusals, "drop_noseg count wrong");
       check(int'(cnt.drop_drain) >= cancels, "drop_drain below the cancels seen");
@@ -460,7 +489,7 @@ module tb_cap #(
     end
     if (ep_drops != 0) begin
       check(cancels > 0, "slow port caused no drain drop");
-    end else if (reset_beats == 0) begin
+    end else if ((reset_beats == 0) && (keep_beats == 0)) begin
       check(cancels == 0, "window dropped on a port with time to drain");
       expect_commit = 0;
       for (int t = 0; t < ep_trig_n; t++) begin

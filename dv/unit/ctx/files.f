@@ -7,7 +7,7 @@ rtl/saw_pkg.sv
 rtl/common/saw_rr_arb.sv
 rtl/units/saw_ctx_pkg.sv
 rtl/units/saw_ctx_context.sv
-rtl/units/saw_ctx_site.sv
+rtl/units/saw_fault.sv
 rtl/units/saw_ctx_recq.sv
 rtl/units/saw_ctx_intake.sv
 rtl/units/saw_ctx.sv

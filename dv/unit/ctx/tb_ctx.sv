@@ -18,26 +18,30 @@ module tb_ctx;
   // ---------------------------------------------------------------------------
   logic                      clk = 1'b0;
   logic                      rst_n;
-  ctx_cfg_t                  ctx_cfg         [  NUM_CTX];
+  ctx_cfg_t                  ctx_cfg          [  NUM_CTX];
   logic      [         31:0] cycle_in;
   logic                      global_enable;
   logic      [NUM_SITES-1:0] site_enable;
+  logic      [NUM_SITES-1:0] reset_hold;
   logic      [NUM_SITES-1:0] site_rst;
+  logic      [NUM_SITES-1:0] site_down;
+  logic      [NUM_SITES-1:0] site_keep;
   logic      [  NUM_CTX-1:0] job_active;
   logic      [  NUM_CTX-1:0] job_pending;
-  logic      [         15:0] overrun_count   [  NUM_CTX];
+  logic      [         15:0] overrun_count    [  NUM_CTX];
   logic      [NUM_SITES-1:0] err_timeout;
   logic      [NUM_SITES-1:0] err_poison;
   logic      [NUM_SITES-1:0] err_bad_desc;
+  logic      [NUM_SITES-1:0] claim_overrun;
   logic      [NUM_SITES-1:0] site_quiet;
   logic      [NUM_SITES-1:0] desc_valid;
   logic      [NUM_SITES-1:0] desc_ready;
-  logic      [        255:0] desc            [NUM_SITES];
+  logic      [        255:0] desc             [NUM_SITES];
   logic                      cpl_valid;
   logic                      cpl_ready;
   cpl_t                      cpl;
-  logic      [          1:0] cpl_reserve     [NUM_SITES];
-  logic      [         15:0] cpl_credit      [NUM_SITES];
+  logic      [          1:0] cpl_reserve      [NUM_SITES];
+  logic      [         15:0] cpl_credit       [NUM_SITES];
   logic                      site_err_valid;
   logic      [   SITE_W-1:0] site_err_site;
   logic                      commit_valid;
@@ -60,10 +64,13 @@ module tb_ctx;
   logic                      poison_valid;
   logic      [  NUM_CTX-1:0] poison_ctx;
   logic      [NUM_SITES-1:0] site_clean;
+  logic      [NUM_SITES-1:0] site_inval_req;
+  logic      [NUM_SITES-1:0] site_inval_grant;
+  logic      [NUM_SITES-1:0] site_inval_done;
   logic      [  NUM_CTX-1:0] sched_ready;
   logic      [  NUM_CTX-1:0] sched_rt;
   logic      [  NUM_CTX-1:0] sched_last;
-  pulse_t                    sched_pulse     [  NUM_CTX];
+  pulse_t                    sched_pulse      [  NUM_CTX];
   logic      [  NUM_CTX-1:0] sched_job_end;
   logic                      pick_valid;
   logic      [    CTX_W-1:0] pick_ctx;
@@ -77,63 +84,116 @@ module tb_ctx;
   always #CLK_HALF clk = ~clk;
 
   saw_ctx dut (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_ctx_cfg        (ctx_cfg),
-      .i_cycle          (cycle_in),
-      .i_global_enable  (global_enable),
-      .i_site_enable    (site_enable),
-      .i_site_rst       (site_rst),
-      .o_job_active     (job_active),
-      .o_job_pending    (job_pending),
-      .o_overrun_count  (overrun_count),
-      .o_err_timeout    (err_timeout),
-      .o_err_poison     (err_poison),
-      .o_err_bad_desc   (err_bad_desc),
-      .o_site_quiet     (site_quiet),
-      .i_desc_valid     (desc_valid),
-      .o_desc_ready     (desc_ready),
-      .i_desc           (desc),
-      .o_cpl_valid      (cpl_valid),
-      .i_cpl_ready      (cpl_ready),
-      .o_cpl            (cpl),
-      .o_cpl_reserve    (cpl_reserve),
-      .i_cpl_credit     (cpl_credit),
-      .i_site_err_valid (site_err_valid),
-      .i_site_err_site  (site_err_site),
-      .i_commit_valid   (commit_valid),
-      .i_commit         (commit),
-      .o_claim_valid    (claim_valid),
-      .o_claim          (claim),
-      .o_release_valid  (release_valid),
-      .o_release_seg    (release_seg),
-      .o_site_flush     (site_flush),
-      .i_site_flushed   (site_flushed),
-      .o_abandon_valid  (abandon_valid),
-      .o_abandon_ctx    (abandon_ctx),
-      .i_abandoned_valid(abandoned_valid),
-      .i_abandoned_ctx  (abandoned_ctx),
-      .i_res_valid      (res_valid),
-      .i_res            (res),
-      .o_maint_valid    (maint_valid),
-      .i_maint_ready    (maint_ready),
-      .o_maint          (maint),
-      .i_poison_valid   (poison_valid),
-      .i_poison_ctx     (poison_ctx),
-      .i_site_clean     (site_clean),
-      .o_sched_ready    (sched_ready),
-      .o_sched_rt       (sched_rt),
-      .o_sched_last     (sched_last),
-      .o_sched_pulse    (sched_pulse),
-      .o_sched_job_end  (sched_job_end),
-      .i_pick_valid     (pick_valid),
-      .i_pick_ctx       (pick_ctx),
-      .i_offer_valid    (offer_valid),
-      .i_offer_ctx      (offer_ctx),
-      .i_demote_valid   (demote_valid),
-      .i_demote_ctx     (demote_ctx),
-      .i_rewind_valid   (rewind_valid),
-      .i_rewind_ctx     (rewind_ctx)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_ctx_cfg         (ctx_cfg),
+      .i_cycle           (cycle_in),
+      .i_global_enable   (global_enable),
+      .i_site_enable     (site_enable),
+      .i_site_rst        (site_rst),
+      .i_site_down       (site_down),
+      .i_site_keep       (site_keep),
+      .o_job_active      (job_active),
+      .o_job_pending     (job_pending),
+      .o_overrun_count   (overrun_count),
+      .o_err_timeout     (err_timeout),
+      .o_err_poison      (err_poison),
+      .o_err_bad_desc    (err_bad_desc),
+      .o_claim_overrun   (claim_overrun),
+      .o_site_quiet      (site_quiet),
+      .i_desc_valid      (desc_valid),
+      .o_desc_ready      (desc_ready),
+      .i_desc            (desc),
+      .o_cpl_valid       (cpl_valid),
+      .i_cpl_ready       (cpl_ready),
+      .o_cpl             (cpl),
+      .o_cpl_reserve     (cpl_reserve),
+      .i_cpl_credit      (cpl_credit),
+      .i_commit_valid    (commit_valid),
+      .i_commit          (commit),
+      .o_claim_valid     (claim_valid),
+      .o_claim           (claim),
+      .o_release_valid   (release_valid),
+      .o_release_seg     (release_seg),
+      .o_abandon_valid   (abandon_valid),
+      .o_abandon_ctx     (abandon_ctx),
+      .i_abandoned_valid (abandoned_valid),
+      .i_abandoned_ctx   (abandoned_ctx),
+      .i_res_valid       (res_valid),
+      .i_res             (res),
+      .o_maint_valid     (maint_valid),
+      .i_maint_ready     (maint_ready),
+      .o_maint           (maint),
+      .i_poison_valid    (poison_valid),
+      .i_poison_ctx      (poison_ctx),
+      .i_site_inval_req  (site_inval_req),
+      .o_site_inval_grant(site_inval_grant),
+      .o_site_inval_done (site_inval_done),
+      .o_sched_ready     (sched_ready),
+      .o_sched_rt        (sched_rt),
+      .o_sched_last      (sched_last),
+      .o_sched_pulse     (sched_pulse),
+      .o_sched_job_end   (sched_job_end),
+      .i_pick_valid      (pick_valid),
+      .i_pick_ctx        (pick_ctx),
+      .i_offer_valid     (offer_valid),
+      .i_offer_ctx       (offer_ctx),
+      .i_demote_valid    (demote_valid),
+      .i_demote_ctx      (demote_ctx),
+      .i_rewind_valid    (rewind_valid),
+      .i_rewind_ctx      (rewind_ctx)
+  );
+
+  // The site sequencer runs as in the block. The test holds a reset request
+  // as a level and restarts a halted site by raising its enable again.
+  logic [NUM_SITES-1:0] reset_hold_d;
+  logic [NUM_SITES-1:0] site_enable_d;
+  logic [NUM_SITES-1:0] reset_strobe = '0;
+  logic [NUM_SITES-1:0] restart_strobe = '0;
+  logic [  CAUSE_W-1:0] fault_err_set   [NUM_SITES];
+  logic [NUM_SITES-1:0] fault_halted;
+  logic [NUM_SITES-1:0] fault_halt;
+  logic [NUM_SITES-1:0] fault_restore;
+  logic [NUM_SITES-1:0] fault_stat_clear;
+
+  // Strobes change at the falling edge, so the sequencer sees each one at
+  // exactly one rising edge whatever the test's own timing.
+  always @(negedge clk) begin
+    reset_strobe   <= rst_n ? reset_hold & ~reset_hold_d : '0;
+    restart_strobe <= rst_n ? site_enable & ~site_enable_d : '0;
+    reset_hold_d   <= rst_n ? reset_hold : '0;
+    site_enable_d  <= rst_n ? site_enable : '1;
+  end
+
+  saw_fault u_fault (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_reset_req     (reset_strobe),
+      .i_restart_req   (restart_strobe),
+      .i_err_timeout   (err_timeout),
+      .i_err_poison    (err_poison),
+      .i_err_bad_desc  (err_bad_desc),
+      .i_ring_err_valid(site_err_valid),
+      .i_ring_err_site (site_err_site),
+      .i_ring_err_code (2'b01),
+      .i_seg_refused   ('0),
+      .i_claim_overrun (claim_overrun),
+      .i_ctx_quiet     (site_quiet),
+      .i_seg_flushed   (site_flushed),
+      .i_tc_clean      (site_clean),
+      .i_q_quiet       ('1),
+      .o_site_abort    (site_rst),
+      .o_site_down     (site_down),
+      .o_site_keep     (site_keep),
+      .o_seg_flush     (site_flush),
+      .o_tc_inval_req  (site_inval_req),
+      .i_tc_inval_grant(site_inval_grant),
+      .i_tc_inval_done (site_inval_done),
+      .o_stat_clear    (fault_stat_clear),
+      .o_halted        (fault_halted),
+      .o_halt          (fault_halt),
+      .o_restore       (fault_restore),
+      .o_err_set       (fault_err_set)
   );
 
   // ---------------------------------------------------------------------------
@@ -779,7 +839,7 @@ module tb_ctx;
 
       // Site reset seen this cycle takes effect in the job table next cycle
       for (int s = 0; s < NUM_SITES; s++) begin
-        if ((site_rst[s] || (site_err_valid && int'(site_err_site) == s)) && !mdown[s]) begin
+        if (site_rst[s] && !mdown[s]) begin
           model_site_down(s, now);
           for (int i = flight.size() - 1; i >= 0; i--) if (flight[i].c / CPS == s) flight.delete(i);
         end
@@ -964,7 +1024,7 @@ module tb_ctx;
     rst_n = 1'b0;
     global_enable = 1'b1;
     site_enable = '1;
-    site_rst = '0;
+    reset_hold = '0;
     site_err_site = '0;
     pick_enable = 1;
     allow = '1;

@@ -325,7 +325,7 @@ task automatic test_site_reset(input bit by_error);
     @(posedge clk);
     site_enable[s] = 1'b0;
   end else begin
-    site_rst[s] = 1'b1;
+    reset_hold[s] = 1'b1;
   end
   waited = 0;
   while (!(site_flush[s] && site_quiet[s]) && waited < 2000) begin
@@ -339,9 +339,10 @@ task automatic test_site_reset(input bit by_error);
   end
   run(50);
   if (by_error) site_enable[s] = 1'b1;
-  else site_rst[s] = 1'b0;
+  else reset_hold[s] = 1'b0;
   post(s, make_desc(3, 2, 0, 1, 0, 32'h5EAF_0001));
-  @(posedge clk);
+  // The restart reaches the sequencer as a register strobe
+  repeat (3) @(posedge clk);
   check(!site_flush[s], "flush dropped when the site comes back");
   commits(s, 2);
   for (int t = 0; t < NUM_SITES; t++) if (t != s) commits(t, 10);

@@ -5,4 +5,5 @@
 rtl/saw_pkg.sv
 rtl/units/saw_regs_site.sv
 rtl/units/saw_regs.sv
+rtl/units/saw_fault.sv
 dv/unit/regs/tb_regs.sv

@@ -78,18 +78,19 @@ module tb_regs;
 
   // Statistics block stand-in: answers a fixed function of context and word
   // one cycle after the request, like the statistics unit's read port.
-  logic                   stat_rd_valid;
-  logic [      CTX_W-1:0] stat_rd_ctx;
-  logic [            3:0] stat_rd_word;
-  logic [AXIL_DATA_W-1:0] stat_rd_data;
-  logic [        NSITE-1:0] stat_clear;
+  logic                           stat_rd_valid;
+  logic       [        CTX_W-1:0] stat_rd_ctx;
+  logic       [              3:0] stat_rd_word;
+  logic       [  AXIL_DATA_W-1:0] stat_rd_data;
+  logic       [        NSITE-1:0] stat_clear;
 
   function automatic logic [31:0] stat_value(input int ctx, input int word);
     return 32'hC0DE_0000 ^ (ctx << 8) ^ (word << 2) ^ (ctx * 32'h9E37);
   endfunction
 
   always_ff @(posedge clk) begin
-    stat_rd_data <= stat_rd_valid ? stat_value(int'(stat_rd_ctx), int'(stat_rd_word)) : 32'hDEAD_BEEF;
+    stat_rd_data <= stat_rd_valid ? stat_value(int'(stat_rd_ctx), int'(stat_rd_word)) :
+        32'hDEAD_BEEF;
   end
 
   saw_regs dut (
@@ -130,10 +131,13 @@ module tb_regs;
       .i_ctx_pending  (ctx_pending),
       .i_ctx_overrun  (ctx_overrun),
       .o_site_enable  (site_enable),
-      .o_site_rst     (site_rst),
-      .o_site_keep    (site_keep),
-      .i_site_clean   (site_clean),
-      .i_err_set      (err_set),
+      .o_reset_req    (reset_req),
+      .o_restart_req  (restart_req),
+      .i_site_abort   (site_rst),
+      .i_site_halted  (site_halted),
+      .i_site_halt    (site_halt),
+      .i_site_restore (site_restore),
+      .i_err_set      (fault_err_set),
       .o_dq_base      (dq_base),
       .o_dq_size      (dq_size),
       .o_dq_prod      (dq_prod),
@@ -147,8 +151,76 @@ module tb_regs;
       .o_stat_rd_valid(stat_rd_valid),
       .o_stat_rd_ctx  (stat_rd_ctx),
       .o_stat_rd_word (stat_rd_word),
-      .i_stat_rd_data (stat_rd_data),
-      .o_stat_clear   (stat_clear)
+      .i_stat_rd_data (stat_rd_data)
+  );
+
+  // The site sequencer runs as in the block. Every quiet report follows the
+  // testbench's clean flag, and error bits 1:0 arrive as a ring error.
+  logic [ NSITE-1:0] reset_req;
+  logic [ NSITE-1:0] restart_req;
+  logic [ NSITE-1:0] site_halted;
+  logic [ NSITE-1:0] site_halt;
+  logic [ NSITE-1:0] site_restore;
+  logic [ NSITE-1:0] site_down;
+  logic [ NSITE-1:0] inval_req;
+  logic [ NSITE-1:0] inval_done = '0;
+  logic [ ERR_W-1:0] fault_err_set   [NSITE];
+  logic              ring_err_valid;
+  logic [SITE_W-1:0] ring_err_site;
+  logic [       1:0] ring_err_code;
+  logic [ NSITE-1:0] job_timeout;
+  logic [ NSITE-1:0] job_poison;
+  logic [ NSITE-1:0] job_bad_desc;
+
+  always_comb begin
+    ring_err_valid = 1'b0;
+    ring_err_site  = '0;
+    ring_err_code  = '0;
+    for (int s = 0; s < NSITE; s++) begin
+      if (err_set[s][1:0] != '0) begin
+        ring_err_valid = 1'b1;
+        ring_err_site  = SITE_W'(s);
+        ring_err_code  = err_set[s][1:0];
+      end
+      job_timeout[s]  = err_set[s][2];
+      job_poison[s]   = err_set[s][3];
+      job_bad_desc[s] = err_set[s][4];
+    end
+  end
+
+  always @(posedge clk) begin
+    inval_done <= rst_n ? inval_req : '0;
+  end
+
+  saw_fault u_fault (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_reset_req     (reset_req),
+      .i_restart_req   (restart_req),
+      .i_err_timeout   (job_timeout),
+      .i_err_poison    (job_poison),
+      .i_err_bad_desc  (job_bad_desc),
+      .i_ring_err_valid(ring_err_valid),
+      .i_ring_err_site (ring_err_site),
+      .i_ring_err_code (ring_err_code),
+      .i_seg_refused   ('0),
+      .i_claim_overrun ('0),
+      .i_ctx_quiet     (site_clean),
+      .i_seg_flushed   (site_clean),
+      .i_tc_clean      (site_clean),
+      .i_q_quiet       (site_clean),
+      .o_site_abort    (site_rst),
+      .o_site_down     (site_down),
+      .o_site_keep     (site_keep),
+      .o_seg_flush     (),
+      .o_tc_inval_req  (inval_req),
+      .i_tc_inval_grant(inval_req),
+      .i_tc_inval_done (inval_done),
+      .o_stat_clear    (stat_clear),
+      .o_halted        (site_halted),
+      .o_halt          (site_halt),
+      .o_restore       (site_restore),
+      .o_err_set       (fault_err_set)
   );
 
   // ---------------------------------------------------------------------------
@@ -976,7 +1048,7 @@ module tb_regs;
     idle(int'($urandom_range(5, 30)));
     push(C_EXPECT_RST, 0, 0, 0, s * 2 + 1);
     push(C_CLEAN, 0, 0, 0, s * 2 + 1);
-    idle(8);
+    idle(16);
     push(C_EXPECT_RST, 0, 0, 0, s * 2);
     push(C_OUTPUTS);
     readback_table();
@@ -998,7 +1070,7 @@ module tb_regs;
     idle(int'($urandom_range(5, 30)));
     push(C_EXPECT_RST, 0, 0, 0, s * 2 + 1);
     push(C_CLEAN, 0, 0, 0, s * 2 + 1);
-    idle(8);
+    idle(16);
     push(C_OUTPUTS);
     rd(b + 'h004);
     rd(b + 'h000);
@@ -1015,7 +1087,7 @@ module tb_regs;
     rd(b + 'h000);
     idle(int'($urandom_range(5, 30)));
     push(C_CLEAN, 0, 0, 0, s * 2 + 1);
-    idle(8);
+    idle(16);
     push(C_EXPECT_RST, 0, 0, 0, s * 2);
     push(C_OUTPUTS);
     readback_table();
