@@ -8,7 +8,7 @@ PYTHON     ?= python3
 VERILATOR  ?= verilator
 JOBS       ?= $(shell nproc)
 
-BUILDS     := default small large
+BUILDS     := default small mid large
 ELAB_BUILDS ?= default
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
@@ -16,7 +16,15 @@ VFLAGS     := --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM \
               -Wno-DECLFILENAME -Wno-PINCONNECTEMPTY \
               --x-assign unique --x-initial unique -O2 -j $(JOBS)
 
-.PHONY: all ci lint elab test test-unit test-top top-models mutants clean $(addprefix test-unit-,$(UNIT_TESTS))
+# A compiler cache, where one is installed, lets each mutant build reuse the
+# objects of the files that its one-line change leaves alone
+ifneq ($(shell command -v ccache),)
+export OBJCACHE   ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_MAXSIZE ?= 2G
+endif
+
+.PHONY: all ci lint elab test test-unit test-top top-models $(addprefix top-model-,$(BUILDS)) runtime mutants clean $(addprefix test-unit-,$(UNIT_TESTS))
 
 all: lint elab test
 
@@ -25,11 +33,13 @@ all: lint elab test
 # -----------------------------------------------------------------------------
 # Every step runs, several at a time, each into its own log. A step named in
 # dv/known_failures.txt is reported as a known failure and does not fail the
-# run, so it stays visible in the log.
+# run, so it stays visible in the log. The steps are listed longest first,
+# because make starts them in that order. A simulation uses one core, so
+# CI_JOBS defaults to one step per core.
 TOP_RUNS  := $(shell MAKEFLAGS= MAKELEVEL= $(MAKE) -s --no-print-directory -f dv/top/top.mk list-ci)
 TOP_STEPS := $(addprefix test-top-,$(subst /,-,$(TOP_RUNS)))
-CI_STEPS  := lint elab $(addprefix test-unit-,$(UNIT_TESTS)) $(TOP_STEPS) mutants
-CI_JOBS  ?= $(shell n=$$(nproc); echo $$(( n > 3 ? n / 2 : 1 )))
+CI_STEPS  := mutants $(TOP_STEPS) $(addprefix test-unit-,$(UNIT_TESTS)) lint elab
+CI_JOBS  ?= $(shell nproc)
 RESULTS  := $(BUILD)/results
 
 ci:
@@ -46,7 +56,11 @@ ci:
 	echo "ci: $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
-$(addprefix ci-step-,$(TOP_STEPS)): top-models
+# Each top-level step waits only for the model of its own build, and the
+# accuracy total of a build for its parts. The shared runtime comes first.
+$(foreach b,$(BUILDS),$(eval $(filter ci-step-test-top-$(b)-%,$(addprefix ci-step-,$(TOP_STEPS))): top-model-$(b)))
+$(addprefix ci-step-test-unit-,$(UNIT_TESTS)) $(addprefix top-model-,$(BUILDS)): runtime
+$(foreach b,$(BUILDS),$(eval ci-step-test-top-$(b)-accuracy_total: $(filter-out %_total,$(filter ci-step-test-top-$(b)-accuracy%,$(addprefix ci-step-,$(TOP_STEPS))))))
 
 ci-step-%:
 	@start=$$(date +%s); \
@@ -85,12 +99,26 @@ test: test-unit test-top
 
 test-unit: $(addprefix test-unit-,$(UNIT_TESTS))
 
-$(addprefix test-unit-,$(UNIT_TESTS)): test-unit-%:
+# The Verilator runtime is built once (dv/top/top.mk) and linked into every
+# bench, then linked into the bench's folder as well, where the mutant runs
+# look for it. A mutant run brings its own runtime in LOADLIBES.
+RUNTIME := $(abspath $(BUILD))/runtime
+ifeq ($(LOADLIBES),)
+UNIT_RUNTIME := runtime
+UNIT_LINK    := -MAKEFLAGS "VM_GLOBAL_FAST= VM_GLOBAL_SLOW=" \
+                -LDFLAGS "$(addprefix $(RUNTIME)/,verilated_timing.o verilated_threads.o verilated.o)"
+endif
+
+runtime:
+	@$(MAKE) -s --no-print-directory -f dv/top/top.mk BUILD=$(BUILD) runtime
+
+$(addprefix test-unit-,$(UNIT_TESTS)): test-unit-%: $(UNIT_RUNTIME)
 	@mkdir -p $(BUILD)/unit/$*
 	@if [ -f dv/unit/$*/gen.py ]; then $(PYTHON) dv/unit/$*/gen.py $(BUILD)/unit/$* || exit 1; fi
 	@$(VERILATOR) $(VFLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
-	  --Mdir $(BUILD)/unit/$*/obj -o Vtb > $(BUILD)/unit/$*/build.log 2>&1 \
+	  --Mdir $(BUILD)/unit/$*/obj -o Vtb $(UNIT_LINK) > $(BUILD)/unit/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
+	@[ -z "$(UNIT_RUNTIME)" ] || cp -p $(RUNTIME)/verilated*.o $(BUILD)/unit/$*/obj/
 	@cd $(BUILD)/unit/$* && ./obj/Vtb +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet > run.log 2>&1; rc=$$?; \
 	  tail -3 run.log; exit $$rc
 
@@ -99,6 +127,9 @@ test-top:
 
 top-models:
 	@$(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(BUILD) models
+
+top-model-%:
+	@$(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(BUILD) model-$*
 
 test-top-%:
 	@$(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(BUILD) $(subst -,/,$*)
@@ -110,6 +141,7 @@ mutants:
 	@$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
 
 -include formal/formal.mk
+-include syn/synth.mk
 
 clean:
 	rm -rf $(BUILD)

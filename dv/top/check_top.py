@@ -31,6 +31,22 @@ def load_records(path):
     return records
 
 
+def closest_choice(fields, candidates, windows, template_ids, modes,
+                   templates):
+    """The candidate whose float64 lag, phase and rho the record matches."""
+    def distance(n):
+        template = templates[template_ids[n]]
+        reference = sm.measure_float(windows[n, 0], windows[n, 1],
+                                     template[0], template[1], int(modes[n]))
+        if reference is None:
+            return 0.0 if not fields["VALID"] else 2.0
+        rho, lag, phase = reference
+        if (sm.to_signed(fields["LAG"], 8), fields["PHASE"]) != (lag, phase):
+            return 1.0 + abs(fields["RHO"] / sm.RHO_ONE - rho)
+        return abs(fields["RHO"] / sm.RHO_ONE - rho)
+    return min(candidates, key=distance)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("rundir")
@@ -50,6 +66,10 @@ def main():
         return 1
 
     index = {tuple(int(v) for v in key[:4]): n for n, key in enumerate(keys)}
+    # A pulse that may use either of two templates lists both windows
+    choices = {}
+    for n, key in enumerate(keys):
+        choices.setdefault(tuple(int(v) for v in key[:4]), []).append(n)
     failures = []
     seen = set()
     worst = 0.0
@@ -63,7 +83,10 @@ def main():
             failures.append("record %s has no window" % (key,))
             continue
         n = index[key]
-        seen.add(n)
+        if len(choices[key]) > 1:
+            n = closest_choice(fields, choices[key], windows, template_ids,
+                               modes, templates)
+        seen.update(choices[key])
         template = templates[template_ids[n]]
         reference = sm.measure_float(windows[n, 0], windows[n, 1],
                                      template[0], template[1], int(modes[n]))

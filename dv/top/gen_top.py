@@ -8,6 +8,7 @@ import glob
 import importlib
 import math
 import os
+import re
 import sys
 import zlib
 
@@ -251,6 +252,14 @@ class Scenario:
                 assert centre - 12 <= sample <= centre + 2, (sample, centre)
         return [c for c in captures if c.complete]
 
+    def work_cycles(self, line_cycles=40):
+        """Correlator cycles of every job, each pulse with a whole template
+        fetched at line_cycles a line."""
+        fill = self.build.tmpl_bytes // 64 * line_cycles
+        return sum(job.pulses * (self.build.w_pulse(self.context(
+            job.site, job.ctx).mode) + fill) for job in self.jobs
+            if not job.bad)
+
     def threshold_for(self, shape):
         """Far above the noise E8 and below the weakest pulse at 10 dB."""
         return int(2000 + 48 * self.noise_sigma() ** 2)
@@ -476,7 +485,9 @@ def test_one_port(sc, with_stats=False):
     sc.add_job(0, 0, 3, rt=True)
     sc.add_job(0, 1, 7)
     sc.add_job(0, 2, 7, pulse_records=False)
-    sc.add_job(0, 3, 4, rt=True)
+    # One pulse above the real-time limit, where the seven windows allow it
+    sc.add_job(0, 3, min(sm.rt_limit(build, sm.MODE_EXHAUSTIVE) + 1,
+                         len(windows)), rt=True)
     sc.kick(0)
     sc.wait_accepted(0)
 
@@ -555,6 +566,8 @@ def test_four_ports(sc):
         sc.wait_accepted(site)
     sc.note("real-time templates resident before the first window")
     sc.cmd("WAIT", 8000)
+    # The templates of eight ports outgrow the cache, so fills set the pace
+    sc.cycles += sc.work_cycles()
 
     sc.note("traffic")
     start_streams(sc, ports, gaps=20)
@@ -1133,8 +1146,11 @@ TESTS = {
 }
 
 
-# The 2,000 pulses of a build can also run as eight parts of 250 in parallel
-for _part in range(1, 9):
+# The 2,000 pulses of a build can also run as parts in parallel, eight of 250
+# unless --parts gives another count
+ACCURACY_PULSES = 2000
+MAX_PARTS = 32
+for _part in range(1, MAX_PARTS + 1):
     TESTS["accuracy%d" % _part] = lambda sc: test_accuracy(sc, 250)
 
 
@@ -1158,7 +1174,12 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--pulses", type=int, default=None,
                         help="pulse count of the accuracy test")
+    parser.add_argument("--parts", type=int, default=8,
+                        help="parts that share the accuracy pulses")
     args = parser.parse_args()
+    part = re.fullmatch(r"accuracy(\d+)", args.test)
+    if part and not 1 <= int(part.group(1)) <= args.parts <= MAX_PARTS:
+        parser.error("%s is not one of %d parts" % (args.test, args.parts))
 
     if os.path.isfile(args.build):
         build = sm.Build.from_filelist(args.build)
@@ -1168,6 +1189,8 @@ def main():
     scenario = Scenario(build, args.test, seed)
     if args.test == "accuracy" and args.pulses:
         test_accuracy(scenario, args.pulses)
+    elif part:
+        test_accuracy(scenario, -(-ACCURACY_PULSES // args.parts))
     else:
         TESTS[args.test](scenario)
     scenario.write_files(args.out)

@@ -25,6 +25,12 @@ typedef struct {
 } saw_tb_err_range_t;
 
 typedef struct {
+  axi_addr_t   low;
+  axi_addr_t   high;
+  int unsigned extra;
+} saw_tb_slow_range_t;
+
+typedef struct {
   int        site;
   axi_addr_t low;
   axi_addr_t high;
@@ -39,6 +45,7 @@ class saw_tb_axi_memory;
 
   logic [AXI_DATA_W-1:0] beats[logic [AXI_ADDR_W-5:0]];
   saw_tb_err_range_t errors[$];
+  saw_tb_slow_range_t slow[$];
 
   int unsigned lat_min = 4;
   int unsigned lat_max = 40;
@@ -79,6 +86,13 @@ class saw_tb_axi_memory;
     data[32*addr[3:2]+:32] = value;
     strb[4*addr[3:2]+:4] = 4'hF;
     poke(addr, data, strb);
+  endfunction
+
+  function automatic int unsigned extra_at(axi_addr_t addr);
+    foreach (slow[i]) begin
+      if (addr >= slow[i].low && addr < slow[i].high) return slow[i].extra;
+    end
+    return 0;
   endfunction
 
   function automatic logic [1:0] resp_at(axi_addr_t addr);
@@ -128,6 +142,11 @@ class saw_tb_axi_read_port;
 
   saw_tb_burst_t pending[$];
   int unsigned serial_next;
+
+  // Address log and added latency of this port
+  axi_addr_t ar_log[$];
+  int unsigned lat_extra = 0;
+
   bit showing;
   int unsigned shown_serial;
 
@@ -180,8 +199,9 @@ class saw_tb_axi_read_port;
       burst.len = int'(vif.arlen);
       burst.beat = 0;
       burst.resp = RESP_OKAY;
-      burst.ready_at = mem.sys.cycle + mem.latency();
+      burst.ready_at = mem.sys.cycle + mem.latency() + lat_extra + mem.extra_at(burst.addr);
       pending.push_back(burst);
+      ar_log.push_back(burst.addr);
     end
     vif.arready <= !mem.stall();
 

@@ -14,6 +14,9 @@ class saw_tb_axis_source;
   bit armed;
   bit check_ready;
 
+  // Nonzero replays the loaded beats with this period, without end
+  int unsigned period;
+
   function new(virtual saw_tb_axis_if bus, int number);
     vif  = bus;
     port = number;
@@ -30,6 +33,7 @@ class saw_tb_axis_source;
 
     beats.delete();
     armed = 0;
+    period = 0;
     fd = $fopen(file, "r");
     if (fd == 0) begin
       check_fail($sformatf("port %0d: cannot open %s", port, file));
@@ -59,6 +63,7 @@ class saw_tb_axis_source;
   endtask
 
   function automatic logic [TDATA_W-1:0] beat_at(int unsigned i);
+    if (period != 0) i = i % period;
     return beats.exists(i) ? beats[i] : '0;
   endfunction
 

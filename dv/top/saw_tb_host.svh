@@ -25,6 +25,7 @@ class saw_tb_host;
   bit cq_phase[NUM_SITES];
   int unsigned consumed[NUM_SITES];
   bit err_allowed[NUM_SITES];
+  bit held[NUM_SITES];
   int unsigned epoch;
   int unsigned site_epoch[NUM_SITES];
 
@@ -87,7 +88,7 @@ class saw_tb_host;
   task drain(int site);
     forever begin
       @(posedge sys.clk);
-      if (ring_on[site] && sys.rst_n && sys.irq[site]) begin
+      if (ring_on[site] && !held[site] && sys.rst_n && sys.irq[site]) begin
         service(site);
         // The interrupt is a flop, so let a cleared status reach it
         repeat (8) @(posedge sys.clk);
@@ -363,6 +364,67 @@ class saw_tb_host;
           "correlator busy below %0d permille", permille));
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Template fills since the last mark
+  // ---------------------------------------------------------------------------
+  function automatic int fill_count(axi_addr_t low, axi_addr_t high);
+    int count;
+    count = 0;
+    foreach (mt_read.ar_log[i]) begin
+      if (mt_read.ar_log[i] >= low && mt_read.ar_log[i] < high) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic void fill_check(axi_addr_t low, axi_addr_t high, axi_addr_t lines[$]);
+    axi_addr_t seen[$];
+    string text;
+    foreach (mt_read.ar_log[i]) begin
+      if (mt_read.ar_log[i] >= low && mt_read.ar_log[i] < high) seen.push_back(mt_read.ar_log[i]);
+    end
+    text = "";
+    foreach (seen[i]) text = {text, $sformatf(" %0h", seen[i])};
+    $display("tb_top %s: %0d fills of %h to %h:%s", test, seen.size(), low, high, text);
+    // Misses may be issued out of access order, so compare the lines filled
+    seen.sort();
+    lines.sort();
+    if (seen.size() != lines.size()) begin
+      check_fail($sformatf(
+                 "%0d fills of %h to %h, the model expects %0d", seen.size(), low, high, lines.size()
+                 ));
+      return;
+    end
+    foreach (lines[i]) begin
+      if (seen[i] != lines[i]) begin
+        check_fail($sformatf(
+                   "line %0d filled of %h to %h is %h, the model expects %h", i, low, high, seen[i], lines[i]
+                   ));
+        return;
+      end
+    end
+    check_pass();
+  endfunction
+
+  function automatic void done_order(word_t first_tag, word_t second_tag);
+    int first;
+    int second;
+    first  = -1;
+    second = -1;
+    foreach (board.jobs[i]) begin
+      if (board.jobs[i].tag == first_tag) first = i;
+      if (board.jobs[i].tag == second_tag) second = i;
+    end
+    if (first < 0 || second < 0) begin
+      check_fail($sformatf("no job records %h and %h to order", first_tag, second_tag));
+      return;
+    end
+    $display("tb_top %s: job %h ready %0d done %0d, job %h ready %0d done %0d", test, first_tag,
+             board.jobs[first].ready_cycle, board.jobs[first].done_cycle, second_tag,
+             board.jobs[second].ready_cycle, board.jobs[second].done_cycle);
+    check(board.jobs[first].done_cycle - board.jobs[second].done_cycle > 32'h8000_0000, $sformatf(
+          "job %h did not finish before job %h", first_tag, second_tag));
+  endfunction
+
   function automatic void deadline(word_t mask, word_t value, longint unsigned least,
                                    longint unsigned limit);
     bit any;
@@ -378,6 +440,316 @@ class saw_tb_host;
             "job %h took %0d cycles, outside %0d to %0d", board.jobs[i].tag, took, least, limit));
     end
     if (!any) check_fail("no job records to check the cycle span on");
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Real-time latency, shares and segment use under a flooding port
+  // ---------------------------------------------------------------------------
+  longint unsigned share_mark;
+  bit seg_watching;
+  int unsigned seg_samples;
+  int unsigned seg_peak;
+  int seg_slack_least;
+
+  // Latency of every matching job against its own work plus a fixed slack
+  function automatic void rt_bound(word_t mask, word_t value, longint unsigned work,
+                                   longint unsigned slack, int unsigned least, bit exempt_overrun);
+    int unsigned count;
+    int unsigned abandoned;
+    longint unsigned took;
+    longint unsigned extra;
+    longint unsigned worst;
+    word_t worst_tag;
+    count = 0;
+    abandoned = 0;
+    worst = 0;
+    worst_tag = '0;
+    foreach (board.jobs[i]) begin
+      if ((board.jobs[i].tag & mask) != value) continue;
+      if (exempt_overrun && board.jobs[i].word0[24]) begin
+        abandoned++;
+        continue;
+      end
+      count++;
+      took  = 64'(board.jobs[i].done_cycle - board.jobs[i].ready_cycle);
+      extra = (took > board.jobs[i].pulses * work) ? took - board.jobs[i].pulses * work : 0;
+      if (extra >= worst) begin
+        worst = extra;
+        worst_tag = board.jobs[i].tag;
+      end
+      check(board.jobs[i].word0[26] && !board.jobs[i].word0[24], $sformatf(
+            "job %h on site %0d did not complete as real-time", board.jobs[i].tag,
+            board.jobs[i].site));
+      check(extra <= slack, $sformatf(
+            "job %h on site %0d took %0d cycles for %0d pulses, %0d over its work, limit %0d",
+            board.jobs[i].tag, board.jobs[i].site, took, board.jobs[i].pulses, extra, slack));
+    end
+    $display("tb_top %s: %0d real-time jobs, worst %0d cycles over own work (job %h), limit %0d, margin %0d, %0d abandoned",
+             test, count, worst, worst_tag, slack, longint'(slack) - longint'(worst), abandoned);
+    check(count >= least, $sformatf("%0d real-time jobs measured, at least %0d expected", count,
+                                    least));
+  endfunction
+
+  // Share of correlator work in the pulse records posted between two pulse
+  // records of the anchor site, the first after the mark and the first that
+  // closes the span
+  function automatic void share_check(int anchor, longint unsigned span, int unsigned permille,
+                                      int sites[$], int weights[$], int work[$]);
+    longint unsigned first;
+    longint unsigned last;
+    longint unsigned count[$];
+    longint unsigned total;
+    int weight_sum;
+    real share;
+    real ideal;
+    real error;
+    bit found;
+    found = 0;
+    foreach (board.posted_log[i]) begin
+      if (board.posted_log[i].site != anchor || board.posted_log[i].word0[7:0] != REC_PULSE ||
+          board.posted_log[i].posted < share_mark)
+        continue;
+      if (!found) begin
+        first = board.posted_log[i].posted;
+        found = 1;
+      end else if (board.posted_log[i].posted >= first + span) begin
+        last = board.posted_log[i].posted;
+        break;
+      end
+    end
+    if (!found || last < first + span) begin
+      check_fail($sformatf("site %0d pulse records do not span %0d cycles after the mark", anchor,
+                           span));
+      return;
+    end
+    total = 0;
+    weight_sum = 0;
+    foreach (sites[k]) begin
+      count.push_back(0);
+      weight_sum += weights[k];
+      foreach (board.posted_log[i]) begin
+        if (board.posted_log[i].site == sites[k] && board.posted_log[i].word0[7:0] == REC_PULSE &&
+            board.posted_log[i].posted > first && board.posted_log[i].posted <= last)
+          count[k]++;
+      end
+      total += count[k] * longint'(work[k]);
+    end
+    $display("tb_top %s: shares over cycles %0d to %0d (%0d), correlator work %0d.%0d %%", test,
+             first, last, last - first, total * 1000 / (last - first) / 10,
+             total * 1000 / (last - first) % 10);
+    foreach (sites[k]) begin
+      share = real'(count[k] * longint'(work[k])) / real'(total);
+      ideal = real'(weights[k]) / real'(weight_sum);
+      error = 100.0 * (share - ideal) / ideal;
+      $display("tb_top %s: site %0d weight %0d: %0d pulses, share %0.4f, ideal %0.4f, error %0.2f %%",
+               test, sites[k], weights[k], count[k], share, ideal, error);
+      check(error <= 0.1 * real'(permille) && error >= -0.1 * real'(permille), $sformatf(
+            "site %0d share %0.4f is not within %0d permille of %0.4f", sites[k], share, permille,
+            ideal));
+    end
+  endfunction
+
+  // Segment counts sampled while the flooding site runs. The registers are read
+  // one after another, so each sample allows one allocation per site in flight.
+  task seg_watch(int flooder, int unsigned interval, int unsigned quota, int unsigned reserve[$]);
+    word_t data;
+    word_t free_count;
+    int resp;
+    int unreserved;
+    int unsigned used[$];
+    seg_watching = 1;
+    seg_samples = 0;
+    seg_peak = 0;
+    seg_slack_least = 256;
+    while (seg_watching) begin
+      repeat (interval) @(posedge sys.clk);
+      if (!seg_watching) break;
+      used = {};
+      for (int s = 0; s < NUM_SITES; s++) begin
+        reg_read(16'(16'h1C0 + 4 * s), data, resp);
+        if (resp != 0) check_fail($sformatf("SEG_USED of site %0d answered %0d", s, resp));
+        used.push_back(int'(data[8:0]));
+      end
+      reg_read(16'h018, free_count, resp);
+      if (resp != 0) check_fail($sformatf("SEG_FREE answered %0d", resp));
+      unreserved = 0;
+      for (int s = 0; s < NUM_SITES; s++) begin
+        if (s != flooder && int'(reserve[s]) > int'(used[s])) unreserved += int'(reserve[s]) - int'(used[s]);
+      end
+      seg_samples++;
+      if (used[flooder] > seg_peak) seg_peak = used[flooder];
+      if (int'(free_count[8:0]) - unreserved < seg_slack_least)
+        seg_slack_least = int'(free_count[8:0]) - unreserved;
+      check(used[flooder] <= quota, $sformatf(
+            "flooding site %0d holds %0d segments over its quota %0d", flooder, used[flooder], quota));
+      check(int'(free_count[8:0]) + 2 * (NUM_SITES - 1) >= unreserved, $sformatf(
+            "%0d free segments with %0d reserved for the other sites", free_count[8:0], unreserved));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Site resets, site errors and their effect on other sites
+  // ---------------------------------------------------------------------------
+  longint unsigned time_marks[int];
+  int unsigned fill_marks[int];
+  bit quiet_watch[NUM_SITES];
+
+  // The site's port takes no beat until the watch ends
+  task quiet_loop(int site);
+    repeat (2) @(posedge sys.clk);
+    while (quiet_watch[site]) begin
+      if (sources[site].vif.tready !== 1'b0) begin
+        check_fail($sformatf("port %0d TREADY high while its site is in reset", site));
+        quiet_watch[site] = 0;
+      end
+      @(posedge sys.clk);
+    end
+  endtask
+
+  task site_reset_start(int site);
+    site_epoch[site]++;
+    ring_on[site] = 0;
+    sources[site].check_ready = 0;
+    reg_write(site_reg(site, 16'h000), 32'h2, 0);
+    quiet_watch[site] = 1;
+    fork
+      quiet_loop(site);
+    join_none
+  endtask
+
+  // Back-to-back accesses until one is served, which must see the reset done.
+  // A write is read back, so a register restored after it would show.
+  task site_reset_wait(int site, longint unsigned limit, bit write_first, logic [15:0] addr,
+                       word_t value);
+    word_t data;
+    int resp;
+    int refused;
+    longint unsigned first;
+    first = sys.cycle;
+    refused = 0;
+    forever begin
+      if (write_first) begin
+        axil.lock();
+        axil.write(addr, value, resp);
+        axil.unlock();
+      end else begin
+        reg_read(addr, data, resp);
+      end
+      if (resp == 0) break;
+      if (resp != int'(RESP_SLVERR)) check_fail($sformatf("access %h answered %0d", addr, resp));
+      refused++;
+      if (sys.cycle - first > limit) begin
+        check_fail($sformatf("site %0d still refused access after %0d cycles", site, limit));
+        quiet_watch[site] = 0;
+        return;
+      end
+    end
+    quiet_watch[site] = 0;
+    if (write_first) reg_read(addr, data, resp);
+    check(resp == 0 && data == value, $sformatf(
+          "first access to %h after the reset of site %0d read %h (response %0d), expected %h",
+          addr, site, data, resp, value));
+    reg_read(site_reg(site, 16'h000), data, resp);
+    check(resp == 0 && data[1] == 1'b0, $sformatf(
+          "site %0d SITE_CTRL reads %h after its first served access", site, data));
+    $display("tb_top %s: site %0d served again %0d cycles after the wait began, %0d accesses refused",
+             test, site, sys.cycle - first, refused);
+    board.restart_site(site);
+  endtask
+
+  // Poll SITE_STATUS until HALTED, refused while the abort runs
+  task halt_wait(int site, longint unsigned limit, word_t status);
+    word_t data;
+    int resp;
+    int refused;
+    longint unsigned first;
+    first = sys.cycle;
+    refused = 0;
+    forever begin
+      reg_read(site_reg(site, 16'h004), data, resp);
+      if (resp == 0 && data[1]) break;
+      if (resp != 0) refused++;
+      if (sys.cycle - first > limit) begin
+        check_fail($sformatf("site %0d not halted after %0d cycles, SITE_STATUS %h", site, limit,
+                             data));
+        return;
+      end
+    end
+    check(data == status, $sformatf("site %0d halted with SITE_STATUS %h, expected %h", site, data,
+                                    status));
+    reg_read(site_reg(site, 16'h000), data, resp);
+    check(resp == 0 && data[1:0] == 2'b00, $sformatf(
+          "halted site %0d SITE_CTRL reads %h (response %0d), expected 0", site, data, resp));
+    $display("tb_top %s: site %0d halted %0d cycles after the wait began, %0d reads refused", test,
+             site, sys.cycle - first, refused);
+  endtask
+
+  // Template fills since the fill mark, each line once
+  function automatic void fill_lines(int mark, axi_addr_t low, axi_addr_t high, int unsigned lines);
+    bit seen[axi_addr_t];
+    int unsigned count;
+    int unsigned repeats;
+    count = 0;
+    repeats = 0;
+    for (int i = int'(fill_marks[mark]); i < mt_read.ar_log.size(); i++) begin
+      if (mt_read.ar_log[i] < low || mt_read.ar_log[i] >= high) continue;
+      count++;
+      if (seen.exists(mt_read.ar_log[i] >> 6)) repeats++;
+      seen[mt_read.ar_log[i]>>6] = 1;
+    end
+    $display("tb_top %s: %0d fills of %h to %h since the mark, %0d repeated, the model expects %0d",
+             test, count, low, high, repeats, lines);
+    check(count == lines && repeats == 0, $sformatf(
+          "%0d fills (%0d repeated) of %h to %h, the model expects %0d distinct lines", count,
+          repeats, low, high, lines));
+  endfunction
+
+  // Cycles of one site's records in a run with a fault against the same
+  // records of a run without it, each counted from its own mark. A job record
+  // gives its DONE_CYCLE, a pulse record the cycle its write completed.
+  function automatic longint record_time(int index, int mark);
+    if (board.record_log[index].word0[7:0] == REC_JOB)
+      return longint'(board.record_log[index].word5) - longint'(time_marks[mark]);
+    return longint'(board.record_log[index].posted) - longint'(time_marks[mark]);
+  endfunction
+
+  function automatic void disturbance(int site, word_t mask, word_t clean, word_t faulty,
+                                      int clean_mark, int faulty_mark, longint limit);
+    int unsigned count;
+    longint delta;
+    longint worst;
+    longint best;
+    word_t twin;
+    bit found;
+    count = 0;
+    worst = -64'sd1000000;
+    best  = 64'sd1000000;
+    foreach (board.record_log[i]) begin
+      if (board.record_log[i].site != site || (board.record_log[i].tag & mask) != faulty) continue;
+      twin  = board.record_log[i].tag ^ faulty ^ clean;
+      found = 0;
+      foreach (board.record_log[j]) begin
+        if (board.record_log[j].site != site || board.record_log[j].tag != twin ||
+            board.record_log[j].word0[7:0] != board.record_log[i].word0[7:0] ||
+            board.record_log[j].word6[31:16] != board.record_log[i].word6[31:16])
+          continue;
+        found = 1;
+        delta = record_time(i, faulty_mark) - record_time(j, clean_mark);
+        count++;
+        if (delta > worst) worst = delta;
+        if (delta < best) best = delta;
+        check(delta <= limit, $sformatf(
+              "site %0d record type %0d tag %h index %0d at %0d cycles after the mark, %0d cycles later than without the fault, limit %0d",
+              site, board.record_log[i].word0[7:0], board.record_log[i].tag,
+              board.record_log[i].word6[31:16], record_time(i, faulty_mark), delta, limit));
+        break;
+      end
+      if (!found) check_fail($sformatf("site %0d record %h has no twin %h", site,
+                                       board.record_log[i].tag, twin));
+    end
+    $display("tb_top %s: site %0d, %0d records against the run without the fault, from %0d to %0d cycles later, limit %0d",
+             test, site, count, best, worst, limit);
+    check(count > 0, $sformatf("no records of site %0d to compare", site));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -495,6 +867,65 @@ class saw_tb_host;
           rc = $fscanf(fd, "%d", a);
           err_allowed[int'(a)] = 1;
         end
+        "MTLAT": begin
+          rc = $fscanf(fd, "%d", a);
+          mt_read.lat_extra = int'(a);
+        end
+        "MEMLOAD": begin
+          rc = $fscanf(fd, "%s", text);
+          mem.load(text);
+        end
+        "FILLMARK": mt_read.ar_log.delete();
+        "FILLWAIT": begin
+          longint unsigned first;
+          rc = $fscanf(fd, "%h %h %d %d", a, b, c, d);
+          first = sys.cycle;
+          while (fill_count(a[AXI_ADDR_W-1:0], b[AXI_ADDR_W-1:0]) < int'(c) && sys.cycle - first < d)
+            @(posedge sys.clk);
+          check(fill_count(a[AXI_ADDR_W-1:0], b[AXI_ADDR_W-1:0]) >= int'(c), $sformatf(
+                "%0d fills of %h to %h not issued in %0d cycles", c, a, b, d));
+        end
+        "FILLEXP": begin
+          axi_addr_t lines[$];
+          rc = $fscanf(fd, "%h %h %d", a, b, c);
+          for (int i = 0; i < int'(c); i++) begin
+            rc += $fscanf(fd, "%h", d);
+            lines.push_back(d[AXI_ADDR_W-1:0]);
+          end
+          fill_check(a[AXI_ADDR_W-1:0], b[AXI_ADDR_W-1:0], lines);
+        end
+        "HOLD": begin
+          rc = $fscanf(fd, "%d %d", a, b);
+          held[int'(a)] = b[0];
+        end
+        "MTBUSY": begin
+          longint unsigned first;
+          rc = $fscanf(fd, "%d %d", a, b);
+          first = sys.cycle;
+          while (mt_read.pending.size() < int'(a) && sys.cycle - first < b) @(posedge sys.clk);
+          check(mt_read.pending.size() >= int'(a), $sformatf(
+                "%0d template bursts outstanding, waited for %0d", mt_read.pending.size(), a));
+        end
+        "RSUM": begin
+          word_t data;
+          int resp;
+          longint unsigned total;
+          rc = $fscanf(fd, "%d", a);
+          total = 0;
+          for (int i = 0; i < int'(a); i++) begin
+            rc += $fscanf(fd, "%h", b);
+            reg_read(b[15:0], data, resp);
+            total += longint'(data);
+          end
+          rc += $fscanf(fd, "%d %d", c, d);
+          $display("tb_top %s: register sum %0d, expected %0d to %0d", test, total, c, d);
+          check(total >= c && total <= d, $sformatf(
+                "register sum %0d outside %0d to %0d", total, c, d));
+        end
+        "DONEORDER": begin
+          rc = $fscanf(fd, "%h %h", a, b);
+          done_order(a[31:0], b[31:0]);
+        end
         "RESET": begin
           rc = $fscanf(fd, "%d", a);
           global_reset(int'(a));
@@ -514,6 +945,121 @@ class saw_tb_host;
         "DEADLINE": begin
           rc = $fscanf(fd, "%h %h %d %d", a, b, c, d);
           deadline(a[31:0], b[31:0], c, d);
+        end
+        "SRCLOOP": begin
+          rc = $fscanf(fd, "%d %s %d", a, text, b);
+          sources[int'(a)].load(text, 0);
+          sources[int'(a)].period = int'(b);
+          sources[int'(a)].length = 32'hFFFF_FFFF;
+        end
+        "MARK": share_mark = sys.cycle;
+        "RTBOUND": begin
+          logic [63:0] exempt;
+          rc = $fscanf(fd, "%h %h %d %d %d %d", a, b, c, d, e, exempt);
+          rt_bound(a[31:0], b[31:0], c, d, int'(e), exempt[0]);
+        end
+        "SHARE": begin
+          int sites[$];
+          int weights[$];
+          int work[$];
+          int site_weight;
+          int site_work;
+          rc = $fscanf(fd, "%d %d %d %d", a, b, c, d);
+          for (int k = 0; k < int'(d); k++) begin
+            rc += $fscanf(fd, "%d %d %d", e, site_weight, site_work);
+            sites.push_back(int'(e));
+            weights.push_back(site_weight);
+            work.push_back(site_work);
+          end
+          share_check(int'(a), b, int'(c), sites, weights, work);
+        end
+        "SEGMON": begin
+          int unsigned reserve[$];
+          rc = $fscanf(fd, "%d %d %d", a, b, c);
+          for (int s = 0; s < NUM_SITES; s++) begin
+            rc += $fscanf(fd, "%d", d);
+            reserve.push_back(int'(d));
+          end
+          fork
+            seg_watch(int'(a), int'(b), int'(c), reserve);
+          join_none
+        end
+        "SEGEND": begin
+          seg_watching = 0;
+          $display("tb_top %s: %0d segment samples, flooding site peak %0d, least spare over reserves %0d",
+                   test, seg_samples, seg_peak, seg_slack_least);
+          check(seg_samples > 0, "no segment samples taken");
+        end
+        "SLOW": begin
+          saw_tb_slow_range_t range;
+          rc = $fscanf(fd, "%h %h %d", a, b, c);
+          range.low = a[AXI_ADDR_W-1:0];
+          range.high = b[AXI_ADDR_W-1:0];
+          range.extra = int'(c);
+          mem.slow.push_back(range);
+        end
+        "ERRCLR": mem.errors.delete();
+        "TMARK": begin
+          rc = $fscanf(fd, "%d", a);
+          time_marks[int'(a)] = sys.cycle;
+        end
+        "ARMARK": begin
+          rc = $fscanf(fd, "%d", a);
+          fill_marks[int'(a)] = mt_read.ar_log.size();
+        end
+        "WAITAR": begin
+          longint unsigned first;
+          int unsigned issued;
+          rc = $fscanf(fd, "%h %h %d", a, b, c);
+          issued = fill_count(a[AXI_ADDR_W-1:0], b[AXI_ADDR_W-1:0]);
+          first = sys.cycle;
+          while (fill_count(a[AXI_ADDR_W-1:0], b[AXI_ADDR_W-1:0]) == issued && sys.cycle - first < c)
+            @(posedge sys.clk);
+          check(fill_count(a[AXI_ADDR_W-1:0], b[AXI_ADDR_W-1:0]) > issued, $sformatf(
+                "no fill of %h to %h in %0d cycles", a, b, c));
+        end
+        "FILLSET": begin
+          rc = $fscanf(fd, "%d %h %h %d", a, b, c, d);
+          fill_lines(int'(a), b[AXI_ADDR_W-1:0], c[AXI_ADDR_W-1:0], int'(d));
+        end
+        "WAITTAG": begin
+          longint unsigned first;
+          rc = $fscanf(fd, "%h %h %d", a, b, c);
+          first = sys.cycle;
+          while (board.missing_tag(a[31:0], b[31:0]) != 0 && sys.cycle - first < c)
+            @(posedge sys.clk);
+          if (board.missing_tag(a[31:0], b[31:0]) != 0) begin
+            check_fail($sformatf("%0d records with tag %h under %h still missing after %0d cycles",
+                                 board.missing_tag(a[31:0], b[31:0]), b, a, c));
+            show_state();
+          end
+        end
+        "SRSTART": begin
+          rc = $fscanf(fd, "%d", a);
+          site_reset_start(int'(a));
+        end
+        "SRWAIT": begin
+          rc = $fscanf(fd, "%d %d %d %h %h", a, b, c, d, e);
+          site_reset_wait(int'(a), b, c[0], d[15:0], e[31:0]);
+        end
+        "HALTWAIT": begin
+          rc = $fscanf(fd, "%d %d %h", a, b, c);
+          halt_wait(int'(a), b, c[31:0]);
+        end
+        "QUIET": begin
+          rc = $fscanf(fd, "%d %d", a, b);
+          quiet_watch[int'(a)] = 1;
+          fork
+            quiet_loop(int'(a));
+          join_none
+          repeat (int'(b)) @(posedge sys.clk);
+          quiet_watch[int'(a)] = 0;
+        end
+        "DISTURB": begin
+          int faulty_mark;
+          longint limit;
+          rc = $fscanf(fd, "%d %h %h %h %d %d %d", a, b, c, d, e, faulty_mark, limit);
+          disturbance(int'(a), b[31:0], c[31:0], d[31:0], int'(e), faulty_mark, limit);
         end
         "END": break;
         default: begin

@@ -13,7 +13,8 @@ typedef struct {
 typedef enum int {
   EXPECT_OPTIONAL  = 0,
   EXPECT_REQUIRED  = 1,
-  EXPECT_FORBIDDEN = 2
+  EXPECT_FORBIDDEN = 2,
+  EXPECT_ALTERNATE = 3
 } saw_tb_expect_e;
 
 typedef struct {
@@ -31,7 +32,25 @@ typedef struct {
   word_t           done_cycle;
   int unsigned     pulses;
   longint unsigned posted;
+  word_t           word0;
 } saw_tb_job_t;
+
+// Every record received, with the cycle its write completed
+typedef struct {
+  int              site;
+  word_t           word0;
+  longint unsigned posted;
+} saw_tb_posted_t;
+
+// Tag and index of every record received, for comparing two runs
+typedef struct {
+  int              site;
+  word_t           word0;
+  word_t           tag;
+  word_t           word5;
+  word_t           word6;
+  longint unsigned posted;
+} saw_tb_logged_t;
 
 class saw_tb_scoreboard;
 
@@ -41,8 +60,13 @@ class saw_tb_scoreboard;
   bit job_closed[string];
   longint last_seq[string];
   saw_tb_job_t jobs[$];
+  saw_tb_posted_t posted_log[$];
+  saw_tb_logged_t record_log[$];
   int dump_fd;
   int unsigned received;
+
+  // Pulse records that may come from either template, chosen by GEN
+  saw_tb_expect_t alternates[string][$];
 
   function automatic void fields_of(input word_t word0, output saw_tb_field_t table_out[$]);
     table_out = {};
@@ -144,6 +168,10 @@ class saw_tb_scoreboard;
       entry.seen = 0;
       words = entry.value;
       key = key_of(entry.site, words);
+      if (entry.required == EXPECT_ALTERNATE) begin
+        alternates[key].push_back(entry);
+        continue;
+      end
       if (lookup.exists(key)) check_fail($sformatf("expected record %s listed twice", key));
       lookup[key] = expected.size();
       expected.push_back(entry);
@@ -194,6 +222,8 @@ class saw_tb_scoreboard;
     int index;
 
     received++;
+    posted_log.push_back('{site, words[0], posted});
+    record_log.push_back('{site, words[0], words[1], words[5], words[6], posted});
     if (dump_fd != 0) begin
       $fwrite(dump_fd, "%0d", site);
       foreach (words[i]) $fwrite(dump_fd, " %08h", words[i]);
@@ -228,6 +258,14 @@ class saw_tb_scoreboard;
     end
     index = lookup[key];
     entry = expected[index];
+    if (alternates.exists(key) && words[0][23:16] != entry.value[0][23:16]) begin
+      foreach (alternates[key][i]) begin
+        if (alternates[key][i].value[0][23:16] == words[0][23:16]) begin
+          entry.value = alternates[key][i].value;
+          entry.mask  = alternates[key][i].mask;
+        end
+      end
+    end
     if (entry.seen) begin
       check_fail($sformatf("duplicate record site %0d:%s", site, describe(words)));
       return;
@@ -283,6 +321,7 @@ class saw_tb_scoreboard;
       log_entry.done_cycle = words[5];
       log_entry.pulses = int'(words[2][15:0]);
       log_entry.posted = posted;
+      log_entry.word0 = words[0];
       jobs.push_back(log_entry);
     end
 
@@ -291,6 +330,17 @@ class saw_tb_scoreboard;
     end else begin
       check_fail($sformatf("record %s:%s", key, diff));
     end
+  endfunction
+
+  function automatic int unsigned missing_tag(word_t mask, word_t value);
+    int unsigned count;
+    count = 0;
+    foreach (expected[i]) begin
+      if (expected[i].required == EXPECT_REQUIRED && !expected[i].seen &&
+          (expected[i].value[1] & mask) == value)
+        count++;
+    end
+    return count;
   endfunction
 
   function automatic int unsigned missing();

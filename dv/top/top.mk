@@ -19,38 +19,84 @@ VFLAGS   := --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM \
             --x-assign unique --x-initial unique -O2 -j $(JOBS)
 RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+1
 
+.DEFAULT_GOAL := all
+
+# -----------------------------------------------------------------------------
+# Verilator runtime
+# -----------------------------------------------------------------------------
+# The runtime is compiled once and linked into every model, unit benches
+# included, which saves about 13 s of CPU time per model.
+RUNTIME      := $(abspath $(BUILD))/runtime
+RUNTIME_OBJS := $(addprefix $(RUNTIME)/,verilated_timing.o verilated_threads.o verilated.o)
+RUNTIME_ARGS := -MAKEFLAGS "VM_GLOBAL_FAST= VM_GLOBAL_SLOW=" -LDFLAGS "$(RUNTIME_OBJS)"
+RUNTIME_SRC  := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/verilated.cpp
+
+.PHONY: runtime
+runtime: $(RUNTIME)/verilated.o
+
+# verilated.o is copied last, so that its presence implies the others
+$(RUNTIME)/verilated.o: $(RUNTIME_SRC)
+	@mkdir -p $(RUNTIME)
+	@echo 'module tb_runtime; initial #1 $$finish; endmodule' > $(RUNTIME)/tb_runtime.sv
+	@$(VERILATOR) $(VFLAGS) $(RUNTIME)/tb_runtime.sv --top-module tb_runtime \
+	  --Mdir $(RUNTIME)/obj -o Vtb > $(RUNTIME)/build.log 2>&1 \
+	  || { tail -40 $(RUNTIME)/build.log; exit 1; }
+	@cp $(RUNTIME)/obj/verilated_timing.o $(RUNTIME)/obj/verilated_threads.o $(RUNTIME)/ \
+	  && cp $(RUNTIME)/obj/verilated.o $(RUNTIME)/
+
 # -----------------------------------------------------------------------------
 # Runs, named build/test
 # -----------------------------------------------------------------------------
-# The 2,000 accuracy pulses of the default build run as eight parallel parts
-ACCURACY_PARTS := $(addprefix default/accuracy,1 2 3 4 5 6 7 8)
-CI_RUNS    := default/one_port default/stats default/four_ports default/zero \
-              default/registers default/site_reset default/edge default/errors \
-              default/reset default/throughput $(ACCURACY_PARTS) \
-              small/one_port small/accuracy
-EXTRA_RUNS := default/accuracy large/one_port large/accuracy
+BUILDS := large default mid small
+
+# The 2,000 accuracy pulses of a build run as parallel parts, except in the
+# small build, whose single run is short
+PARTS_large    := 16
+PARTS_default  := 8
+PARTS_mid      := 8
+ACCURACY_PARTS  = $(addprefix $(1)/accuracy,$(shell seq $(PARTS_$(1))))
+PARTED         := large default mid
+
+# Long runs come first in each list, so that they start first
+CI_RUNS    := large/four_ports $(call ACCURACY_PARTS,large) large/site_reset \
+              large/one_port \
+              default/throughput $(call ACCURACY_PARTS,default) \
+              default/four_ports default/site_reset default/errors \
+              default/one_port default/stats default/zero default/registers \
+              default/edge default/reset \
+              $(call ACCURACY_PARTS,mid) mid/four_ports mid/one_port \
+              small/accuracy small/one_port
+EXTRA_RUNS := large/accuracy default/accuracy mid/accuracy \
+              $(addprefix default/fair,3_equal_long 3_skewed_long 4_equal_long 4_skewed_long)
 
 # Isolation and fairness, cache and scheduling corner cases, site containment
-ISOLATION_RUNS :=
-CORNER_RUNS    :=
-SITE_RUNS      :=
-CI_RUNS        += $(ISOLATION_RUNS) $(CORNER_RUNS) $(SITE_RUNS)
-BUILDS     := default small large
+ISOLATION_RUNS := default/isolation default/fair3_equal default/fair3_skewed \
+                  default/fair4_equal default/fair4_skewed default/rt_sites
+CORNER_RUNS    := default/swap_prefetch default/cold_neighbour_slow \
+                  default/preempt_fill default/preempt_share \
+                  default/preempt_repeat default/preempt_next default/swap_job \
+                  default/swap_rt_prefetch default/cold_neighbour \
+                  default/cold_single_slow default/rt_evict default/rt_admit \
+                  default/cap_faults default/ring_full
+SITE_RUNS      := default/site_lines default/site_pair default/site_enable \
+                  default/site_abort default/site_desc_error \
+                  default/site_cpl_error default/site_capture
+CI_RUNS        := $(ISOLATION_RUNS) $(CI_RUNS) $(CORNER_RUNS) $(SITE_RUNS)
 
 SOURCES := $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv dv/top/*.sv dv/top/*.svh dv/top/files.f)
 
-.PHONY: all extra $(CI_RUNS) $(EXTRA_RUNS)
+.PHONY: all extra $(CI_RUNS) $(EXTRA_RUNS) $(addsuffix /accuracy_total,$(PARTED))
 
 all: $(CI_RUNS)
 
 extra: $(EXTRA_RUNS)
 
 define BUILD_RULE
-$(TOP)/$(1)/obj/Vtb: $(SOURCES)
+$(TOP)/$(1)/obj/Vtb: $(SOURCES) $(RUNTIME)/verilated.o
 	@mkdir -p $(TOP)/$(1)
 	@echo "top: building $(1)"
 	@$(VERILATOR) $(VFLAGS) -f rtl/saw_$(1).f -f dv/top/files.f --top-module tb_top \
-	  --Mdir $(TOP)/$(1)/obj -o Vtb > $(TOP)/$(1)/build.log 2>&1 \
+	  --Mdir $(TOP)/$(1)/obj -o Vtb $(RUNTIME_ARGS) > $(TOP)/$(1)/build.log 2>&1 \
 	  || { tail -40 $(TOP)/$(1)/build.log; exit 1; }
 endef
 
@@ -59,24 +105,42 @@ define RUN_RULE
 $(1): $(TOP)/$(word 1,$(subst /, ,$(1)))/obj/Vtb
 	@rm -rf $(TOP)/$(1) && mkdir -p $(TOP)/$(1)
 	@$(PYTHON) dv/top/gen_top.py --build rtl/saw_$(word 1,$(subst /, ,$(1))).f \
-	  --test $(word 2,$(subst /, ,$(1))) --out $(TOP)/$(1) > $(TOP)/$(1)/gen.log 2>&1 \
+	  --test $(word 2,$(subst /, ,$(1))) --out $(TOP)/$(1) \
+	  $(if $(PARTS_$(word 1,$(subst /, ,$(1)))),--parts $(PARTS_$(word 1,$(subst /, ,$(1))))) \
+	  > $(TOP)/$(1)/gen.log 2>&1 \
 	  || { cat $(TOP)/$(1)/gen.log; exit 1; }
 	@cd $(TOP)/$(1) && start=$$$$SECONDS; \
 	  ../obj/Vtb +test=$(word 2,$(subst /, ,$(1))) $(RUNFLAGS) > run.log 2>&1; rc=$$$$?; \
 	  grep -E 'FAIL|%Error|%Fatal' run.log | head -20; \
 	  grep -E '^tb_top ' run.log | sed 's|^|$(word 1,$(subst /, ,$(1))) |'; \
 	  echo "top: $(1) ran in $$$$((SECONDS - start)) s"; exit $$$$rc
-	@$(PYTHON) dv/top/check_top.py $(TOP)/$(1)
+	@$(PYTHON) dv/top/check_top.py $(TOP)/$(1) | tee $(TOP)/$(1)/check.log; \
+	  exit $$$${PIPESTATUS[0]}
+endef
+
+# Pulses and worst error over the parts of a build, read from their checks
+define TOTAL_RULE
+$(1)/accuracy_total:
+	@awk -v parts=$(PARTS_$(1)) -v least=2000 ' \
+	  /valid pulse records/ { n += $$$$3; if ($$$$12 + 0 > worst) worst = $$$$12 + 0; \
+	    if ($$$$14 == "0") good++ } \
+	  END { if (n < least) print "top: $(1) accuracy FAIL fewer than " least " pulses"; \
+	    printf "top: $(1) accuracy: %d pulses, worst |rho - float64| = %.3g, %d passed, %d failed\n", \
+	      n, worst, good, parts - good; exit !(good == parts && n >= least) }' \
+	  $(addsuffix /check.log,$(addprefix $(TOP)/,$(call ACCURACY_PARTS,$(1)))) /dev/null
 endef
 
 $(foreach b,$(BUILDS),$(eval $(call BUILD_RULE,$(b))))
 $(foreach r,$(CI_RUNS) $(EXTRA_RUNS),$(eval $(call RUN_RULE,$(r))))
+$(foreach b,$(PARTED),$(eval $(call TOTAL_RULE,$(b))))
 
 # -----------------------------------------------------------------------------
 # Lists and models for the main Makefile
 # -----------------------------------------------------------------------------
-.PHONY: list-ci models
+.PHONY: list-ci models $(addprefix model-,$(BUILDS))
 list-ci:
-	@echo $(CI_RUNS)
+	@echo $(CI_RUNS) $(addsuffix /accuracy_total,$(PARTED))
 
-models: $(TOP)/default/obj/Vtb $(TOP)/small/obj/Vtb
+models: $(addprefix model-,$(BUILDS))
+
+$(addprefix model-,$(BUILDS)): model-%: $(TOP)/%/obj/Vtb

@@ -941,7 +941,7 @@ module tb_xnorm #(
   // ---------------------------------------------------------------------------
   // Reset behaviour
   // ---------------------------------------------------------------------------
-  logic rst_seen;
+  logic rst_seen = 1'b0;
   bit   reset_flagged;
 
   always @(posedge clk) begin

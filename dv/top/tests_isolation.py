@@ -1,0 +1,398 @@
+# =============================================================================
+# tests_isolation.py : isolation, fairness and real-time top-level tests
+# =============================================================================
+
+import numpy as np
+
+import gen_top as g
+import saw_model as sm
+
+FLOODER = 3
+BURST_GAP = 40
+RT_TAG = 0x60000000
+RT_MASK = 0xF0000000
+FLOOD_TAG = 0x7F000000
+FLOOD_JOB = 60000
+FLOOD_LISTED = 1000
+FLOOD_BURST = (24, 48)
+WARMUP = 100000
+SHARE_SPAN = 1000000
+SHORT_WARMUP = 25000
+SHORT_SPAN = 250000
+SHARE_PERMILLE = 20
+BACKGROUND_PULSES = 400
+
+
+# =============================================================================
+# Helpers
+# =============================================================================
+
+def spread_base(index):
+    """Template bases that alternate between the two halves of the sets."""
+    return g.TMPL_REGION + index * g.TMPL_STRIDE + (index % 2) * 0x1000
+
+
+def flood_pattern(sc, shape):
+    """One holdoff period of garbage that the looping source replays."""
+    build = sc.build
+    period = build.win
+    assert period % sm.LANES == 0
+    repeats = 12
+    low, high = FLOOD_BURST
+    burst_re = sc.rng.integers(-1800, 1800, high - low)
+    burst_im = sc.rng.integers(-1800, 1800, high - low)
+    stream = sm.SampleStream(period * repeats)
+    for k in range(repeats):
+        stream.add(k * period + low, burst_re, burst_im)
+    threshold = sc.threshold_for(shape)
+    captures = sm.detect(stream, threshold, period, build.win // 2, build.win)
+    windows = [c for c in captures if c.complete]
+    first = windows[0]
+    for k, capture in enumerate(windows):
+        assert capture.timestamp == first.timestamp + k * period
+        assert np.array_equal(capture.x_re, first.x_re)
+        assert np.array_equal(capture.x_im, first.x_im)
+    assert len(windows) >= repeats - 1
+    name = sc.stream_file(FLOODER, stream, "_flood", 0, period // sm.LANES)
+    return name, threshold, first
+
+
+def expect_flood(sc, ctx, job, window, state):
+    """Records of identical windows, whichever of them the job claims."""
+    result = sm.measure(window.x_re, window.x_im, *state.template, state.mode,
+                        state.span, state.main_min, state.side_max)
+    masks = [g.MASK32, g.MASK32, 0x3F, 0, g.MASK32, g.MASK32, g.MASK32, 0]
+    for index in range(FLOOD_LISTED):
+        words = sm.encode_pulse_record(ctx, state.gen, result, job.tag,
+                                       window.timestamp, index, 0)
+        sc.expect(FLOODER, words, masks, g.OPTIONAL)
+        sc.post.append((FLOODER, ctx, job.tag, index, window.x_re,
+                        window.x_im, state.template_id, state.mode, 0))
+
+
+def setup_flooder(sc, contexts, template_index, shape, quota):
+    build = sc.build
+    name, threshold, window = flood_pattern(sc, shape)
+    sc.write(sm.reg_global("RESERVE", FLOODER), 0)
+    sc.write(sm.reg_global("QUOTA", FLOODER), quota)
+    sc.setup_site(FLOODER, threshold, build.win, build.win // 2,
+                  dq_entries=8, cq_entries=256)
+    for ctx in range(contexts):
+        template = g.template_for(build, 30 + 3 * ctx, shape)
+        state = sc.setup_context(FLOODER, ctx, template, sm.MODE_EXHAUSTIVE,
+                                 4, base=spread_base(template_index + ctx))
+        job = sc.add_job(FLOODER, ctx, FLOOD_JOB,
+                         tag=FLOOD_TAG | (ctx << 16))
+        job.job_expect = g.OPTIONAL
+        expect_flood(sc, ctx, job, window, state)
+    if contexts:
+        sc.kick(FLOODER)
+    return name
+
+
+def start_all(sc, sites, flood_name):
+    for site in sites + [FLOODER]:
+        sc.write(sm.reg_site(site, "CAP_CTRL"), 1)
+    for site in sites:
+        sc.cmd("SRC", site, "stream%d.txt" % site, 0)
+    sc.cmd("SRCLOOP", FLOODER, flood_name, sc.build.win // sm.LANES)
+    sc.cmd("WAIT", 8)
+    for site in sites + [FLOODER]:
+        sc.cmd("SRCCHK", site)
+
+
+def segment_watch(sc, quota, reserve):
+    values = [reserve] * sc.build.ports
+    values[FLOODER] = 0
+    sc.cmd("SEGMON", FLOODER, 2000, quota, *values)
+
+
+def finish_sites(sc, sites, windows):
+    for site in sites:
+        sc.resolve(site, windows[site])
+        sc.check_capture(site, len(windows[site]), len(windows[site]))
+        for (s, ctx), state in sorted(sc.contexts.items()):
+            if s == site and state.jobs:
+                sc.read(sm.reg_ctx(site, ctx, "CTX_STATUS"), 0, 0x6)
+                sc.read(sm.reg_ctx(site, ctx, "CTX_OVERRUN"), 0)
+        sc.read(sm.reg_site(site, "ERR_CAUSE"), 0)
+        sc.read(sm.reg_global("SEG_USED", site), 0, 0x1FF)
+    sc.read(sm.reg_site(FLOODER, "ERR_CAUSE"), 0)
+
+
+def expect_unfinished(sc, site, ctx, windows):
+    """Pulse records of a job that outlasts its stream, and no job record."""
+    state = sc.context(site, ctx)
+    job = state.jobs.pop(0)
+    assert not state.jobs and job.pulses > len(windows)
+    for index, capture in enumerate(windows):
+        result = sm.measure(capture.x_re, capture.x_im, *state.template,
+                            state.mode, state.span, state.main_min,
+                            state.side_max)
+        words = sm.encode_pulse_record(ctx, state.gen, result, job.tag,
+                                       capture.timestamp, index, capture.seq)
+        sc.expect(site, words, [g.MASK32] * 7 + [0x7FFFFFFF])
+        sc.post.append((site, ctx, job.tag, index, capture.x_re,
+                        capture.x_im, state.template_id, state.mode, 1))
+
+
+def site_stream(sc, site, centres):
+    build = sc.build
+    shape = g.SHAPES[site % len(g.SHAPES)]
+    length = (centres[-1] // 8 + 400) * 8
+    stream = sm.SampleStream(length)
+    for centre in centres:
+        sc.random_pulse(stream, centre, shape, (20, 40))
+    threshold = sc.threshold_for(shape)
+    windows = sc.detect(site, stream, threshold, build.win, build.win // 2,
+                        centres)
+    sc.stream_file(site, stream)
+    return shape, threshold, windows, length
+
+
+# =============================================================================
+# Isolation
+# =============================================================================
+
+def rt_schedule(count, fast, period, offset):
+    """Burst start beats and sizes of one site's real-time jobs."""
+    starts = []
+    beat = 64 + offset
+    for k in range(count):
+        starts.append(beat)
+        beat += period // 2 if k < fast else period
+    return starts
+
+
+def test_isolation(sc, bursts=40, fast=3, period=8448):
+    """Real-time jobs of three backlogged sites beside a flooding port.
+
+    A burst of one to three windows every period, two pulses a window,
+    arrives about 3 % slower than a quarter of the correlator serves it, so
+    that the debt a site may run up after real-time work does not overflow
+    the claim FIFO of its background context.
+    """
+    build = sc.build
+    assert build.ports == 4, "the isolation test needs four sites"
+    sites = [0, 1, 2]
+    quota = sm.NUM_SEGMENTS - 3 * 32
+    sc.note("setup")
+    sc.cmd("MEMCFG", 10, 60, 5, 1)
+    g.global_setup(sc)
+    windows = {}
+    for site in sites:
+        sc.write(sm.reg_global("RESERVE", site), 32)
+    for site in sites:
+        starts = rt_schedule(bursts, fast, period, site * period // 3)
+        sizes = [1 + (k + site) % 3 for k in range(bursts)]
+        centres = []
+        for start, size in zip(starts, sizes):
+            centres += g.pulse_centres(size, BURST_GAP, first_beat=start)
+        shape, threshold, windows[site], length = site_stream(sc, site,
+                                                              centres)
+        sc.cycles = max(sc.cycles, length // 8 + 60000)
+        sc.setup_site(site, threshold, build.win, build.win // 2,
+                      dq_entries=128, cq_entries=256)
+        sc.setup_context(site, 0, g.template_for(build, 28, shape),
+                         sm.MODE_EXHAUSTIVE, 3, base=spread_base(2 * site))
+        sc.setup_context(site, 2, g.template_for(build, 34, shape),
+                         sm.MODE_EXHAUSTIVE, 5,
+                         base=spread_base(2 * site + 1))
+        sc.add_job(site, 0, BACKGROUND_PULSES)
+        for k, size in enumerate(sizes):
+            sc.add_job(site, 2, size, rt=True,
+                       tag=RT_TAG | (site << 16) | k)
+        sc.kick(site)
+    flood = setup_flooder(sc, 2, 6, g.SHAPES[3], quota)
+    for site in sites:
+        sc.wait_accepted(site)
+    sc.note("real-time templates resident before the first window")
+    sc.cmd("WAIT", 8000)
+
+    sc.note("traffic, the fourth port flooding without end")
+    segment_watch(sc, quota, 32)
+    start_all(sc, sites, flood)
+    sc.cmd("WAITREC", sc.cycles)
+    sc.cmd("SEGEND")
+
+    sc.note("own work plus 2,048 plus 64 for every real-time job")
+    for site in sites:
+        expect_unfinished(sc, site, 0, windows[site])
+    finish_sites(sc, sites, windows)
+    for site in sites:
+        sc.read(sm.reg_ctx(site, 0, "CTX_STATUS"), 2, 0x6)
+        sc.read(sm.reg_ctx(site, 0, "CTX_OVERRUN"), 0)
+    sc.cmd("RTBOUND", "%x" % RT_MASK, "%x" % RT_TAG, build.w_exh,
+           sm.QUANTUM + sm.DRAIN_MAX, 100, 0)
+
+
+# =============================================================================
+# Fairness
+# =============================================================================
+
+def test_fairness(sc, weights, flooder_jobs, span, warmup, contexts=4,
+                  margin=0.015, preload=6):
+    """Backlogged sites against their weights beside a flooding port."""
+    build = sc.build
+    assert build.ports == 4, "the fairness test needs four sites"
+    assert sm.fairness_applies([w for w in weights])
+    sites = [0, 1, 2]
+    backlogged = sites + ([FLOODER] if flooder_jobs else [])
+    weight_sum = sum(weights[s] for s in backlogged)
+    quota = sm.NUM_SEGMENTS - 3 * 32
+    end_beat = warmup + span + 60000
+    sc.note("setup")
+    sc.cmd("MEMCFG", 10, 60, 5, 1)
+    g.global_setup(sc)
+    for site in range(build.ports):
+        sc.write(sm.reg_global("WEIGHT", site), weights[site])
+    for site in sites:
+        sc.write(sm.reg_global("RESERVE", site), 32)
+    windows = {}
+    for site in sites:
+        # A window every spacing beats keeps each context slightly ahead of
+        # its share, so its FIFO neither empties nor overflows
+        share = weights[site] / weight_sum
+        spacing = int(contexts * (build.w_exh + 2) / share * (1 - margin))
+        first = 64 + 97 * site
+        centres = g.pulse_centres(preload, BURST_GAP, first_beat=first)
+        beat = first + preload * BURST_GAP + spacing
+        while beat < end_beat:
+            centres.append(beat * sm.LANES + 3)
+            beat += spacing
+        shape, threshold, windows[site], length = site_stream(sc, site,
+                                                              centres)
+        sc.cycles = max(sc.cycles, length // 8 + 80000)
+        sc.setup_site(site, threshold, build.win, build.win // 2,
+                      dq_entries=16, cq_entries=256)
+        for ctx in range(contexts):
+            sc.setup_context(site, ctx, g.template_for(build, 26 + 2 * ctx,
+                                                       shape),
+                             sm.MODE_EXHAUSTIVE, 4,
+                             base=spread_base(contexts * site + ctx))
+            sc.add_job(site, ctx, len(centres))
+        sc.kick(site)
+    flood = setup_flooder(sc, 2 if flooder_jobs else 0, contexts * 3,
+                          g.SHAPES[3], quota)
+    for site in sites:
+        sc.wait_accepted(site)
+
+    sc.note("traffic, the fourth port flooding without end")
+    segment_watch(sc, quota, 32)
+    start_all(sc, sites, flood)
+    sc.cmd("WAIT", warmup)
+    sc.cmd("MARK")
+    sc.cmd("WAITREC", sc.cycles)
+    sc.cmd("SEGEND")
+
+    sc.note("shares from the pulse records of the measured span")
+    anchor = min(backlogged, key=lambda s: weights[s])
+    parts = []
+    for site in backlogged:
+        parts += [site, weights[site], build.w_exh]
+    sc.cmd("SHARE", anchor, span, SHARE_PERMILLE, len(backlogged), *parts)
+    finish_sites(sc, sites, windows)
+
+
+# =============================================================================
+# Real-time jobs on several sites at once
+# =============================================================================
+
+def test_rt_sites(sc, period=12000):
+    """Real-time jobs of two, three and four sites arriving together."""
+    build = sc.build
+    assert build.ports == 4, "the real-time site test needs four sites"
+    sites = list(range(build.ports))
+    groups = []
+    pairs = [(0, 1), (2, 3), (0, 2), (1, 3), (0, 3), (1, 2)]
+    for k in range(12):
+        groups.append((1, pairs[k % len(pairs)]))
+    for k in range(8):
+        groups.append((2, tuple(s for s in sites if s != k % 4)))
+    for k in range(8):
+        groups.append((3, tuple(sites)))
+
+    sc.note("setup")
+    sc.cmd("MEMCFG", 10, 60, 5, 1)
+    g.global_setup(sc)
+    windows = {}
+    plans = {site: [] for site in sites}
+    for index, (others, members) in enumerate(groups):
+        for site in members:
+            size = 1 + (index + site) % 3
+            plans[site].append((64 + index * period, size, others, index))
+    for site in sites:
+        centres = []
+        for start, size, _, _ in plans[site]:
+            centres += g.pulse_centres(size, BURST_GAP, first_beat=start)
+        shape, threshold, windows[site], length = site_stream(sc, site,
+                                                              centres)
+        sc.cycles = max(sc.cycles, length // 8 + 60000)
+        sc.setup_site(site, threshold, build.win, build.win // 2,
+                      dq_entries=64, cq_entries=128)
+        sc.setup_context(site, 0, g.template_for(build, 28, shape),
+                         sm.MODE_EXHAUSTIVE, 3, base=spread_base(2 * site))
+        sc.setup_context(site, 2, g.template_for(build, 34, shape),
+                         sm.MODE_EXHAUSTIVE, 5,
+                         base=spread_base(2 * site + 1))
+        sc.add_job(site, 0, len(centres))
+        for _, size, others, index in plans[site]:
+            sc.add_job(site, 2, size, rt=True,
+                       tag=RT_TAG | (others << 24) | (site << 16) | index)
+        sc.kick(site)
+    for site in sites:
+        sc.wait_accepted(site)
+    sc.note("real-time templates resident before the first window")
+    sc.cmd("WAIT", 8000)
+
+    sc.note("traffic")
+    for site in sites:
+        sc.write(sm.reg_site(site, "CAP_CTRL"), 1)
+    for site in sites:
+        sc.cmd("SRC", site, "stream%d.txt" % site, 0)
+    sc.cmd("WAIT", 8)
+    for site in sites:
+        sc.cmd("SRCCHK", site)
+    sc.cmd("WAITREC", sc.cycles)
+    for site in sites:
+        sc.resolve(site, windows[site])
+
+    # Jobs behind two or three others may be abandoned, so RT_OVERRUN of
+    # their records is left to the latency check
+    for n, (site, required, words, masks) in enumerate(sc.expected):
+        if words[0] & 0xFF == sm.REC_JOB and words[1] & RT_MASK == RT_TAG \
+                and words[1] >> 24 & 0xF >= 2:
+            masks = list(masks)
+            masks[0] &= ~(1 << 24)
+            sc.expected[n] = (site, required, words, masks)
+    sc.note("k x Q plus own work plus D, by the number of other sites")
+    for others in (1, 2, 3):
+        sc.cmd("RTBOUND", "%x" % 0xFF000000, "%x" % (RT_TAG | others << 24),
+               build.w_exh, others * sm.QUANTUM + sm.DRAIN_MAX, 1,
+               int(others >= 2))
+    for site in sites:
+        sc.check_capture(site, len(windows[site]), len(windows[site]))
+    sc.check_idle(sites)
+
+
+# One credit and one pulse stay within 2 % of a share of weight 48 over the
+# short span, so the CI runs keep every weight at 48 or more and the long runs
+# cover the whole stated range
+FAIRNESS = {
+    "fair3_equal": ([64, 64, 64, 64], [64, 64, 64, 64], False),
+    "fair3_skewed": ([48, 72, 128, 8], [16, 72, 160, 8], False),
+    "fair4_equal": ([64, 64, 64, 64], [64, 64, 64, 64], True),
+    "fair4_skewed": ([112, 48, 48, 48], [128, 80, 40, 8], True),
+}
+
+
+def fairness_test(weights, flooder_jobs, span, warmup):
+    return lambda sc: test_fairness(sc, weights, flooder_jobs, span, warmup)
+
+
+TESTS = {"isolation": test_isolation, "rt_sites": test_rt_sites}
+for _name, (_short, _long, _flooder_jobs) in FAIRNESS.items():
+    TESTS[_name] = fairness_test(_short, _flooder_jobs, SHORT_SPAN,
+                                 SHORT_WARMUP)
+    TESTS[_name + "_long"] = fairness_test(_long, _flooder_jobs, SHARE_SPAN,
+                                           WARMUP)
