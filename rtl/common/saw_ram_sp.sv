@@ -3,8 +3,8 @@
 // =============================================================================
 
 module saw_ram_sp #(
-    parameter int unsigned DEPTH = 256,
-    parameter int unsigned WIDTH = 256,
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 256,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              i_clk,
@@ -16,7 +16,7 @@ module saw_ram_sp #(
 );
 
   // ---------------------------------------------------------------------------
-  // Behavioural model
+  // Array
   // ---------------------------------------------------------------------------
   // Read data is registered, one cycle after the enable, and holds until the
   // next read. A write returns no read data. The macro has no reset, so the
@@ -24,17 +24,45 @@ module saw_ram_sp #(
   logic [WIDTH-1:0] mem_r[DEPTH];
   logic [WIDTH-1:0] rdata_r;
 
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      if (i_we) begin
-        mem_r[i_addr] <= i_wdata;
-      end else begin
-        rdata_r <= mem_r[i_addr];
+  // The layout flow defines SAW_ASAP7_MACROS. A shape with a macro maps to it,
+  // and any other array above 4,096 bits stops elaboration, because the flow
+  // would otherwise build it from flops.
+`ifdef SAW_ASAP7_MACROS
+  localparam bit USE_MACROS = 1'b1;
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
+  localparam bit MACRO_256X256 = USE_MACROS && (DEPTH == 256) && (WIDTH == 256);
+
+  if (MACRO_256X256) begin : g_macro
+`ifdef SAW_ASAP7_MACROS
+    fakeram7_256x256 u_macro (
+        .clk    (i_clk),
+        .ce_in  (i_en),
+        .we_in  (i_we),
+        .addr_in(i_addr),
+        .wd_in  (i_wdata),
+        .rd_out (o_rdata)
+    );
+`endif
+  end else begin : g_model
+    if (USE_MACROS && (DEPTH * WIDTH > 4096)) begin : g_no_macro
+      $error("saw_ram_sp: no ASAP7 macro for %0d x %0d", DEPTH, WIDTH);
+    end
+
+    // Behavioural model
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        if (i_we) begin
+          mem_r[i_addr] <= i_wdata;
+        end else begin
+          rdata_r <= mem_r[i_addr];
+        end
       end
     end
-  end
 
-  assign o_rdata = rdata_r;
+    assign o_rdata = rdata_r;
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions

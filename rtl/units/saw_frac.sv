@@ -55,6 +55,10 @@ module saw_frac
   typedef logic [BUF_W-1:0] buf_idx_t;
   typedef logic [PTR_W-1:0] ptr_t;
 
+  // The phase buffers are packed, so synthesis builds them from flops and
+  // does not infer a memory, which the flow refuses above 4,096 bits.
+  typedef beat_t [NUM_BUFS-1:0][BEATS-1:0] buf_data_t;
+
   function automatic beat_t row_to_beat(input row_t row);
     beat_t beat;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -96,7 +100,7 @@ module saw_frac
   ptr_t                        ahead_ptr_nxt  [  NUM_BUFS];
   logic       [     BEATS-1:0] full_r         [  NUM_BUFS];
   logic       [     BEATS-1:0] full_nxt       [  NUM_BUFS];
-  beat_t                       data_r         [  NUM_BUFS] [BEATS];
+  buf_data_t                   data_r;
 
   logic       [ NUM_SLOTS-1:0] base_valid_r;
   line_addr_t                  base_r         [ NUM_SLOTS];

@@ -245,6 +245,50 @@ module saw_norm
   end
 
   // ---------------------------------------------------------------------------
+  // Strobes held low in reset
+  // ---------------------------------------------------------------------------
+  // The flops behind these strobes are cleared at the first reset edge, so
+  // the strobes are also gated to stay low before it.
+  logic lc_valid_raw;
+  logic res_valid_raw;
+
+  assign o_lc_valid  = lc_valid_raw && i_rst_n;
+  assign o_res_valid = res_valid_raw && i_rst_n;
+
+  // ---------------------------------------------------------------------------
+  // Group token register
+  // ---------------------------------------------------------------------------
+  // The token is registered after the entry lookup, because at the top level
+  // it comes from the accumulator bank select and would otherwise run through
+  // the quarter select into the squaring multipliers in the same cycle. The
+  // entry state is still updated in the cycle the token arrives.
+  logic                     group_valid_r;
+  logic                     group_take_r;
+  norm_group_t              group_r;
+  logic                     group_id_r;
+  mode_e                    group_mode_r;
+  logic        [SPAN_W-1:0] group_span_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      group_valid_r <= 1'b0;
+      group_take_r  <= 1'b0;
+    end else begin
+      group_valid_r <= i_group_valid;
+      group_take_r  <= group_accept;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_group_valid) begin
+      group_r      <= i_group;
+      group_id_r   <= group_id;
+      group_mode_r <= group_mode;
+      group_span_r <= group_span;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Phase search
   // ---------------------------------------------------------------------------
   logic       rec_valid;
@@ -256,19 +300,19 @@ module saw_norm
   saw_norm_search u_search (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_group_valid(i_group_valid),
-      .i_group_take (group_accept),
-      .i_group      (i_group),
-      .i_group_id   (group_id),
-      .i_group_mode (group_mode),
-      .i_group_span (group_span),
+      .i_group_valid(group_valid_r),
+      .i_group_take (group_take_r),
+      .i_group      (group_r),
+      .i_group_id   (group_id_r),
+      .i_group_mode (group_mode_r),
+      .i_group_span (group_span_r),
       .i_alive      (alive_r),
       .o_rec_valid  (rec_valid),
       .o_rec        (rec),
       .o_side_valid (side_valid),
       .o_side_fine  (side_fine),
       .o_side_coarse(side_coarse),
-      .o_lc_valid   (o_lc_valid),
+      .o_lc_valid   (lc_valid_raw),
       .o_lc_slot    (o_lc_slot),
       .o_lc         (o_lc)
   );
@@ -312,7 +356,7 @@ module saw_norm
       .i_final    (final_pulse),
       .i_meta     (meta_r[final_slot][final_id]),
       .i_ex       (ex_r[final_slot][final_id]),
-      .o_res_valid(o_res_valid),
+      .o_res_valid(res_valid_raw),
       .o_res      (o_res)
   );
 

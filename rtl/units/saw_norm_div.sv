@@ -42,8 +42,9 @@ module saw_norm_div
     rho_t              root;
   } stage_t;
 
-  stage_t              stage_r  [STAGES];
-  stage_t              stage_nxt[STAGES];
+  // Packed, so synthesis keeps the stages as registers and infers no memory
+  stage_t [STAGES-1:0] stage_r;
+  stage_t [STAGES-1:0] stage_nxt;
   logic   [STAGES-1:0] valid_r;
   logic   [STAGES-1:0] tag_r;
   logic   [STAGES-1:0] en_r;

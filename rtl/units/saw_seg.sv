@@ -225,21 +225,65 @@ module saw_seg
   assign wr_header  = wr_go && (wr_sel.kind == WR_HEADER);
   assign wr_cancel  = wr_go && (wr_sel.kind == WR_CANCEL);
 
-  // One macro per row, addressed by segment
-  logic    [SEG_ROWS-1:0] ram_en;
-  logic                   ram_we;
-  seg_id_t                ram_addr;
-  row_t                   ram_rdata[SEG_ROWS];
+  // Write register
+  // A granted row write is registered, with one copy of segment and data for
+  // every group of macros, to keep the grant and its fanout off the macro
+  // pins. The write goes out in the next cycle without a load, and a load of
+  // the same row while it waits takes its data from the register.
+  localparam int unsigned RAM_GROUPS = 4;
+  localparam int unsigned GROUP_ROWS = SEG_ROWS / RAM_GROUPS;
+  localparam int unsigned GROUP_W = $clog2(RAM_GROUPS);
 
-  always_comb begin
-    for (int r = 0; r < SEG_ROWS; r++) begin
-      ram_en[r] = (i_ld_valid && (i_ld.row == SEG_ROW_W'(r)))
-                  || (wr_go && (wr_sel.kind != WR_CANCEL) && (wr_sel.row == SEG_ROW_W'(r)));
+  logic                    wq_load;
+  logic                    wq_issue;
+  logic                    wq_valid_r;
+  logic    [ SEG_ROWS-1:0] wq_en_r;
+  logic    [SEG_ROW_W-1:0] wq_row_r;
+  seg_id_t                 wq_seg_r   [RAM_GROUPS];
+  row_t                    wq_data_r  [RAM_GROUPS];
+
+  assign wq_load  = wr_go && (wr_sel.kind != WR_CANCEL);
+  assign wq_issue = wq_valid_r && !i_ld_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wq_valid_r <= 1'b0;
+    end else if (wq_load) begin
+      wq_valid_r <= 1'b1;
+    end else if (wq_issue) begin
+      wq_valid_r <= 1'b0;
     end
   end
 
-  assign ram_we   = !i_ld_valid;
-  assign ram_addr = i_ld_valid ? i_ld.seg : wr_sel.seg;
+  always_ff @(posedge i_clk) begin
+    if (wq_load) begin
+      wq_row_r <= wr_sel.row;
+      for (int r = 0; r < SEG_ROWS; r++) begin
+        wq_en_r[r] <= (wr_sel.row == SEG_ROW_W'(r));
+      end
+      for (int g = 0; g < RAM_GROUPS; g++) begin
+        wq_seg_r[g]  <= wr_sel.seg;
+        wq_data_r[g] <= wr_sel.data;
+      end
+    end
+  end
+
+  // One macro per row, addressed by segment
+  logic    [SEG_ROWS-1:0] ram_en;
+  logic                   ram_we;
+  seg_id_t                ram_addr [RAM_GROUPS];
+  row_t                   ram_rdata[  SEG_ROWS];
+
+  always_comb begin
+    for (int r = 0; r < SEG_ROWS; r++) begin
+      ram_en[r] = i_ld_valid ? (i_ld.row == SEG_ROW_W'(r)) : (wq_valid_r && wq_en_r[r]);
+    end
+    for (int g = 0; g < RAM_GROUPS; g++) begin
+      ram_addr[g] = i_ld_valid ? i_ld.seg : wq_seg_r[g];
+    end
+  end
+
+  assign ram_we = !i_ld_valid;
 
   for (genvar r = 0; r < SEG_ROWS; r++) begin : g_ram
     saw_ram_sp #(
@@ -249,11 +293,19 @@ module saw_seg
         .i_clk  (i_clk),
         .i_en   (ram_en[r]),
         .i_we   (ram_we),
-        .i_addr (ram_addr),
-        .i_wdata(wr_sel.data),
+        .i_addr (ram_addr[r/GROUP_ROWS]),
+        .i_wdata(wq_data_r[r/GROUP_ROWS]),
         .o_rdata(ram_rdata[r])
     );
   end
+
+  // Loader read, two cycles
+  logic               ld_hit;
+  logic               ld_fwd_r;
+  logic [GROUP_W-1:0] ld_group;
+
+  assign ld_hit   = wq_valid_r && (wq_row_r == i_ld.row) && (wq_seg_r[0] == i_ld.seg);
+  assign ld_group = ld_row_r[SEG_ROW_W-1-:GROUP_W];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -268,9 +320,10 @@ module saw_seg
   always_ff @(posedge i_clk) begin
     if (i_ld_valid) begin
       ld_row_r <= i_ld.row;
+      ld_fwd_r <= ld_hit;
     end
     if (ld_stage1_r) begin
-      ld_data_r <= ram_rdata[ld_row_r];
+      ld_data_r <= ld_fwd_r ? wq_data_r[ld_group] : ram_rdata[ld_row_r];
     end
   end
 
@@ -668,6 +721,11 @@ module saw_seg
 
   a_reserve_sums :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) others_good == '1);
+
+  // A referenced segment is freed only by the flush of its own site
+  a_flush_own_site :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   pick_fire && !pend_r[pick_idx] |-> i_site_flush[owner_r[pick_idx]]);
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_checks
     seg_wr_t port_wr;

@@ -114,9 +114,11 @@ module saw_xcor_array
   // ---------------------------------------------------------------------------
   // Lag j of the group takes window tap i + j against reference lane i, with
   // the reference conjugated.
-  logic     v2_r;
-  mac_ctl_t ctl2_r;
-  cprod_t   prod2_r[GROUP_LAGS][LANES];
+  logic                                 v2_r;
+  mac_ctl_t                             ctl2_r;
+
+  // Packed, so synthesis keeps the products as registers and infers no memory
+  cprod_t   [GROUP_LAGS-1:0][LANES-1:0] prod2_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -161,9 +161,11 @@ module saw_xcor_win
   // ---------------------------------------------------------------------------
   // Window rows
   // ---------------------------------------------------------------------------
-  logic  [NUM_SLOTS-1:0] begun_r;
-  logic  [     ROWS-1:0] row_valid_r[NUM_SLOTS];
-  beat_t                 rows_r     [NUM_SLOTS] [ROWS];
+  logic  [NUM_SLOTS-1:0]           begun_r;
+  logic  [     ROWS-1:0]           row_valid_r[NUM_SLOTS];
+
+  // Packed, so synthesis builds the rows from flops and infers no memory
+  beat_t [NUM_SLOTS-1:0][ROWS-1:0] rows_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

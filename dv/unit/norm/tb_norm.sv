@@ -10,8 +10,8 @@ module tb_norm
 
   // Figures of the specification, from the last group token of a pulse to its
   // result and from the last coarse group token to the coarse peak
-  localparam int unsigned NORM_LATENCY = 36;
-  localparam int unsigned LC_LATENCY = 6;
+  localparam int unsigned NORM_LATENCY = 37;
+  localparam int unsigned LC_LATENCY = 7;
 
   localparam int unsigned STAMP_W = 32;
   localparam int unsigned BEGIN_W = $bits(norm_begin_t);

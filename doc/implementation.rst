@@ -1,0 +1,293 @@
+=======================================
+Sawyer-UWB Implementation
+=======================================
+
+1. Flow
+=======
+
+The block is implemented with the stock OpenROAD flow scripts on the ASAP7
+PDK at 360 MHz. One flow configuration (``syn/config.mk``) and one SDC
+(``syn/constraint.sdc``) serve every unit. The unit is chosen by its module
+name and the build by its file list, whose defines are passed to the Yosys
+slang front end. Yosys flattens the unit and maps it to the RVT cells of the
+slow corner, and OpenSTA inside OpenROAD then times the netlist.
+
+The default build is synthesized unit by unit. Yosys needs 12.8 GB for the
+correlator alone, so the whole block, more than 1.6 million cells, does not fit
+one run in the 24 GiB shared by the build machines. Each unit is synthesized
+at full size and on its own.
+``saw_top`` holds only the connections between the units, so the units
+together are the block. The make targets are listed in the following table.
+
+=====================  ==========================================================
+Target                 Action
+=====================  ==========================================================
+``synth``              synthesis and timing of every unit, then the summary
+``synth-unit-<name>``  synthesis and timing of ``saw_<name>``, then its summary
+``synth-summary``      the summary of the reports already present
+``pnr``                the stock flow to the final layout for every unit in
+                       ``PNR_UNITS``, with the sign-off timing at both corners
+=====================  ==========================================================
+
+The summary (``syn/synth_summary.py``) prints the cells, area, worst setup
+slack at the slow corner and failing endpoints of every unit, and the totals
+of the block, with ``saw_cap`` counted once per port. It fails when a report
+is missing, a figure cannot be read, or an endpoint has negative slack.
+``SYN_BUILD`` selects the build (``default``, ``small``, ``mid`` or
+``large``) and ``SYN_CORES`` the threads given to the flow, 2 by default.
+Results, logs and reports are placed in ``$(BUILD)/syn``. The timing summary
+of a unit is ``reports/asap7/saw_<name>/<build>/timing_synth.txt`` there,
+with the worst paths in ``timing_synth_paths.txt``.
+
+2. Constraints
+==============
+
+Every unit is constrained as if its ports met registers of a neighbouring
+unit with a short wire between them. The values are given in the following
+table.
+
+=========================  ===========  ===================================
+Item                       Value        Applies to
+=========================  ===========  ===================================
+Clock period               2,780 ps     ``i_clk``
+Clock uncertainty          50 ps        setup
+Clock uncertainty          10 ps        hold
+Input delay, maximum       556 ps       every input but the clock
+Input delay, minimum       20 ps        every input but the clock
+Output delay, maximum      556 ps       every output
+Output delay, minimum      0 ps         every output
+Driving cell               BUFx2        every input
+Load                       4 fF         every output
+Slow corner (WC)           SS           0.63 V, 100 C
+Fast corner (BC)           FF           0.77 V, 0 C
+=========================  ===========  ===================================
+
+The reset input has no buffer tree until placement, so the report after
+synthesis times data pins only and sets a false path from ``i_rst_n``. This
+is the only timing exception. The layout flow builds the reset tree, and the
+sign-off report times the reset like any other input at both corners. Before
+the report after synthesis, drivers that break the library slew or
+capacitance limits are repaired.
+
+Timing after synthesis has no wire load, so a unit is considered at risk
+when less than about 400 ps remains.
+
+3. Memories
+===========
+
+RAMs are instantiated only through ``saw_ram_sp``. The flow defines
+``SAW_ASAP7_MACROS``, under which the wrapper instantiates the fakeram macro
+of the same shape, and elaboration stops for a shape above 4,096 bits that
+has no macro. The flow also stops when Yosys infers any array above 4,096
+bits, so register files and pipelines that are indexed per entry are
+declared as packed arrays. The RAMs of the default build are listed in the
+following table.
+
+=========  =================  ==========  =====  ===================
+Unit       Instance           Shape       Count  Implementation
+=========  =================  ==========  =====  ===================
+saw_seg    ``g_ram[r]``       256 x 256   32     fakeram7_256x256
+saw_tc     ``g_data[w]``      256 x 256   8      fakeram7_256x256
+saw_tc     ``g_tag[w]``       128 x 29    8      flops, 3,712 bits each
+=========  =================  ==========  =====  ===================
+
+4. Synthesis Results
+====================
+
+The units of the default build were synthesized and timed one at a time
+with ``make synth-unit-<name>``, on the RTL with the changes of section 5.1,
+except ``saw_tc`` (section 7). The results at the slow corner are given in
+the following table. Slack is the worst setup slack of the unit in picoseconds, and
+register to register (reg-reg) is the worst slack with both ends inside the
+unit. Time and memory are the wall time and peak memory of Yosys in one run
+on the shared build machine.
+
+=========  ======  =========  ===========  ======  =======  =======  ========  =======
+Unit       Copies  Cells      Area (um2)   Macros  Slack    Reg-reg  Time      Memory
+=========  ======  =========  ===========  ======  =======  =======  ========  =======
+saw_sched  1       8,326      991          0       858      1,622    0.6 min   0.2 GB
+saw_q      1       17,479     2,540        0       1,136    1,605    0.6 min   0.2 GB
+saw_regs   1       17,513     2,320        0       1,189    1,960    0.9 min   0.2 GB
+saw_fault  1       416        57           0       1,450    2,374    0.1 min   0.2 GB
+saw_stat   1       67,801     8,486        0       1,568    2,003    2.4 min   0.3 GB
+saw_frac   1       30,784     4,199        0       1,251    1,554    1.2 min   0.2 GB
+saw_cap    4       60,598     8,014        0       1,073    1,381    4.6 min   0.3 GB
+saw_seg    1       59,331     94,750       32      912      1,362    39 min    0.8 GB
+saw_norm   1       295,796    39,436       0       739      739      24 min    1.3 GB
+saw_xcor   1       818,327    93,156       0       1,013    1,591    21 min    12.8 GB
+saw_ctx    1       104,394    13,638       0       772      1,420    10 min    1.0 GB
+saw_tc     1       not run
+=========  ======  =========  ===========  ======  =======  =======  ========  =======
+
+Without ``saw_tc`` the units hold 1,662,559 cells and 291,628 um2, with
+``saw_cap`` counted four times, and the worst setup slack of the block is
+739 ps in ``saw_norm``. ``make synth-summary`` prints these totals and fails
+on the missing report of ``saw_tc``.
+
+No synthesized unit has a failing path, and every one keeps more than 400 ps.
+The area of ``saw_seg`` includes its 32 macros (2,752 um2 each). The figures
+of ``saw_cap`` are for one port, and the totals count it four times.
+``saw_xcor`` was mapped with the ABC area script, which ``syn/config.mk``
+selects for it and ``saw_tc`` to bound the run time of ABC, and every other
+unit with the speed script. About half of the Yosys time of ``saw_seg`` goes
+to the state machine passes over its 256 segment states.
+
+5. Paths at Risk
+================
+
+5.1 Unit Paths
+--------------
+
+Two paths were changed in the RTL before this synthesis, and the tests of
+both units and the top-level tests were run again after the change.
+
+* The group token of ``saw_norm`` is registered on entry, after the lookup
+  of its pulse entry, so the quarter select and the squaring multipliers
+  start from a register. At the top level the token comes from the bank
+  select of the correlator accumulators, a multiplexer after the register,
+  so the input arrived later than the port budget assumes. The drain D grows
+  by one cycle to 45 (specification, section 10.1), the result leaves
+  ``saw_norm`` 37 cycles after the last group token and the coarse peak 7
+  cycles after the last coarse group token. The worst path of the squaring
+  stage now has 777 ps of slack.
+* In ``saw_seg`` a granted row write is registered, with one copy of
+  segment and data for each group of eight macros, so the write grant of the
+  capture ports no longer selects the pins of all 32 macros in one cycle.
+  The write reaches its macro in the next cycle without a load, and a load
+  of the same row in the meantime takes the data from the register, so the
+  loader latency and the order of writes and loads are unchanged.
+
+Further, the divider stages of ``saw_norm``, the products of the MAC array,
+the window rows of the correlator and the phase buffers of ``saw_frac`` are
+declared as packed arrays, because the flow refuses an inferred memory above
+4,096 bits. The outputs ``o_res_valid`` and ``o_lc_valid`` of ``saw_norm``
+are held low from the first reset cycle.
+
+The closest paths of each unit are listed in the following table. Most of
+them start at an input port, because inputs arrive at a fifth of the cycle.
+
+=========  ==========================  ===================================  ========
+Unit       Start                       End                                  Slack
+=========  ==========================  ===================================  ========
+saw_norm   ``u_search.o_rec``          ``u_peak.u_peak_cmp.parts_b_r``      739 ps
+saw_norm   final slot (merged flop)    ``u_finish.m1_side_part_r``          756 ps
+saw_norm   ``group_valid_r``           ``u_search.part_r``                  777 ps
+saw_norm   ``i_ref``                   ``u_ref_energy.square_r``            780 ps
+saw_ctx    ``i_cpl_credit``            ``o_desc_ready``                     772 ps
+saw_sched  ``i_site_rst``              ``o_pick_ctx``                       858 ps
+saw_seg    ``i_site_flush``            ``last_pick_r``                      912 ps
+saw_cap    ``i_site_rst``              ``cnt_drain_r``                      1,073 ps
+saw_q      ``i_cpl_reserve``           ``u_cpl.alloc_r``                    1,136 ps
+saw_regs   ``i_swap_pending``          ``o_restart_req``                    1,189 ps
+saw_frac   ``i_target_urgent``         ``o_rd``                             1,251 ps
+=========  ==========================  ===================================  ========
+
+The worst path of ``saw_norm`` runs from the phase record through the
+selection of the reference energy by slot and phase into the partial
+products of the peak compare, and the second from the final slot through
+the selection of the window energy into the partial products of Ex x Er.
+The 80-bit row add and the 94-bit product compare of ``saw_norm_xcmp``, the
+divider and the root stages are not among the 30 worst endpoints of the
+unit, so each keeps at least 795 ps.
+
+The worst paths of ``saw_xcor`` run from ``i_abandon_ctx`` through the
+sequencer to the phase-buffer controls of ``saw_frac`` (``o_frac_slot_release``
+and ``o_frac_stop``), with 1,013 ps from input to output. They are part of
+the third chain of section 5.2. Inside the unit the products, the
+adder tree and the accumulators keep at least 1,591 ps, so the area script
+of ABC costs the unit no margin that matters.
+
+``saw_tc`` has not been synthesized (section 7). By reading, the install
+cycle of ``saw_tc_repl`` holds its longest path: the ages, owners and valid
+bits of the requested set are selected from 128 sets, eight keys are ranked
+in a three-level tree, and the victim way then drives the enables of the tag
+arrays and data macros and the age update, all in one cycle. The flash
+invalidate compares the owner of every one of the 1,024 lines with the flash
+request, and the lines held per site are an OR over 1,024 lines, which
+``saw_tc`` registers before use. These paths are about 15 to 20 levels deep
+with large fanout from the set index and the flash request, so they are
+expected to fit but need the unit's timing report before layout.
+
+5.2 Paths Through Several Units
+-------------------------------
+
+Several units have outputs that are combinational from their inputs,
+although the unit interfaces are registered unless stated otherwise. Each
+unit meets the port budget on its own, but at the top level these paths
+chain. The chains found in the unit reports and the RTL are listed in the
+following table, with the RTL that forms them.
+
+=====================================  ==============================================
+RTL                                    Chain
+=====================================  ==============================================
+saw_ctx.sv ``o_sched_ready``,          saw_q ``u_cpl.credit_r``, saw_ctx
+saw_sched.sv ``o_pick_ctx``            ``o_sched_ready``, saw_sched ``o_pick_ctx``,
+                                       saw_ctx ``drain_r`` of the picked context
+saw_frac.sv ``o_beat_full``,           saw_xcor ``o_frac_beat_index``, saw_frac
+saw_xcor_seq.sv ``o_frac_stop``        ``o_beat_full``, saw_xcor ``o_frac_stop``,
+                                       saw_frac ``data_r``
+saw_xcor_seq.sv ``o_frac_stop``        saw_ctx ``o_abandon_ctx``, saw_xcor
+                                       ``o_frac_stop``, saw_frac ``data_r``
+saw_seg.sv ``o_wr_ready``              saw_xcor ``o_ld_valid``, saw_seg
+                                       ``o_wr_ready``, saw_cap write drain
+=====================================  ==============================================
+
+The first chain runs from a register in ``saw_q`` through the credit check
+of ``saw_ctx`` and the pick of ``saw_sched`` back into the job table, in one
+cycle, and is the most likely to fail once the wires between the units are
+placed. Registering the pick in ``saw_sched``, or ``o_sched_ready`` in
+``saw_ctx``, breaks it at the cost of one cycle from a credit to a dispatch.
+The other three chains each pass through a few gates per unit. None of the
+chains is timed until the block is laid out as a whole.
+
+6. Layout
+=========
+
+No layout was made for this document. ``make pnr`` runs the stock flow
+unit by unit, from the same ``syn/config.mk`` and ``syn/constraint.sdc`` as
+synthesis, to the routed and filled layout, and then the sign-off timing of
+``syn/report_timing.tcl`` with the reset timed and separate minimum and
+maximum delays on every port at both corners. A unit passes with no router
+violation and no negative setup or hold slack at either corner.
+
+The block is far past 40,000 cells, so ``PNR_UNITS`` defaults to the units
+below that size in the default build, which are listed in the following
+table with the expected routing time at about 30,000 cells an hour.
+
+=========  =========  ==============
+Unit       Cells      Routing time
+=========  =========  ==============
+saw_sched  8,326      0.3 h
+saw_q      17,479     0.6 h
+saw_regs   17,513     0.6 h
+saw_frac   30,784     1.0 h
+saw_fault  416        below 0.1 h
+=========  =========  ==============
+
+The larger units are laid out from a reduced build, for example
+``make pnr SYN_BUILD=small PNR_UNITS="stat cap seg ctx norm"``. Their sizes
+in the small build have not been measured. The MAC array of ``saw_xcor`` and
+the 64 KiB data array of ``saw_tc`` have the same size in every build, so
+these two units stay far above 40,000 cells, and the reduced size they need
+for layout is not defined yet.
+
+7. Not Run
+==========
+
+The following were not run for this document.
+
+* ``make synth`` was not run as one command. Each unit was run with
+  ``make synth-unit-<name>``, one at a time, and ``make synth-summary``
+  added up the reports.
+* ``saw_tc`` was not synthesized. Its run with the ABC area script was
+  stopped after 18 minutes in ABC, still mapping, because the time on the
+  shared build machines ran out. ``make synth`` and ``make synth-summary``
+  therefore fail on its missing report.
+* No layout was made, so nothing after placement, clock tree synthesis or
+  routing is known, and hold is not yet checked.
+* The small, mid and large builds were not synthesized.
+* The chains of section 5.2 were not timed across the units.
+* The synthesized netlist was not simulated in Icarus. That run will use the
+  platform's Verilog model of ``fakeram7_256x256``, whose read data turns
+  unknown in a cycle without enable, while the model behind ``saw_ram_sp``
+  holds it until the next read.

@@ -1,0 +1,33 @@
+# =============================================================================
+# constraint.sdc : 360 MHz clock and port budgets on ASAP7
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Clock
+# -----------------------------------------------------------------------------
+# ASAP7 libraries are in picoseconds and femtofarads.
+set clk_period     2780
+set clk_port_name i_clk
+
+set clk_port [get_ports $clk_port_name]
+create_clock -name core_clock -period $clk_period $clk_port
+set_clock_uncertainty -setup 50 [get_clocks core_clock]
+set_clock_uncertainty -hold 10 [get_clocks core_clock]
+
+# -----------------------------------------------------------------------------
+# Port budgets
+# -----------------------------------------------------------------------------
+# Every unit registers its outputs, so a neighbour's flop and the wire between
+# the units take a fifth of the cycle at most.
+set in_max  [expr {$clk_period * 0.2}]
+set in_min  20
+set out_max [expr {$clk_period * 0.2}]
+set out_min 0
+
+set_input_delay -max $in_max -clock core_clock [all_inputs -no_clocks]
+set_input_delay -min $in_min -clock core_clock [all_inputs -no_clocks]
+set_output_delay -max $out_max -clock core_clock [all_outputs]
+set_output_delay -min $out_min -clock core_clock [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 4 [all_outputs]

@@ -1,0 +1,81 @@
+# =============================================================================
+# synth.mk : synthesis, timing and layout on ASAP7
+# =============================================================================
+
+FLOW_HOME ?=
+SYN_BUILD ?= default
+SYN_ROOT  ?= $(CURDIR)
+SYN_WORK  ?= $(abspath $(BUILD)/syn)
+SYN_CORES ?= 2
+
+SYN_UNITS := sched q regs fault stat frac cap seg ctx norm tc xcor
+PNR_UNITS ?= sched q regs fault frac
+
+# saw_cap is placed once per port, every other unit once
+SYN_PORTS  := $(shell sed -n 's/^+define+SAW_NUM_PORTS=//p' rtl/saw_$(SYN_BUILD).f)
+SYN_COPIES := $(foreach u,$(SYN_UNITS),$(u):$(if $(filter cap,$(u)),$(SYN_PORTS),1))
+
+SYN_FLOW = $(if $(FLOW_HOME),,$(error FLOW_HOME must name the flow folder of the OpenROAD flow scripts)) \
+  $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+  DESIGN_CONFIG=$(SYN_ROOT)/syn/config.mk SAW_ROOT=$(SYN_ROOT) \
+  SAW_BUILD=$(SYN_BUILD) WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES)
+
+SYN_TIMING  = $(SYN_FLOW) run RUN_SCRIPT=$(SYN_ROOT)/syn/report_timing.tcl
+SYN_REPORTS = $(SYN_WORK)/reports/asap7
+SYN_REPORT  = $(SYN_REPORTS)/saw_$(1)/$(SYN_BUILD)/timing_$(2).txt
+SYN_SUMMARY = $(PYTHON) syn/synth_summary.py $(SYN_REPORTS) $(SYN_BUILD)
+
+.PHONY: synth synth-summary pnr $(addprefix synth-unit-,$(SYN_UNITS)) \
+  $(addprefix synth-flow-,$(SYN_UNITS)) $(addprefix pnr-unit-,$(PNR_UNITS))
+
+# -----------------------------------------------------------------------------
+# Synthesis and slow-corner timing
+# -----------------------------------------------------------------------------
+# The default build is too large for one Yosys run in 24 GiB, so every unit is
+# synthesized at full size on its own and the summary adds them up. A missing
+# report, an unread figure or a failing endpoint fails the target.
+synth:
+	@$(MAKE) --no-print-directory -k $(addprefix synth-flow-,$(SYN_UNITS)); \
+	  $(SYN_SUMMARY) $(SYN_COPIES)
+
+synth-summary:
+	@$(SYN_SUMMARY) $(SYN_COPIES)
+
+$(addprefix synth-unit-,$(SYN_UNITS)): synth-unit-%: synth-flow-%
+	@$(SYN_SUMMARY) $(filter $*:%,$(SYN_COPIES))
+
+$(addprefix synth-flow-,$(SYN_UNITS)): synth-flow-%:
+	@mkdir -p $(SYN_WORK)
+	@echo "synth: saw_$* ($(SYN_BUILD)) started $$(date -u +%H:%M)"
+	@rm -f $(call SYN_REPORT,$*,synth)
+	@$(SYN_FLOW) SAW_TOP=saw_$* clean_synth > /dev/null 2>&1 || true
+	@$(SYN_FLOW) SAW_TOP=saw_$* synth > $(SYN_WORK)/saw_$*.synth.log 2>&1 \
+	  || { tail -30 $(SYN_WORK)/saw_$*.synth.log; exit 1; }
+	@$(SYN_TIMING) SAW_TOP=saw_$* RUN_LOG_NAME_STEM=timing_synth \
+	  > $(SYN_WORK)/saw_$*.timing.log 2>&1 \
+	  || { tail -30 $(SYN_WORK)/saw_$*.timing.log; exit 1; }
+	@echo "synth: saw_$* done $$(date -u +%H:%M)"
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+# The stock flow runs to the final, filled layout, one unit at a time. The
+# default list holds the units below 40,000 cells in the default build, and
+# larger units are laid out from a reduced build (SYN_BUILD). A unit passes
+# with no router violation and no negative slack at either corner.
+pnr: $(addprefix pnr-unit-,$(PNR_UNITS))
+
+$(addprefix pnr-unit-,$(PNR_UNITS)): pnr-unit-%:
+	@mkdir -p $(SYN_WORK)
+	@echo "pnr: saw_$* ($(SYN_BUILD))"
+	@$(SYN_FLOW) SAW_TOP=saw_$* finish > $(SYN_WORK)/saw_$*.pnr.log 2>&1 \
+	  || { tail -30 $(SYN_WORK)/saw_$*.pnr.log; exit 1; }
+	@$(SYN_TIMING) SAW_TOP=saw_$* SAW_SIGNOFF=1 RUN_LOG_NAME_STEM=timing_final \
+	  > $(SYN_WORK)/saw_$*.final.log 2>&1 \
+	  || { tail -30 $(SYN_WORK)/saw_$*.final.log; exit 1; }
+	@sed -n '1,/^failing_endpoints/p' $(call SYN_REPORT,$*,final)
+	@test ! -s $(SYN_WORK)/reports/asap7/saw_$*/$(SYN_BUILD)/5_route_drc.rpt
+	@for check in setup_WC hold_WC setup_BC hold_BC; do \
+	  grep -Eq "^$${check}_ps +[0-9]+$$" $(call SYN_REPORT,$*,final) \
+	    || { echo "pnr: saw_$* $$check negative or missing"; exit 1; }; \
+	done
