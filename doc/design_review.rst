@@ -35,8 +35,10 @@ column names the test or run that covers the case, or says that none does yet.
      - Admission requires 32 + N x W_pulse <= Q. Mode and limits are latched at
        acceptance. A real-time job is demoted after Q cycles of occupancy.
      - ``make test-unit-ctx`` (admission at N and N + 1, mode change after
-       acceptance) and ``make test-top-default-one_port`` (an admitted and a
-       refused real-time job).
+       acceptance), ``make test-top-default-one_port`` (an admitted and a
+       refused real-time job) and ``make test-top-default-rt_admit`` (N at
+       the limit and N + 1 in both modes, mode and limits changed after
+       acceptance).
    * - R2
      - The 64-cycle slack assumed a single lag-group wait. A waiting real-time
        job could wait for a background boundary and then for another job's
@@ -47,14 +49,17 @@ column names the test or run that covers the case, or says that none does yet.
        cycles with a stage count in the specification.
      - ``make test-unit-sched`` (first MAC within Q). Drain measured by
        ``make test-unit-xnorm`` (40 cycles to the result, 44 to the records).
-       The isolation test at the top and the W = 128 run are not yet written.
+       ``make test-top-default-isolation`` and ``make test-top-default-rt_sites``
+       (latency of every real-time job against its bound). The isolation test
+       has not been run in the W = 128 build.
    * - R3
      - The isolation test measured the flooding site's own real-time jobs,
        which the borrowing limit holds back, so it could never pass.
      - high
      - The isolation test floods the fourth port and measures real-time jobs
        of the three backlogged sites within their borrowing limit.
-     - Not yet written (test plan in the verification document).
+     - ``make test-top-default-isolation`` (120 real-time jobs on three
+       backlogged sites with the fourth port flooding).
    * - R4
      - The backlogged-site wait bound counted Q of borrowing per site, but a
        site could borrow past -Q with a job admitted just above it.
@@ -62,24 +67,30 @@ column names the test or run that covers the case, or says that none does yet.
      - The bound counts 2Q and one pulse per borrowing site, and demotion after
        Q cycles caps the debt.
      - Wait-bound assertion in saw_sched, run by ``make test-unit-sched``.
-       ``make formal`` proves the bound without borrowing at 2 to 4 sites to
-       a stated depth, and finds the counterexample of row P1. The
-       borrowing part is not proved.
+       ``make formal-sched_wait.sites2`` and ``steady2`` to ``steady4`` prove
+       the bound without borrowing by induction, and
+       ``make formal-sched_wait.borrow2`` proves it with borrowing to a depth
+       of 80 cycles in a reduced build.
    * - R5
      - Under Selfish-LRU an idle real-time context's template was evicted
        first, and its first pulses missed on 15 phases.
      - high
      - The cache touches every line of a real-time job's template at
        acceptance.
-     - ``make test-unit-tc`` (touch sequence). Top-level latency test not yet
-       written.
+     - ``make test-unit-tc`` (touch sequence) and
+       ``make test-top-default-rt_evict`` (another site's swap evicts the
+       template before acceptance, the latency bound holds).
    * - R6
      - With weights 16, 16, 16 and 1 the weight-1 site got 2.2 % less than its
        share because turns end at pulse boundaries.
      - medium
      - Credit per visit is 8 x WEIGHT, and the 2 % target is stated for weights
        summing to at most 256 with every share at least 8/256.
-     - ``make test-unit-sched`` (equal and skewed weights over 10^6 cycles).
+     - ``make test-unit-sched`` (equal and skewed weights over 10^6 cycles),
+       ``make test-top-default-fair3_skewed`` and ``fair4_skewed`` at the top
+       over 250,000 cycles, and the 10^6-cycle runs
+       ``make -f dv/top/top.mk default/fair3_skewed_long`` and
+       ``default/fair4_skewed_long`` outside CI.
    * - R7
      - Contexts of two sites merged on one miss register that kept only the
        last requester. A reset of that site dropped the fill and stalled the
@@ -95,7 +106,9 @@ column names the test or run that covers the case, or says that none does yet.
      - high
      - Misses in flight for the old template are marked to be dropped before
        the probe, and SWAP_PENDING clears only after it.
-     - ``make test-unit-tc`` (swap with a fill outstanding).
+     - ``make test-unit-tc`` (swap with a fill outstanding) and
+       ``make test-top-default-swap_job`` (swap during a touch with fills in
+       flight, old buffer rewritten, swap back).
    * - R9
      - The fine pass cannot start until the coarse peak leaves the normalizer,
        so a coarse-then-fine pulse could not take 160 cycles.
@@ -109,8 +122,9 @@ column names the test or run that covers the case, or says that none does yet.
      - high
      - A pulse latches base and generation at its first reference fetch,
        including a prefetch.
-     - ``make test-unit-xcor`` (base latched at prefetch). Top-level swap test
-       not yet written.
+     - ``make test-unit-xcor`` (base latched at prefetch),
+       ``make test-top-default-swap_prefetch`` and ``swap_rt_prefetch``
+       (writes swept across the prefetch of the next pulse).
    * - R11
      - A preempting context that hit a shared line took its ownership, and the
        preempted context then missed once more than the bound on lines brought
@@ -157,8 +171,8 @@ The cases of the second review are listed in the following table.
      - high
      - A waiting job's Q limit restarts whenever a real-time job ahead of it
        finishes, which gives Q with one other real-time site and k x Q with k.
-     - ``make test-unit-sched``. Top-level test with three real-time sites not
-       yet written.
+     - ``make test-unit-sched`` and ``make test-top-default-rt_sites`` (two,
+       three and four sites with real-time work).
    * - S4
      - Windows that arrived after the active job held its count but before the
        pending job became active had no claimant and were freed silently.
@@ -172,7 +186,9 @@ The cases of the second review are listed in the following table.
      - high
      - Order is kept within a request stream only, and touches that find no
        free miss register wait outside the lookup pipeline.
-     - ``make test-unit-tc`` (hit on one stream passing a miss on another).
+     - ``make test-unit-tc`` (hit on one stream passing a miss on another) and
+       ``make test-top-default-cold_neighbour`` (four miss registers busy for
+       another site). The slower variants are rows P13 and P14.
    * - S6
      - A timeout on one site invalidated template lines that another site was
        using, because ownership had moved to the aborting context.
@@ -201,9 +217,12 @@ failing case from a proof or a test.
        when site 1 became backlogged it waited 90 cycles against a bound of
        64.
      - medium
-     - Open. The scheduler must cap the credit a site can hold, or the bound
-       must grow by the excess. Listed in the README.
-     - ``make formal-sched_wait.sites2`` (fails).
+     - A site whose deficit is still positive at a visit is set to exactly one
+       credit. The same fault raised the deficit assertion in every accuracy
+       part of the two-port build.
+     - ``make formal-sched_wait.sites2`` (induction, passes),
+       ``make test-unit-sched`` (a site alone, then backlogged) and
+       ``make test-top-mid-accuracy1`` to ``8``.
    * - P2
      - A full set in which the preempting context owned one line before the
        preemption. Its one access evicted the preempted context's oldest
@@ -225,3 +244,89 @@ failing case from a proof or a test.
      - A real-time job holds the turn only while it has a ready pulse, and
        occupancy counts only the cycles its pulses occupy the correlator.
      - ``make test-top-default-four_ports`` and ``make test-unit-sched``.
+   * - P4
+     - A site was clamped to zero while idle but kept its credit flag, so it
+       dispatched later with no credit and the other site waited past the
+       bound at step 122.
+     - medium
+     - The credit flag is cleared in the cycle the deficit is clamped.
+     - ``make formal-sched_wait.sites2``.
+   * - P5
+     - With one context per site the round-robin pointer could name a context
+       of another site.
+     - low
+     - The pointer is taken modulo the contexts of a site. No shipped build
+       has one context per site.
+     - ``make formal-sched_wait.steady4``.
+   * - P6
+     - The borrowing test ignored background work already dispatched, and a
+       demoted job could leave its next-slot pulse behind, so the debt passed
+       2Q plus one pulse.
+     - medium
+     - A real-time job starts only while its deficit less the dispatched but
+       uncharged work is above -Q, and dispatches another pulse only while
+       its occupancy and the nominal work in flight stay under Q.
+     - ``make formal-sched_wait.borrow2`` (depth 80).
+   * - P7
+     - A real-time job that ended in the cycle of its pick kept the real-time
+       turn, and its debt grew without limit.
+     - high
+     - The real-time turn requires the context to hold a real-time job.
+     - ``make formal-sched_wait.borrow2`` (depth 80).
+   * - P8
+     - Background pulses stalled on template fills are charged their stall
+       cycles, so a site's debt passed 2Q plus one pulse in the four-port
+       test.
+     - low
+     - The debt limit of the specification, section 8.4, is stated at nominal
+       pulse work. Stall and recompute cycles deepen the debt and are charged
+       to the site that caused them.
+     - ``make test-top-default-four_ports``. Listed in the README.
+   * - P9
+     - Site resets were sequenced in saw_regs and site errors in saw_ctx. A
+       site error set the reset flag of the job table, which cleared
+       CTX_OVERRUN and left HALTED on its own.
+     - medium
+     - saw_fault is the single sequencer of every site and carries a keep
+       flag for site errors.
+     - ``make test-unit-fault``, ``make test-unit-ctx``, ``make test-top-
+       default-site_desc_error`` and ``site_cpl_error``.
+   * - P10
+     - Job records of TIMEOUT and POISONED aborts took their job flag from a
+       holding register that was not reset, so DONE_CYCLE could read 0.
+     - medium
+     - The flag is set for every abort record.
+     - ``make test-top-default-site_abort`` (record fields).
+   * - P11
+     - A descriptor fetch or completion write error cleared the capture
+       counters and restarted the window sequence number of the site.
+     - medium
+     - saw_cap clears its counters and sequence number only on a site reset,
+       not on a site-error abort.
+     - ``make test-unit-cap`` and ``make test-top-default-site_desc_error``
+       and ``site_cpl_error``.
+   * - P12
+     - A job abort or site reset freed the next correlator slot in the middle
+       of a pulse. A pulse of another site with an uncached template took the
+       slot, and its fills delayed the running pulse, which was itself
+       waiting on fills, by 62 to 70 cycles, so other sites lost more than
+       one lag group.
+     - high
+     - Open. The running pulse's reference reads must keep precedence over
+       the switch target's fills in saw_frac and saw_tc. Listed in the
+       README.
+     - ``make test-top-default-site_abort`` and ``site_capture`` (fail).
+   * - P13
+     - A real-time job with a resident template became ready while another
+       site's background pulse waited on 400-cycle template fills. The
+       stalled pulse reached no lag-group boundary, so the real-time job
+       waited for the whole pulse (7,373 cycles against 3,648).
+     - high
+     - Open. Listed in the README.
+     - ``make test-top-default-cold_single_slow`` (fails).
+   * - P14
+     - Slow template fills of other sites' pulses counted against a resident
+       real-time job, which was demoted with RT_OVERRUN.
+     - high
+     - Open. Listed in the README.
+     - ``make test-top-default-cold_neighbour_slow`` (fails).

@@ -36,28 +36,28 @@ The build parameters are listed in the following table. They are set per build
 by the macros ``SAW_NUM_PORTS``, ``SAW_NUM_CTX``, ``SAW_WIN_LEN`` and
 ``SAW_NUM_PHASES``.
 
-=============  =======  ===============================  ===================================
-Parameter      Default  Legal range                      Notes
-=============  =======  ===============================  ===================================
-NUM_PORTS      4        1 to 8                           equals the number of sites
-NUM_CTX        16       4 to 32                          NUM_CTX / NUM_PORTS a power of two
-WIN_LEN (W)    64       32 to 128 in steps of 16         samples per window
-NUM_PHASES (P) 16       4, 8 or 16                       fractional phases of the reference
-=============  =======  ===============================  ===================================
+===============  =======  ===============================  ===================================
+Parameter        Default  Legal range                      Notes
+===============  =======  ===============================  ===================================
+NUM_PORTS        4        1 to 8                           equals the number of sites
+NUM_CTX          16       4 to 32                          NUM_CTX / NUM_PORTS a power of two
+WIN_LEN (W)      64       32 to 128 in steps of 16         samples per window
+NUM_PHASES (P)   16       4, 8 or 16                       fractional phases of the reference
+===============  =======  ===============================  ===================================
 
 The derived values of the following table are used throughout this document.
 
-================  ===========================  =================================
-Name              Value                        Default build
-================  ===========================  =================================
-CTX_PER_SITE      NUM_CTX / NUM_PORTS          4
-Q (quantum)       2,048 cycles                 2,048
-W_EXH             4 x P x W / 8                512
-T_CF              16 cycles                    16
-W_CF              4 x W / 8 + T_CF + P x W / 8  176
-TMPL_BYTES        4 x P x W                    4,096
-D (drain)         at most 64 cycles            see section 10.1
-================  ===========================  =================================
+================  =============================  =================================
+Name              Value                          Default build
+================  =============================  =================================
+CTX_PER_SITE      NUM_CTX / NUM_PORTS            4
+Q (quantum)       2,048 cycles                   2,048
+W_EXH             4 x P x W / 8                  512
+T_CF              16 cycles                      16
+W_CF              4 x W / 8 + T_CF + P x W / 8    176
+TMPL_BYTES        4 x P x W                      4,096
+D (drain)         at most 64 cycles              see section 10.1
+================  =============================  =================================
 
 Site s owns contexts s x CTX_PER_SITE to (s + 1) x CTX_PER_SITE - 1. Software
 names a context by its site-local index c, from 0 to CTX_PER_SITE - 1.
@@ -275,8 +275,8 @@ to +31 and each phase p the correlator forms
    C(l, p) = sum over m of x[m + l] x conj(r_p[m]).
 
 C is exact in 32-bit signed real and imaginary parts. The energies are
-Ex = sum of |x[k]|^2 over the window and Er_p = sum of |r_p[m]|^2, each exact
-in 31 bits. The power P(l, p) = |C(l, p)|^2 is exact in 63 bits.
+Ex = sum of \|x[k]\|^2 over the window and Er_p = sum of \|r_p[m]\|^2, each exact
+in 31 bits. The power P(l, p) = \|C(l, p)\|^2 is exact in 63 bits.
 
 5.2 Evaluation Order
 --------------------
@@ -307,7 +307,7 @@ lag is found by comparing P, and phases are compared by cross-multiplication
 lag. In coarse-then-fine mode the evaluated set holds both passes.
 
 The side lobe of a phase is the largest P of that phase at evaluated lags l
-with |l - l_best| greater than SPAN, where l_best is the best lag of that phase,
+with \|l - l_best\| greater than SPAN, where l_best is the best lag of that phase,
 and it is zero when no such lag exists. In exhaustive mode the side lobe of the
 pulse is the side lobe of the peak phase. In coarse-then-fine mode it is the
 larger of the peak phase's side lobe within the fine group and the side lobe of
@@ -385,53 +385,53 @@ reset.
 The registers of site s are listed in the following table, at offsets within
 the site window. Context registers exist for c from 0 to CTX_PER_SITE - 1.
 
-================  =============  ======  ==========  ===========================================
-Offset            Name           Access  Reset       Fields
-================  =============  ======  ==========  ===========================================
-0x000             SITE_CTRL      RW      0           [0] ENABLE, [1] RESET (write 1 to start a
-                                                     site reset, reads 1 until it completes)
-0x004             SITE_STATUS    RO      0           [0] IN_RESET, [1] HALTED, [2] ERROR
-0x008             IRQ_STATUS     W1C     0           [0] CPL, [1] ERR
-0x00C             IRQ_ENABLE     RW      0           [1:0] enables of IRQ_STATUS
-0x010             ERR_CAUSE      W1C     0           [0] DESC_FETCH, [1] CPL_WRITE, [2] TIMEOUT,
-                                                     [3] POISON, [4] BAD_DESC
-0x020             DQ_BASE_LO     RW      0           [31:5] descriptor ring base bits 31:5
-0x024             DQ_BASE_HI     RW      0           [7:0] base bits 39:32
-0x028             DQ_SIZE        RW      0           [15:0] entries
-0x02C             DQ_PROD        RW      0           [15:0] producer index, written by software
-0x030             DQ_CONS        RO      0           [15:0] consumer index
-0x040             CQ_BASE_LO     RW      0           [31:5] completion ring base bits 31:5
-0x044             CQ_BASE_HI     RW      0           [7:0] base bits 39:32
-0x048             CQ_SIZE        RW      0           [15:0] entries
-0x04C             CQ_PROD        RO      0           [15:0] producer index
-0x050             CQ_CONS        RW      0           [15:0] consumer index, written by software
-0x080             CAP_CTRL       RW      0           [0] ENABLE capture on the site's port
-0x084             CAP_THRESHOLD  RW      0x7FF_FFFF  [26:0] trigger threshold on E8
-0x088             CAP_HOLDOFF    RW      W           [15:0] trigger holdoff in samples
-0x08C             CAP_PRE        RW      W / 2       [6:0] pre-trigger samples
-0x090             CAP_TRIGGERS   RO      0           triggers seen
-0x094             CAP_DROP_NOSEG RO      0           windows dropped for want of a segment
-0x098             CAP_DROP_DRAIN RO      0           windows dropped for want of write cycles
-0x09C             CAP_COMMITTED  RO      0           windows committed
-0x100 + 0x20c     TMPL_BASE_LO   RW      0           [31:6] template base bits 31:6
-0x104 + 0x20c     TMPL_BASE_HI   RW      0           [7:0] template base bits 39:32
-0x108 + 0x20c     CTX_CFG        RW      0           [0] MODE (1 coarse-then-fine), [12:8] SPAN
-0x10C + 0x20c     MAIN_MIN       RW      0           [15:0] Q1.15 minimum rho of the peak
-0x110 + 0x20c     SIDE_MAX       RW      0x8000      [15:0] Q1.15 maximum rho of the side lobe
-0x114 + 0x20c     CTX_STATUS     RO      0           [0] SWAP_PENDING, [1] JOB_ACTIVE,
-                                                     [2] JOB_PENDING, [15:8] GEN
-0x118 + 0x20c     CTX_OVERRUN    RO      0           [15:0] windows skipped by the context
-0x800 + 0x40c     STAT_PULSES    RO      0           pulses measured by the context
-0x804 + 0x40c     STAT_PASSED    RO      0           pulses passed
-0x808 + 0x40c     STAT_FAILED    RO      0           valid pulses failed
-0x80C + 0x40c     STAT_INVALID   RO      0           invalid pulses
-0x810 + 0x40c     STAT_EDGE      RO      0           pulses with the edge flag
-0x814 + 0x40c     STAT_RHO_SUM   RO      0           sum of RHO over valid pulses, bits 31:0
-0x818 + 0x40c     STAT_RHO_MIN   RO      0xFFFF      [15:0] smallest RHO of a valid pulse
-0x81C + 0x40c     STAT_RHO_MAX   RO      0           [15:0] largest RHO of a valid pulse
-0x820 + 0x40c     STAT_HIST_k    RO      0           k = 0 to 7, valid pulses whose peak lag
-                                                     lies in -32 + 8k to -25 + 8k
-================  =============  ======  ==========  ===========================================
+================  ==============  ======  ==========  ===========================================
+Offset            Name            Access  Reset       Fields
+================  ==============  ======  ==========  ===========================================
+0x000             SITE_CTRL       RW      0           [0] ENABLE, [1] RESET (write 1 to start a
+                                                      site reset, reads 1 until it completes)
+0x004             SITE_STATUS     RO      0           [0] IN_RESET, [1] HALTED, [2] ERROR
+0x008             IRQ_STATUS      W1C     0           [0] CPL, [1] ERR
+0x00C             IRQ_ENABLE      RW      0           [1:0] enables of IRQ_STATUS
+0x010             ERR_CAUSE       W1C     0           [0] DESC_FETCH, [1] CPL_WRITE, [2] TIMEOUT,
+                                                      [3] POISON, [4] BAD_DESC
+0x020             DQ_BASE_LO      RW      0           [31:5] descriptor ring base bits 31:5
+0x024             DQ_BASE_HI      RW      0           [7:0] base bits 39:32
+0x028             DQ_SIZE         RW      0           [15:0] entries
+0x02C             DQ_PROD         RW      0           [15:0] producer index, written by software
+0x030             DQ_CONS         RO      0           [15:0] consumer index
+0x040             CQ_BASE_LO      RW      0           [31:5] completion ring base bits 31:5
+0x044             CQ_BASE_HI      RW      0           [7:0] base bits 39:32
+0x048             CQ_SIZE         RW      0           [15:0] entries
+0x04C             CQ_PROD         RO      0           [15:0] producer index
+0x050             CQ_CONS         RW      0           [15:0] consumer index, written by software
+0x080             CAP_CTRL        RW      0           [0] ENABLE capture on the site's port
+0x084             CAP_THRESHOLD   RW      0x7FF_FFFF  [26:0] trigger threshold on E8
+0x088             CAP_HOLDOFF     RW      W           [15:0] trigger holdoff in samples
+0x08C             CAP_PRE         RW      W / 2       [6:0] pre-trigger samples
+0x090             CAP_TRIGGERS    RO      0           triggers seen
+0x094             CAP_DROP_NOSEG  RO      0           windows dropped for want of a segment
+0x098             CAP_DROP_DRAIN  RO      0           windows dropped for want of write cycles
+0x09C             CAP_COMMITTED   RO      0           windows committed
+0x100 + 0x20c     TMPL_BASE_LO    RW      0           [31:6] template base bits 31:6
+0x104 + 0x20c     TMPL_BASE_HI    RW      0           [7:0] template base bits 39:32
+0x108 + 0x20c     CTX_CFG         RW      0           [0] MODE (1 coarse-then-fine), [12:8] SPAN
+0x10C + 0x20c     MAIN_MIN        RW      0           [15:0] Q1.15 minimum rho of the peak
+0x110 + 0x20c     SIDE_MAX        RW      0x8000      [15:0] Q1.15 maximum rho of the side lobe
+0x114 + 0x20c     CTX_STATUS      RO      0           [0] SWAP_PENDING, [1] JOB_ACTIVE,
+                                                      [2] JOB_PENDING, [15:8] GEN
+0x118 + 0x20c     CTX_OVERRUN     RO      0           [15:0] windows skipped by the context
+0x800 + 0x40c     STAT_PULSES     RO      0           pulses measured by the context
+0x804 + 0x40c     STAT_PASSED     RO      0           pulses passed
+0x808 + 0x40c     STAT_FAILED     RO      0           valid pulses failed
+0x80C + 0x40c     STAT_INVALID    RO      0           invalid pulses
+0x810 + 0x40c     STAT_EDGE       RO      0           pulses with the edge flag
+0x814 + 0x40c     STAT_RHO_SUM    RO      0           sum of RHO over valid pulses, bits 31:0
+0x818 + 0x40c     STAT_RHO_MIN    RO      0xFFFF      [15:0] smallest RHO of a valid pulse
+0x81C + 0x40c     STAT_RHO_MAX    RO      0           [15:0] largest RHO of a valid pulse
+0x820 + 0x40c     STAT_HIST_k     RO      0           k = 0 to 7, valid pulses whose peak lag
+                                                      lies in -32 + 8k to -25 + 8k
+================  ==============  ======  ==========  ===========================================
 
 SITE_STATUS.ERROR is set while ERR_CAUSE is nonzero. TMPL_BASE_HI reads back
 the value written to it, but the base in use changes
@@ -500,10 +500,14 @@ Correlator cycles are shared among sites by deficit round robin. Each visit
 adds 8 x WEIGHT_s cycles of credit to site s, so weights that sum to 256 make a
 round of Q cycles. Every cycle a pulse of site s occupies the correlator is
 charged to s, including switch, turnaround, recompute and stall cycles. A site
-runs background pulses during its turn while its deficit is positive. Turns
-change only at pulse boundaries, and the overshoot is carried as negative
-deficit. The deficit of a site with no ready pulse is clamped to at most zero.
-Within a site real-time jobs go first, then contexts are served round robin.
+runs background pulses during its turn while its deficit, less the work it has
+dispatched and not yet been charged for, is positive. Turns change only at
+pulse boundaries, and the overshoot is carried as negative deficit. A visit
+never leaves more than one credit: a site whose deficit is still positive when
+it is visited again, for example because every other site is idle, gets
+exactly 8 x WEIGHT_s. The deficit of a site with no ready pulse and no pulse in
+the correlator is clamped to at most zero. Within a site real-time jobs go
+first, then contexts are served round robin.
 
 Over 10^6 cycles the share of a backlogged site is within 2 % of
 WEIGHT_s / sum of WEIGHT when the weights sum to at most 256 and every share is
@@ -519,10 +523,15 @@ admits up to 3 exhaustive or 11 coarse-then-fine pulses. Otherwise it runs as
 background work and its job record carries RT_OVERRUN.
 
 A real-time job preempts background work at the next lag-group boundary when
-its site's deficit is above -Q. The preempted pulse is suspended and later
+its site's deficit, less the work the site has dispatched and not yet been
+charged for, is above -Q. The preempted pulse is suspended and later
 resumes at the first lag group of the phase it was in (exhaustive) or at the
 start of its coarse pass (coarse-then-fine), and produces the result of an
-unpreempted run. A running real-time job is not preempted by another. A
+unpreempted run. A background pulse that has held a waiting real-time job for
+32 cycles without reaching a boundary, for example because it stalls on a
+fill, is abandoned instead. Its partial pulse is discarded and rerun later,
+and the cycles it has run stay charged to its own site. A running real-time
+job is not preempted by another. A
 real-time job holds the real-time turn only while it has a ready pulse, so
 while it waits for its next window another site's ready real-time job may run,
 and sites with real-time work take turns round robin.
@@ -535,7 +544,10 @@ discarded and rerun later, and it continues as background work with RT_OVERRUN.
 A real-time job that has occupied the correlator for Q cycles is demoted in the
 same way, even when nothing waits. Its occupancy counts the cycles in which its
 pulses occupy the correlator, switch, stall and recompute cycles included, and
-never the time spent waiting for windows. A job admitted as real-time with a
+never the time spent waiting for windows. A real-time job dispatches a further
+pulse only while its occupancy plus the nominal work of its pulses already
+dispatched stays below Q, so a job that runs at nominal speed leaves at most
+one pulse to finish when it is demoted. A job admitted as real-time with a
 resident template is never abandoned or demoted when at most one other site
 has real-time work.
 
@@ -560,7 +572,11 @@ A backlogged site s waits for the correlator no longer than
    T_wait(s) = sum over t != s of (8 x WEIGHT_t + W_EXH) + B x (2Q + W_EXH)
 
 where B is the number of other sites that may borrow through real-time
-preemption. The debt of a site stays within 2Q plus one pulse.
+preemption. The bound applies when 8 x WEIGHT_s is at least W_EXH, because a
+site with a smaller credit needs several visits to run one pulse. The debt of
+a site stays within 2Q plus one pulse while its pulses run at their nominal
+work. Stall and recompute cycles are charged as well and deepen the debt by
+their number.
 
 9. Template Cache
 =================
@@ -653,6 +669,7 @@ stages are counted in the following table.
 Step                                  Cycles
 ====================================  ======
 MAC pipeline to group token           4
+group token register                  1
 powers of the last group              5
 best lag of the phase                 1
 side-lobe maximum                     5
@@ -664,7 +681,7 @@ side-lobe quotient                    1
 verdict                               1
 statistics                            2
 pulse and job records to the ring     2
-total                                 44
+total                                 45
 ====================================  ======
 
 11. Errors, Aborts and Resets
@@ -711,8 +728,40 @@ SITE_STATUS.IN_RESET is also set during a site-error abort, with the same
 SLVERR rule. While IN_RESET is set, a write of SITE_CTRL ignores ENABLE, and
 RESET turns an abort into a site reset.
 
+A write of RESET while the site is halted starts a site reset. A site error
+that arrives while the site is in reset or halted sets its ERR_CAUSE bit and
+starts no further abort. Because the registers return to their reset values
+when a site reset completes, a bit set during the reset is cleared with them.
+IN_RESET falls in the cycle in which the registers change, so an access in the
+first cycle after IN_RESET reads the restored values. Each site runs its own
+sequence, and sites in reset or abort at the same time proceed independently.
+
 No other site loses a segment, a cache line, a claim, a record or more than
 one lag group of correlator time to a job abort, a site reset or a site error.
+
+11.4 Error Sources
+------------------
+
+Every error is reported against one site. Its scope, its ERR_CAUSE bit and its
+effect are given in the following table. A bit of ERR_CAUSE sets
+IRQ_STATUS.ERR in the same cycle.
+
+======================  ==========  ==========  ==========================================
+Event                   Scope       ERR_CAUSE   Effect
+======================  ==========  ==========  ==========================================
+descriptor read error   site        DESC_FETCH  site abort, then HALTED
+completion write error  site        CPL_WRITE   site abort, then HALTED
+watchdog expiry         job         TIMEOUT     job record with status TIMEOUT
+errored template fill   job         POISON      job record with status POISONED
+bad descriptor          descriptor  BAD_DESC    job record with status BAD_DESCRIPTOR
+window refused          device      none        counted in CAP_DROP_NOSEG
+claim FIFO full         device      none        counted in CTX_OVERRUN and the job's
+                                                OVERRUNS, WINDOW_SKIPPED set
+======================  ==========  ==========  ==========================================
+
+A device fault never stops the site and never sets ERR_CAUSE, because a device
+that floods its port is already held to its segment quota and to the claim
+FIFOs of its own contexts.
 
 12. Ordering of Meeting Requests
 ================================

@@ -23,6 +23,7 @@ saw_ctx    1          job table, window claims, records, watchdog
 saw_sched  1          deficit round robin, dispatch, real-time preemption
 saw_q      1          descriptor and completion rings on a 128-bit AXI4 master
 saw_regs   1          AXI4-Lite register file, global and per-site windows
+saw_fault  1          per-site error intake, abort and reset sequencers
 =========  =========  ==========================================================
 
 2. Handshake Conventions
@@ -95,10 +96,10 @@ applied first, then the release. A release of a segment in any state other
 than ``SEG_COMMITTED`` with a count above zero is an assertion failure.
 
 During a site flush, allocation for that site is refused, and every segment
-owned by the site is freed at one per cycle, whatever its count. saw_ctx
-raises ``i_site_flush`` only after the site's pulses have left the window
-loader and the datapath, and it drops its own claims for the site without
-releasing them.
+owned by the site is freed at one per cycle, whatever its count. saw_fault
+raises ``i_site_flush`` only after saw_ctx reports that the site's pulses have
+left the window loader and the datapath, and saw_ctx drops its own claims for
+the site without releasing them.
 
 3.3 Window Loader
 -----------------
@@ -122,23 +123,23 @@ saw_sched hands pulses to saw_xcor. The correlator reports, every cycle,
 which context occupies it, so that the scheduler can charge the owning site.
 The signals are listed in the following table.
 
-=====================  ===========  ======  ======================================
-Signal (saw_xcor side) Type         Dir     Meaning
-=====================  ===========  ======  ======================================
-i_disp_valid           logic        in      pulse offered
-o_disp_ready           logic        out     the next-pulse slot is free
-i_disp                 pulse_t      in      context, segment, mode, limits
-i_abandon_valid        logic        in      strobe, drop every pulse of a context
-i_abandon_ctx          ctx id       in      context to drop
-o_occ_valid            logic        out     correlator occupied this cycle
-o_occ_ctx              ctx id       out     context charged for this cycle
-o_start_valid          logic        out     strobe, first MAC cycle of a pulse
-o_start_ctx            ctx id       out     its context
-o_end_valid            logic        out     strobe, last MAC cycle of a pulse
-o_end_ctx              ctx id       out     its context
-o_boundary             logic        out     a lag-group boundary is this cycle
-o_slot_busy            [2:0]        out     running, next and suspended slots
-=====================  ===========  ======  ======================================
+=======================  ===========  ======  ======================================
+Signal (saw_xcor side)   Type         Dir     Meaning
+=======================  ===========  ======  ======================================
+i_disp_valid             logic        in      pulse offered
+o_disp_ready             logic        out     the next-pulse slot is free
+i_disp                   pulse_t      in      context, segment, mode, limits
+i_abandon_valid          logic        in      strobe, drop every pulse of a context
+i_abandon_ctx            ctx id       in      context to drop
+o_occ_valid              logic        out     correlator occupied this cycle
+o_occ_ctx                ctx id       out     context charged for this cycle
+o_start_valid            logic        out     strobe, first MAC cycle of a pulse
+o_start_ctx              ctx id       out     its context
+o_end_valid              logic        out     strobe, last MAC cycle of a pulse
+o_end_ctx                ctx id       out     its context
+o_boundary               logic        out     a lag-group boundary is this cycle
+o_slot_busy              [2:0]        out     running, next and suspended slots
+=======================  ===========  ======  ======================================
 
 A pulse with ``rt`` set preempts a running pulse that has ``rt`` clear at the
 next lag-group boundary, once its window and first phase are ready. The
@@ -203,6 +204,28 @@ background pulse in the next slot is evicted, abandoned and replayed, when a
 real-time pulse needs the slot. A blocking real-time job is abandoned when the
 waiting job has waited Q - 24 cycles with its pulse already in the correlator,
 or Q - 64 cycles when it is not yet dispatched.
+
+A running background pulse is rewound once a real-time job has waited behind it
+for 32 cycles (``HOLD_MAX``), because a pulse stalled on a fill reaches no
+lag-group boundary. An unstalled pulse reaches a boundary well within that
+limit. The count continues when the waiter changes, so a job that takes over
+after an abandon gets no fresh limit behind the same pulse. The 32 cycles, the
+abandon and the 16-cycle switch fit in the Q of the latency bound.
+
+saw_sched registers its selection one cycle before the pick, so
+``i_pick_ctx`` comes straight from a register, and ``o_sched_ready`` reaches
+``i_pick_valid`` through one multiplexer and a few gates instead of the
+round-robin searches. In the load cycle the registered pick is checked against
+the current ready flags, the real-time turn and the credit of the turn site. A
+pick that has gone stale is dropped, and the fresh selection loads one cycle
+later. A background pick still loads when a real-time job has become ready in
+the meantime, and that job then takes the next slot by eviction, so real-time
+flags that change every cycle cannot hold background work off. A context that becomes ready, or a waiter that takes the real-time turn
+after an abandon, is therefore picked no earlier than the next cycle. Both
+abandon thresholds keep their values, because that cycle fits in the Q - 64
+margin, which covers the abandon, the dispatch, the 9 cycles to the first MAC
+and the switch. A context whose ready flag drops without a pick while another
+context of its site stays ready delays its site by one cycle.
 
 3.5 Correlator to Reference Presenter and Cache
 -----------------------------------------------
@@ -275,10 +298,10 @@ same token without a staged begin restarts the suspended pulse of that slot.
 An abandon discards the staged pulse of the slot if there is one, otherwise
 its open pulse, and has no effect once the pulse's last group token has been
 taken. The coarse peak is suppressed only by an abandon that arrives within
-four cycles of the last coarse group token.
+five cycles of the last coarse group token.
 
-The result of a pulse leaves ``o_res_valid`` exactly 36 cycles after its last
-group token, and the coarse peak leaves ``o_lc_valid`` 6 cycles after the last
+The result of a pulse leaves ``o_res_valid`` exactly 37 cycles after its last
+group token, and the coarse peak leaves ``o_lc_valid`` 7 cycles after the last
 coarse group token.
 
 3.7 Normalizer to Job Table
@@ -321,7 +344,7 @@ the pulse is dispatched, so saw_q never has to refuse a record for want of
 ring space and a full ring never stalls the correlator.
 
 3.9 Template Cache Maintenance
------------------------------
+------------------------------
 
 saw_ctx issues maintenance operations to saw_tc, and saw_regs announces
 template swaps. The signals are listed in the following table.
@@ -350,3 +373,102 @@ unit reads only the fields it needs. The configuration types are
 ``ctx_cfg_t`` (per context) and ``cap_cfg_t`` (per port), plus the global
 enable, weights, reserves, quotas, site enables and site reset requests, and
 the free-running cycle counter ``o_cycle``.
+
+3.11 Site Containment
+---------------------
+
+saw_fault holds one sequencer per site and is the only unit that decides when
+a site is aborted, flushed, restored or halted. The other units carry out the
+actions and report when they are quiet. The signals are listed in the
+following table (arrays are indexed by site).
+
+========================  ===========  ======  ==========================================
+Signal (saw_fault side)   Type         Dir     Meaning
+========================  ===========  ======  ==========================================
+i_reset_req[s]            logic        in      strobe, SITE_CTRL.RESET written
+i_restart_req[s]          logic        in      strobe, ENABLE written to 1 outside a reset
+i_err_timeout[s]          logic        in      strobe, a job of s timed out
+i_err_poison[s]           logic        in      strobe, a job of s was poisoned
+i_err_bad_desc[s]         logic        in      strobe, a bad descriptor of s
+i_ring_err_valid          logic        in      strobe, ring error from saw_q
+i_ring_err_site           site id      in      its site
+i_ring_err_code           [1:0]        in      bit 0 descriptor read, bit 1 completion write
+i_seg_refused[p]          logic        in      strobe, an allocation of port p refused
+i_claim_overrun[s]        logic        in      strobe, a claim FIFO of s was full
+i_ctx_quiet[s]            logic        in      every context of s is down and drained
+i_seg_flushed[s]          logic        in      s holds no segment
+i_tc_clean[s]             logic        in      no line or miss bit of s
+i_q_quiet[s]              logic        in      no ring transfer of s outstanding
+o_site_abort[s]           logic        out     IN_RESET, level
+o_site_down[s]            logic        out     s is not running (abort or halted)
+o_site_keep[s]            logic        out     the abort keeps the registers
+o_seg_flush[s]            logic        out     level to saw_seg ``i_site_flush``
+o_tc_inval_req[s]         logic        out     request a site invalidate from saw_ctx
+i_tc_inval_grant[s]       logic        in      the invalidate was loaded
+i_tc_inval_done[s]        logic        in      the invalidate was taken by saw_tc
+o_stat_clear[s]           logic        out     level to saw_stat, reset without keep
+o_halted[s]               logic        out     SITE_STATUS.HALTED
+o_halt[s]                 logic        out     strobe, clear ENABLE (unregistered)
+o_restore[s]              logic        out     strobe, restore the site registers
+                                               (unregistered)
+o_err_set[s]              [4:0]        out     ERR_CAUSE set strobes
+========================  ===========  ======  ==========================================
+
+The states of a sequencer are listed in the following table.
+
+======  ==========================================================================
+State   Action and exit
+======  ==========================================================================
+RUN     normal operation, a reset request or a ring error moves to ABORT
+ABORT   jobs dropped without records, capture held, results discarded, moves to
+        FLUSH once saw_ctx reports the site drained
+FLUSH   segments freed, site invalidate issued, ring transfers completed without
+        effect, moves to CLEAN once every quiet report is seen
+CLEAN   every quiet report seen again, moves to RUN with a restore (site reset)
+        or to HALTED (site error), and back to FLUSH if a report drops
+HALTED  site down and flushed, ENABLE written to 1 moves to RUN, RESET to ABORT
+======  ==========================================================================
+
+The quiet reports are registered, and each wait in ABORT and FLUSH begins
+with four cycles in which no report is trusted. The timing of each state is
+given in the following table, where cycle 0 is the first cycle in the state.
+
+======  ==========================================  ==========================================
+State   Entered                                     Left at the end of
+======  ==========================================  ==========================================
+ABORT   at the edge that takes a reset request in   the first cycle from 4 on that follows a
+        RUN or HALTED, or at the edge after         cycle with ``i_ctx_quiet`` set, so ABORT
+        ERR_CAUSE is set by a ring error in RUN     lasts at least five cycles
+FLUSH   from ABORT, ``o_tc_inval_req`` is raised    the first cycle from 4 on, counted again
+        in cycle 0                                  from the cycle after ``i_tc_inval_done``,
+                                                    with the invalidate taken and every quiet
+                                                    report set in the cycle before
+CLEAN   from FLUSH                                  the first cycle without a reset request
+                                                    that follows a cycle with every quiet
+                                                    report set
+HALTED  from CLEAN                                  the cycle of a RESET or ENABLE write
+======  ==========================================  ==========================================
+
+A report from before the action can therefore never end a wait, provided that
+saw_tc shows a site invalidate in ``o_site_clean`` within three cycles of
+taking it, and that saw_ctx stops reporting a site drained within two cycles
+of the site coming back up. The error
+causes are registered once, so ERR_CAUSE is set two cycles after the strobe of
+the reporting unit, and a ring error starts the abort one cycle after that.
+``o_halt`` and ``o_restore`` are decided in CLEAN from the current reset
+request, which suppresses them for one cycle, so the registers change in the
+same cycle IN_RESET falls. The path is left unregistered because it is
+short. From the SITE_CTRL write decode in saw_regs through saw_fault to the
+site registers it takes about 1.7 ns at the slow corner after synthesis
+(0.95 ns to ``o_reset_req`` from the port budget of its inputs, 0.17 ns in
+saw_fault and at most 0.53 ns to the registers). The unit budgets of the
+constraint file do not cover it, so it is checked by hand when either unit
+changes. A site reset with pulses in the datapath takes
+about 100 cycles, set by the 72-cycle drain of saw_ctx (97 cycles in
+``make test-top-default-site_reset``).
+
+Device faults (a refused allocation, a full claim FIFO) are taken only to
+check that they never move a sequencer. Every action on a site follows from
+that site's own state, and saw_fault, saw_seg, saw_tc, saw_q and saw_ctx each
+assert that an abort of one site never frees, invalidates, completes or drops
+anything of another.

@@ -43,7 +43,7 @@ Part                         Content
 ``encode_*()``               descriptor, pulse record and job record words
 ``ContextStats``             STAT register values of a context
 ``SelfishLru``               trace model of the template cache replacement
-``rt_admitted()`` and others admission, L_RT, T_wait, credit and share
+``rt_admitted()``, others    admission, L_RT, T_wait, credit and share
 ===========================  ====================================================
 
 ``SelfishLru(ways=8, sets=128, selfish=True)`` takes accesses as
@@ -103,49 +103,188 @@ The top-level tests are listed in the following table. Each runs in the
 default build unless its name carries another build, and each is a make
 target of ``dv/top/top.mk`` named build/test.
 
-==================  ============================  ==================================  ==================
-Test                Stimulus                      Checks                              Target
-==================  ============================  ==================================  ==================
-one_port            port 0, seven pulses, four    every record field, job records,    end to end
-                    contexts in both modes, an    RT and RT_OVERRUN, interrupts,
-                    admitted and a refused        capture counters, idle state
-                    real-time job, a job without
-                    pulse records
-stats               as one_port                   the statistics registers of every   statistics
-                                                  context
-four_ports          every port, six pulses each,  every record field, ring wraps      end to end
-                    TVALID gaps, memory           under backpressure
-                    backpressure and interleaving
-zero                a threshold of zero on a      invalid results with zero fields,   corner case
-                    zero stream, zero template    skipped zero phases
-                    phases
-edge                pulses tuned to peak at -32   EDGE set and PASS clear at the      corner case
-                    and +31 in both modes         edges, clear one lag inside
-errors              bad descriptors, SLVERR and   BAD_DESCRIPTOR, POISONED and        containment
-                    DECERR fills, a watchdog      TIMEOUT records, ERR_CAUSE, FAULT,
-                    with no pulses                other sites unchanged
-reset               global reset in mid-traffic,  quiet outputs in reset, the write,  reset rules
-                    then a write, a read and a    read and beat in the first cycle
-                    beat in the first cycle       served normally, samples counted
-                                                  from the end of the reset
-site_reset          site 1 reset while its        no record of its aborted jobs,      containment
-                    pulses queue, then new jobs   registers and statistics at reset,
-                                                  other sites exact
-registers           register accesses only        reset values, field widths,         register map
-                                                  SLVERR cases, template base halves
-throughput          four ports at 2,400 cycles    no dropped window, bounded job      throughput
-                    per pulse, then a 1,800-cycle latency, correlator busy at least
-                    burst, warm cache             85 % over the burst
-accuracy            2,000 pulses at 10 to 40 dB,  exact records, then rho within      accuracy
-                    random delay, phase and       2^-12 of float64 and lag and
-                    amplitude                     phase equal
-==================  ============================  ==================================  ==================
+====================  ============================  ==================================  ==================
+Test                  Stimulus                      Checks                              Target
+====================  ============================  ==================================  ==================
+one_port              port 0, seven pulses, four    every record field, job records,    end to end
+                      contexts in both modes, an    RT and RT_OVERRUN, interrupts,
+                      admitted and a refused        capture counters, idle state
+                      real-time job, a job without
+                      pulse records
+stats                 as one_port                   the statistics registers of every   statistics
+                                                    context
+four_ports            every port, six pulses each,  every record field, ring wraps      end to end
+                      TVALID gaps, memory           under backpressure
+                      backpressure, interleaving
+zero                  a threshold of zero on a      invalid results with zero fields,   corner case
+                      zero stream, zero template    skipped zero phases
+                      phases
+edge                  pulses tuned to peak at -32   EDGE set and PASS clear at the      corner case
+                      and +31 in both modes         edges, clear one lag inside
+errors                bad descriptors, SLVERR and   BAD_DESCRIPTOR, POISONED and        containment
+                      DECERR fills, a watchdog      TIMEOUT records, ERR_CAUSE, FAULT,
+                      with no pulses                other sites unchanged
+reset                 global reset in mid-traffic,  quiet outputs in reset, the write,  reset rules
+                      then a write, a read and a    read and beat in the first cycle
+                      beat in the first cycle       served normally, samples counted
+                                                    from the end of the reset
+site_reset            site 1 reset while its        no record of its aborted jobs,      containment
+                      pulses queue, then new jobs   registers and statistics at reset,
+                                                    other sites exact
+registers             register accesses only        reset values, field widths,         register map
+                                                    SLVERR cases, template base halves
+throughput            four ports at 2,400 cycles    no dropped window, bounded job      throughput
+                      per pulse, then a burst at    latency, correlator busy at least
+                      1,800 cycles, warm cache      85 % over the burst
+accuracy              2,000 pulses at 10 to 40 dB,  exact records, then rho within      accuracy
+                      random delay, phase and       2^-12 of float64 and lag and
+                      amplitude                     phase equal
+isolation             ports 0 to 2 each with a      every record, every real-time job   isolation
+                      400-pulse background job and  within N x W_pulse + 2,048 + 64,
+                      40 real-time jobs of 1 to 3   no window dropped or skipped on
+                      pulses in bursts, port 3      ports 0 to 2, port 3 within its
+                      flooding every holdoff with   quota and the other reserves
+                      two background jobs
+fair3_equal           ports 0 to 2 backlogged on    shares of sites 0 to 2 within 2 %   fairness
+                      four contexts each, port 3    of their weights, every record
+                      flooding without jobs, equal
+                      weights
+fair3_skewed          as fair3_equal, weights 48,   as fair3_equal                      fairness
+                      72 and 128 (8 on port 3)
+fair4_equal           as fair3_equal, port 3        shares of all four sites within     fairness
+                      backlogged by two flooding    2 % of their weights, every
+                      jobs                          record
+fair4_skewed          as fair4_equal, weights 112,  as fair4_equal                      fairness
+                      48, 48 and 48
+rt_sites              real-time bursts on two,      L_RT with k of 1, 2 and 3, no       real-time bounds
+                      three and four sites at       abandoned job while k is 1,
+                      once, a background job on     every record
+                      each
+preempt_fill          a background pulse on slow    its result exact after the          corner case
+                      fills preempted by a          preemption, each template line
+                      real-time job                 filled once as the model predicts
+preempt_share,        preemption with a shared      as preempt_fill, no duplicate       corner case
+preempt_repeat,       template, three preemptions   fill
+preempt_next          of one pulse, a cold next
+                      pulse
+swap_job              TMPL_BASE written during a    every record from the template of   corner case
+                      multi-pulse job and during a  its GEN, SWAP_PENDING and the
+                      touch, old buffer rewritten,  SLVERR of a second write
+                      swap back
+swap_prefetch,        writes swept across the       no record mixes two templates       corner case
+swap_rt_prefetch      prefetch of the next pulse
+cold_neighbour        four cold contexts of other   real-time latency within L_RT,      corner case
+                      sites fill every miss         no RT_OVERRUN
+                      register
+cold_single_slow      one cold neighbour context    as cold_neighbour                   corner case
+                      with fills of 400 cycles
+cold_neighbour_slow   as cold_neighbour with fills  as cold_neighbour                   corner case
+                      of 1,500 cycles
+rt_evict              another site's swap evicts    latency within L_RT, 64 lines       corner case
+                      a real-time template before   refilled
+                      acceptance
+rt_admit              N at the admission limit and  RT and RT_OVERRUN, job unchanged    admission
+                      N + 1 in both modes, a mode   by later register writes
+                      change after acceptance
+cap_faults            claim FIFO overrun, quota     OVERRUNS, WINDOW_SKIPPED,           containment
+                      refusal, two flooding ports   CTX_OVERRUN, CAP_DROP_NOSEG and
+                                                    CAP_DROP_DRAIN, other sites lose
+                                                    no window
+ring_full             a completion ring left full   only that site is delayed           containment
+                      for 12,000 cycles
+site_lines            site reset while the site     SEG_USED 0, registers at reset,     containment
+                      owns lines, segments and a    its lines refetched once, late
+                      fill in flight                fill dropped, other sites exact
+site_pair,            two sites reset back to       as site_lines                       containment
+site_enable           back, a reset while CTRL is
+                      toggled
+site_abort            a poisoned fill and a         POISONED and TIMEOUT records,       containment
+                      watchdog expiry on one site   other contexts and sites go on,
+                                                    others lose at most one lag group
+site_desc_error,      descriptor read and           the site halts and restarts on      containment
+site_cpl_error        completion write errors       ENABLE, registers kept, others
+                                                    exact
+site_capture          site reset with capture       TREADY low in reset, counters       containment
+                      running                       cleared, first beat after it
+====================  ============================  ==================================  ==================
 
-The CI set runs every test above in the default build and one_port and
-accuracy in the small build. In the default build the accuracy pulses run as
-eight parts of 252 pulses (accuracy1 to accuracy8, 2,016 pulses in all) so
-that they use eight cores. The single 2,000-pulse run and the large build run
-outside CI (``make -f dv/top/top.mk extra``).
+4.1 Builds
+----------
+
+The CI set runs every test above in the default build and the tests of the
+following table in the other builds, whose parameters are set by their file
+lists. A test of several ports uses every port of its build, and site_reset
+needs three sites, so the small build runs neither.
+
+=======  =====  ========  ======  ======  =====================================
+Build    Ports  Contexts  Window  Phases  CI tests
+=======  =====  ========  ======  ======  =====================================
+small    1      4         32      4       one_port, accuracy
+mid      2      8         96      8       one_port, four_ports, accuracy
+default  4      16        64      16      every test of the table above
+large    8      32        128     16      one_port, four_ports, site_reset,
+                                          accuracy
+=======  =====  ========  ======  ======  =====================================
+
+The accuracy pulses of the mid, default and large builds run as parallel
+parts with their own seeds, so that a part takes about as long as the other
+runs. The parts and pulse counts are listed in the following table. The target
+build/accuracy_total then fails unless every part has passed and together they
+checked at least 2,000 pulses.
+
+=======  =====  ===============  ======
+Build    Parts  Pulses per part  Pulses
+=======  =====  ===============  ======
+small    1      2,000            2,000
+mid      8      250              2,000
+default  8      252              2,016
+large    16     128              2,048
+=======  =====  ===============  ======
+
+The single 2,000-pulse run of the mid, default and large builds gives the same
+check in one process and runs outside CI (``make -f dv/top/top.mk extra``).
+
+4.2 Isolation and Fairness
+--------------------------
+
+The flooding port replays one holdoff period of garbage without end, so it
+triggers a window every W samples and all of its windows hold the same
+samples. Which of them its full claim FIFOs take depends on timing, so its
+pulse records are compared with the model's record of that one window with
+the sequence number and the timestamp bits above bit 5 masked. The records of
+the other sites are compared as in the other tests. The testbench samples
+SEG_USED and SEG_FREE every 2,000 cycles and fails when the flooding site
+holds more than its quota or the free segments fall below the unused reserves
+of the other sites, allowing two segments per site for the reads in flight.
+
+In the isolation run each backlogged site receives bursts of one to three
+windows, each claimed by a background and a real-time context. The bursts of
+the three sites are staggered by a third of their period, so that a
+real-time job normally meets at most one other, and they arrive about 3 %
+slower than a quarter of the correlator serves them. A site may fall up to 2Q
+and one pulse behind its share after real-time work, and a faster supply
+would turn that debt into claim FIFO overruns.
+
+Shares are measured from the completion rings, whose record writes the
+testbench logs with the cycle of their write response. The span starts at the
+first pulse record of the lowest-weight backlogged site after a warm-up and
+ends at that site's first pulse record at least the span length later, so its
+own count holds no partial pulse. The share of a site is its pulse count in
+the span times W_pulse, divided by the sum of that product over the backlogged
+sites, and it must lie within 2 % of WEIGHT_s divided by the sum of their
+weights. A site with no jobs is not backlogged, so the flooding port of the
+fair3 runs does not count. Each context receives six windows at once and then
+windows about 1.5 % faster than its share serves them, so that its claim FIFO
+neither empties nor overflows, and a skipped window fails the record check.
+
+The flooding port slows the model to about 4,000 cycles per second of CPU
+time, so a span of 10^6 cycles does not fit a CI run. The CI runs measure over
+250,000 cycles after a warm-up of 25,000 cycles. Over that span one credit and
+one pulse stay below 2 % of a share only for weights of 48 or more, so the
+skewed CI runs keep to those. The runs named with the suffix _long measure
+over 10^6 cycles after a warm-up of 100,000 cycles, with the skewed weights
+16, 72 and 160 (fair3) and 128, 80, 40 and 8 (fair4) at the edge of the stated
+range, and belong to the extra set.
 
 5. Stimulus
 ===========
@@ -188,12 +327,18 @@ site reset in mid-traffic                            site_reset       covered
 read data out of order and interleaved across IDs    four_ports       covered
 TVALID gaps on the capture streams                   four_ports       covered
 template and ring bases above 4 GiB                  one_port         covered
-template swap while a pulse uses the old template    none             not covered
-preemption in the middle of a fill                   none             not covered
-window FIFO overrun (WINDOW_SKIPPED)                 none             not covered
-segment refused (CAP_DROP_NOSEG) and drain drop      none             not covered
-descriptor fetch and completion write errors         none             not covered
-isolation and fairness over 10^6 cycles              none             not covered
+template swap while a pulse uses the old template    swap_job         covered
+template swap during a prefetch                      swap_prefetch    covered
+preemption in the middle of a fill                   preempt_fill     covered
+window FIFO overrun (WINDOW_SKIPPED)                 cap_faults       covered
+segment refused (CAP_DROP_NOSEG) and drain drop      cap_faults       covered
+descriptor fetch and completion write errors         site_cpl_error   covered
+site reset with lines, segments and a fill           site_lines       covered
+two site resets at once                              site_pair        covered
+real-time jobs on two to four sites                  rt_sites         covered
+isolation with a flooding port                       isolation        covered
+fairness over 10^6 cycles (outside CI)               fair*_long       covered
+real-time job behind a pulse stalled on slow fills   cold_*_slow      failing
 ===================================================  ===============  ===========
 
 7. Running
@@ -207,19 +352,27 @@ Command                                         Runs
 ``python3 dv/model/saw_model.py --selftest``    model self-test
 ``make test-top``                               the CI set, in parallel
 ``make -f dv/top/top.mk default/accuracy``      one test
-``make -f dv/top/top.mk extra``                 the large-build runs
+``make -f dv/top/top.mk extra``                 the single 2,000-pulse runs
+``make -f dv/top/top.mk large/accuracy_total``  the total of the parts already run
 ==============================================  ==========================================
 
 Each run leaves its scenario, ``run.log`` and ``records.txt`` in
 ``build/top/<build>/<test>/``.
 
+``make ci`` runs every step as its own make target, one step per core by
+default (``CI_JOBS``). The longest steps start first: the mutants, then the
+isolation and fairness runs, the other top-level runs of the large, default,
+mid and small builds, then the unit benches, lint and elaboration. A top-level run waits only for the model of its
+own build. The Verilator runtime is compiled once into ``build/runtime`` and
+linked into every model and bench.
+
 8. Results
 ==========
 
 The results below were measured on the integrated design with
-``make -f dv/top/top.mk`` on eight cores. The whole CI set took 7 minutes,
-of which about 4 minutes build the default and small models. The model
-self-test passes. The outcome of each run is given in the following table.
+``make -f dv/top/top.mk`` on eight cores, and section 8.1 gives the time
+of the CI set. The model self-test passes. The outcome of each run is given in
+the following table.
 
 ==================  =======  ===================================================
 Run                 Result   Measured
@@ -237,10 +390,50 @@ default/throughput  pass     busy 99.9 % over the burst, target-rate jobs
                              94,171 cycles against a limit of 98,400, no drop
 default/accuracy*   pass     2,016 pulses, worst error 3.05e-5 (2^-15.0), lag
                              and phase exact
-small/one_port      pass     80 checks
+small/one_port      pass     83 checks, the seven-pulse real-time job admitted
 small/accuracy      pass     2,000 pulses, worst error 3.05e-5 (2^-15.0)
+mid/one_port        pass     82 checks, the six-pulse real-time job refused
+mid/four_ports      pass     114 checks
+mid/accuracy*       pass     2,000 pulses, worst error 3.05e-5 (2^-15.0), lag
+                             and phase exact
+large/one_port      pass     78 checks, the two-pulse real-time job refused
+large/four_ports    pass     432 checks
+large/site_reset    pass     157 checks
+large/accuracy*     pass     2,048 pulses, worst error 3.05e-5 (2^-15.0), lag
+                             and phase exact
 ==================  =======  ===================================================
 
-The accuracy parts take about 90 seconds each under full load, and the single
-2,000-pulse run of the default build takes about 5 minutes alone. The large
-build was not run.
+The mid and large rows were measured run by run (``make -f dv/top/top.mk
+build/test``), and the accuracy figures of the parted builds come from
+build/accuracy_total.
+
+8.1 CI Time
+-----------
+
+The CPU time of each group of CI steps is listed in the following table. It
+was measured step by step on a clean copy of the design, on an eight-core
+machine shared with other work, so that wall times were up to ten times longer
+than the CPU times.
+
+==================================  =====  ========  ===========================
+Group                               Steps  CPU time  Longest step
+==================================  =====  ========  ===========================
+Verilator runtime                   1      17 s      17 s
+top-level models                    4      560 s     large, 210 s
+top-level runs, large               20     790 s     four_ports, 114 s
+top-level runs, default             19     310 s     throughput, 34 s
+top-level runs, mid                 11     140 s     each accuracy part, 17 s
+top-level runs, small               2      33 s      accuracy, 30 s
+unit benches                        23     920 s     xnorm and ctx, 70 s
+mutants, estimated                  1      1,000 s   28 rows, four at a time
+lint and elab                       2      110 s     elab, 80 s
+==================================  =====  ========  ===========================
+
+The total is about 3,900 s, so the CI set needs at least 8 minutes on eight
+cores and 16 minutes on four. The isolation, corner-case and site runs of the
+CI set are not included. The mutant figure is estimated from the unit bench
+times and from four saw_tc rows, which took 21 s each with the compiler cache
+against 48 s without it. Sharing the runtime saves about 13 s per model and
+bench, and the cache about half of each mutant build. Every accuracy pulse
+count of section 4.1 fits in CI. The accuracy stimulus already keeps the
+correlator about 85 % busy, so it was not packed tighter.
