@@ -128,7 +128,7 @@ test-top:
 top-models:
 	@$(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(BUILD) models
 
-top-model-%:
+$(addprefix top-model-,$(BUILDS)): top-model-%:
 	@$(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(BUILD) model-$*
 
 test-top-%:
