@@ -322,11 +322,19 @@ failing case from a proof or a test.
        stalled pulse reached no lag-group boundary, so the real-time job
        waited for the whole pulse (7,373 cycles against 3,648).
      - high
-     - Open. Listed in the README.
-     - ``make test-top-default-cold_single_slow`` (fails).
+     - A background pulse that has held a waiting real-time job for 32 cycles
+       without reaching a boundary is abandoned and replayed, and its cycles
+       stay charged to its own site.
+     - ``make test-top-default-cold_single_slow`` (1,877 cycles) and
+       ``make test-unit-sched`` (first MAC 52 cycles after ready behind a
+       600-cycle stall).
    * - P14
-     - Slow template fills of other sites' pulses counted against a resident
-       real-time job, which was demoted with RT_OVERRUN.
+     - With 1,500-cycle fills on other sites, the second pulse of a resident
+       real-time job was switched into a slot whose read stream still held
+       the template misses of the pulse abandoned there. It waited about
+       2,500 cycles without a MAC, these cycles counted as its occupancy, and
+       the job was demoted with RT_OVERRUN.
      - high
-     - Open. Listed in the README.
+     - Open. An abandon must cancel the queued template reads of its slot in
+       saw_frac and saw_tc. Listed in the README.
      - ``make test-top-default-cold_neighbour_slow`` (fails).

@@ -132,12 +132,16 @@ must kill the mutant or the module on which eqy proves it equivalent.
 
 The shares follow the candidate line counts of the units when the first rows
 were drawn. saw_tc has 6 rows, saw_ctx 4, saw_norm 3, saw_cap, saw_xcor,
-saw_frac, saw_sched, saw_q and saw_regs 2 each, and saw_seg 1, which makes 26
-rows, 13 of them in control logic. The remaining 4 rows are kept for saw_stat
-and saw_fault, 2 each, and are drawn when their unit tests first pass. Row M01
-left the table because its line was removed from saw_seg, and M17 replaces it.
+saw_frac, saw_sched, saw_q, saw_regs, saw_stat and saw_fault 2 each, and
+saw_seg 1, which makes 30 rows, 15 of them in control logic. The rows of
+saw_stat and saw_fault were drawn and committed when their unit tests first
+passed, before their first run. Row M01 left the table because its line was
+removed from saw_seg, and M17 replaces it. After saw_seg was pipelined, the old
+text of M17 stood on three lines, and the row was set by hand to the one that
+carries the original update of the free-list read pointer.
 
-The last full run gave the results of the following table.
+The last full run, the ``mutants`` step of ``make ci``, gave the results of
+the following table.
 
 ==========  ====  ======  ======  ======  ========
 Unit        Rows  Killed  Proven  Waived  Survived
@@ -152,11 +156,13 @@ saw_ctx     4     4       0       0       0
 saw_sched   2     2       0       0       0
 saw_q       2     2       0       0       0
 saw_regs    2     2       0       0       0
-total       26    24      1       1       0
+saw_stat    2     2       0       0       0
+saw_fault   2     2       0       0       0
+total       30    28      1       1       0
 ==========  ====  ======  ======  ======  ========
 
 Every mutant built. The run printed
-``mutants: 24 killed, 0 survived, 0 not built, 1 proven equivalent, 1 waived``.
+``mutants: 28 killed, 0 survived, 0 not built, 1 proven equivalent, 1 waived``.
 The check that fails first for each killed row is listed in the following
 table.
 
@@ -189,10 +195,15 @@ M24   tb_q: no completion credit for a site in reset
 M25   tb_q: DQ_CONS is not 0 after a site reset
 M26   tb_regs: a completion ring base differs from the written value
 M27   tb_regs: the BUILD register differs from the build parameters
+M28   saw_stat assertion a_res_payload
+M29   saw_stat assertion a_outcomes
+M30   tb_fault: a flush or invalidate request in RUN
+M31   tb_fault: the invalidate request is not raised in the cycle the
+      documented abort timing gives
 ====  =====================================================================
 
-The first run left M02, M07, M14, M16 and M21 alive, and each was closed as
-follows.
+The first runs left M02, M07, M14, M16, M21 and M31 alive, and each was
+closed as follows.
 
 * M07 delays the eviction of a background pulse from the next slot by one
   cycle when a real-time job becomes ready in the cycle after that pulse was
@@ -205,9 +216,14 @@ follows.
 * M21 treats bit 0 of the WATCHDOG field as reserved. The job table test now
   sets every descriptor bit alone on a good descriptor, except the upper
   pulse-count bits, and expects BAD_DESCRIPTOR exactly for the reserved bits.
+* M31 only delays the abort that a site reset starts from HALTED by one
+  cycle, and the first fault bench did not check the abort timing. The bench
+  now checks the cycle of the first FLUSH cycle on every entry into ABORT
+  against the state timing of the microarchitecture document, section 3.11.
 * M02 is proven equivalent and M16 is waived (section 4).
 
-A full run with 4 mutants at a time took 2,210 processor-seconds, which is
-about 9 minutes on 4 cores. Nearly all of it is the C++ compilation of the 25
-mutant builds and the 9 unchanged builds, and the M02 proof takes about one
-minute of it.
+In ``make ci`` on eight cores, with 4 mutants at a time and a compiler cache,
+the mutants step took 344 seconds. Nearly all of it is the C++ compilation of
+the 29 mutant builds and the 11 unchanged builds, and the M02 proof takes
+about one minute of it. Without the compiler cache an earlier run of 26 rows
+took 2,210 processor-seconds.

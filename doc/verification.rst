@@ -306,40 +306,41 @@ The cover points are reached by construction of the tests in the following
 table. No covergroup collects them yet, so a point counts as covered only when
 every check that depends on it passes.
 
-===================================================  ===============  ===========
-Cover point                                          Test             Status
-===================================================  ===============  ===========
-every phase and many lags as the peak                accuracy         covered
-coarse-fine fine group clamped at -32 and +16        edge             covered
-peak at -32 and +31 in both modes                    edge             covered
-all-zero window, all-zero template                   zero             covered
-Er of phase 0 zero in coarse-fine mode               zero             covered
-window starting at a negative sample index           reset            covered
-completion ring wrap with phase bit flip             one_port         covered
-descriptor intake stalled by a full context          throughput       covered
-real-time job admitted and refused                   one_port         covered
-job without pulse records                            one_port         covered
-bad descriptor of each kind                          errors           covered
-fill answered SLVERR and DECERR                      errors           covered
-watchdog expiry                                      errors           covered
-global reset in mid-traffic, first-cycle access      reset            covered
-site reset in mid-traffic                            site_reset       covered
-read data out of order and interleaved across IDs    four_ports       covered
-TVALID gaps on the capture streams                   four_ports       covered
-template and ring bases above 4 GiB                  one_port         covered
-template swap while a pulse uses the old template    swap_job         covered
-template swap during a prefetch                      swap_prefetch    covered
-preemption in the middle of a fill                   preempt_fill     covered
-window FIFO overrun (WINDOW_SKIPPED)                 cap_faults       covered
-segment refused (CAP_DROP_NOSEG) and drain drop      cap_faults       covered
-descriptor fetch and completion write errors         site_cpl_error   covered
-site reset with lines, segments and a fill           site_lines       covered
-two site resets at once                              site_pair        covered
-real-time jobs on two to four sites                  rt_sites         covered
-isolation with a flooding port                       isolation        covered
-fairness over 10^6 cycles (outside CI)               fair*_long       covered
-real-time job behind a pulse stalled on slow fills   cold_*_slow      failing
-===================================================  ===============  ===========
+===================================================  ===================  =======
+Cover point                                          Test                 Status
+===================================================  ===================  =======
+every phase and many lags as the peak                accuracy             covered
+coarse-fine fine group clamped at -32 and +16        edge                 covered
+peak at -32 and +31 in both modes                    edge                 covered
+all-zero window, all-zero template                   zero                 covered
+Er of phase 0 zero in coarse-fine mode               zero                 covered
+window starting at a negative sample index           reset                covered
+completion ring wrap with phase bit flip             one_port             covered
+descriptor intake stalled by a full context          throughput           covered
+real-time job admitted and refused                   one_port             covered
+job without pulse records                            one_port             covered
+bad descriptor of each kind                          errors               covered
+fill answered SLVERR and DECERR                      errors               covered
+watchdog expiry                                      errors               covered
+global reset in mid-traffic, first-cycle access      reset                covered
+site reset in mid-traffic                            site_reset           covered
+read data out of order and interleaved across IDs    four_ports           covered
+TVALID gaps on the capture streams                   four_ports           covered
+template and ring bases above 4 GiB                  one_port             covered
+template swap while a pulse uses the old template    swap_job             covered
+template swap during a prefetch                      swap_prefetch        covered
+preemption in the middle of a fill                   preempt_fill         covered
+window FIFO overrun (WINDOW_SKIPPED)                 cap_faults           covered
+segment refused (CAP_DROP_NOSEG) and drain drop      cap_faults           covered
+descriptor fetch and completion write errors         site_cpl_error       covered
+site reset with lines, segments and a fill           site_lines           covered
+two site resets at once                              site_pair            covered
+real-time jobs on two to four sites                  rt_sites             covered
+isolation with a flooding port                       isolation            covered
+fairness over 10^6 cycles (outside CI)               fair*_long           covered
+real-time job behind a pulse stalled on slow fills   cold_single_slow     covered
+real-time pulse behind an abandoned slot's misses    cold_neighbour_slow  failing
+===================================================  ===================  =======
 
 7. Running
 ==========

@@ -55,6 +55,13 @@ module saw_sched
   localparam int unsigned LEAD_SHORT = (QUANTUM > 128) ? SWITCH_MAX + 8 : QUANTUM / 4;
   localparam int unsigned LEAD_LONG = (QUANTUM > 128) ? 64 : QUANTUM / 2;
 
+  // Cycles a background pulse may hold the correlator in front of a waiting
+  // real-time pulse before it is abandoned and replayed. A pulse that is not
+  // stalled reaches a lag-group boundary well within this, so only a pulse
+  // held up by its fills is abandoned.
+  localparam int unsigned HOLD_MAX = (QUANTUM > 128) ? 32 : QUANTUM / 4;
+  localparam int unsigned HOLD_W = $clog2(HOLD_MAX + 1);
+
   localparam logic signed [DEFICIT_W-1:0] DEFICIT_MIN = {1'b1, {(DEFICIT_W - 1) {1'b0}}};
   localparam logic signed [DEFICIT_W-1:0] BORROW_LIMIT = -DEFICIT_W'(QUANTUM);
 
@@ -413,8 +420,45 @@ module saw_sched
     end
   end
 
-  assign o_rewind_valid = trigger || evict;
-  assign o_rewind_ctx   = trigger ? blocker : next_ctx_r;
+  // ---------------------------------------------------------------------------
+  // Stalled background pulse
+  // ---------------------------------------------------------------------------
+  // A background pulse stalled on its fills reaches no preemption point, so a
+  // real-time pulse waiting behind it is held for the whole fill. Once it has
+  // waited HOLD_MAX cycles the background context is rewound. The count runs
+  // on while the waiting job changes, so a waiter that takes over after an
+  // abandon does not start a fresh limit behind the same pulse.
+  logic              bg_running;
+  logic              rt_held;
+  logic              stall_drop;
+  logic [HOLD_W-1:0] hold_r;
+
+  always_comb begin
+    bg_running = i_occ_valid && (flight_rt_r[i_occ_ctx] == '0) &&
+                 !(i_abandon_valid && (i_abandon_ctx == i_occ_ctx));
+    rt_held = next_valid_r && next_rt_r && (next_ctx_r != i_occ_ctx);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (rt_waiting[c] && (CTX_W'(c) != i_occ_ctx)) begin
+        rt_held = 1'b1;
+      end
+    end
+    rt_held = rt_held && bg_running;
+  end
+
+  assign stall_drop = rt_held && (32'(hold_r) >= HOLD_MAX) && !trigger && !evict;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= '0;
+    end else if (!rt_held || stall_drop) begin
+      hold_r <= '0;
+    end else if (32'(hold_r) < HOLD_MAX) begin
+      hold_r <= hold_r + 1'b1;
+    end
+  end
+
+  assign o_rewind_valid = trigger || evict || stall_drop;
+  assign o_rewind_ctx   = trigger ? blocker : (evict ? next_ctx_r : i_occ_ctx);
   assign o_demote_valid = trigger || over_any;
   assign o_demote_ctx   = trigger ? blocker : over_ctx;
 

@@ -126,6 +126,7 @@ module tb_sched;
   bit        rt_live          [  NUM_CTX];
   bit        mode_cf          [  NUM_CTX];
   int        stall            [  NUM_CTX];
+  int        stall_shift      [  NUM_CTX];
   int        drain            [  NUM_CTX];
   bit        abandon_pending  [  NUM_CTX];
   int        end_at           [  NUM_CTX];
@@ -297,7 +298,8 @@ module tb_sched;
       oc  = run_slot.ctx;
       if (run_slot.switch_left > 0) begin
         run_slot.switch_left--;
-      end else if (run_slot.stall_left > 0 && run_slot.progress == run_slot.work / 2) begin
+      end else if (run_slot.stall_left > 0 &&
+                   run_slot.progress == run_slot.work / 2 + stall_shift[run_slot.ctx]) begin
         run_slot.stall_left--;
       end else begin
         if (!run_slot.started) begin
@@ -470,6 +472,7 @@ module tb_sched;
       rt_live[c] = 0;
       mode_cf[c] = 0;
       stall[c] = 0;
+      stall_shift[c] = 0;
       drain[c] = 0;
       abandon_pending[c] = 0;
       end_at[c] = -1;
@@ -674,6 +677,35 @@ module tb_sched;
       check(done_count[c] == 3, "real-time job completed");
       check(rt_dispatch_count[c] == 3 * (k + 1), "all pulses of the admitted job ran as real-time");
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Real-time job behind a background pulse stalled inside a lag group
+  // ---------------------------------------------------------------------------
+  task automatic test_rt_behind_stall();
+    int bg;
+    int c;
+    int wait_rt;
+    reset_all();
+    bg = ((NUM_SITES > 1) ? 1 : 0) * CTX_PER_SITE;
+    c  = CTX_PER_SITE - 1;
+    add_job(bg, 2, 0, 0, 600);
+    avail[bg] = 2;
+    stall_shift[bg] = 1;
+    wait (run_slot.valid && run_slot.ctx == bg && run_slot.stall_left > 0 &&
+          run_slot.stall_left < 590);
+    add_job(c, 1, 1, 0, 0);
+    avail[c] = 1;
+    run(2000);
+    wait_rt = t_first_mac[c] - t_ready[c];
+    $display("tb_sched: real-time job behind a stalled pulse: first MAC %0d cycles after ready",
+             wait_rt);
+    check(t_first_mac[c] >= 0 && wait_rt <= 64, "real-time wait behind a stalled pulse");
+    check(n_rewind[bg] == 1, "stalled background pulse abandoned once");
+    check(t_demote[c] < 0 && n_rewind[c] == 0, "admitted job neither demoted nor abandoned");
+    check(done_count[c] == 1 && rt_dispatch_count[c] == 1, "real-time job ran as real-time");
+    for (int i = 0; i < 10 && done_count[bg] != 2; i++) run(1000);
+    check(done_count[bg] == 2, "abandoned background job rerun to completion");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -936,6 +968,7 @@ module tb_sched;
     test_rt_preempt(0, 64, "next slot evicted");
     test_rt_preempt(128, PULSE_WORK_EXH + 64, "same context in next slot");
     test_evict_at_once();
+    test_rt_behind_stall();
     test_rt_two_sites(0, 0);
     test_rt_two_sites(400, 1);
     test_rt_three_sites();

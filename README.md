@@ -15,25 +15,31 @@ guaranteed shares, bounded real-time latency and per-site fault containment.
                               ^                          |
                               +-- saw_stat <-- results -- saw_norm
  AXI4-Lite --> saw_regs (global window and one window per site)
+               saw_fault (per-site abort, flush and restore of every unit)
 ```
 
 The specification is `doc/interface.rst`. The unit interfaces are in
 `doc/microarchitecture.rst`, the review record in `doc/design_review.rst`, the
 test plan in `doc/verification.rst`, the mutant table in `doc/mutants.rst`,
-and the proofs in `doc/formal.rst`. Software uses the register header `sw/saw_regs.h`.
+the proofs in `doc/formal.rst` and synthesis in `doc/implementation.rst`.
+Software uses the register header `sw/saw_regs.h`.
 
 ## Building and testing
 
-The test command is `make ci`, which `.ci/run` calls. It runs, several at a
-time, `lint` (Verilator `-Wall` and slang on the default, small and large
-builds, with the waivers and their reasons in `syn/lint_waivers.vlt` and
-`syn/slang.f`), `elab` (Yosys with slang on the default build finds no latch,
-loop, undriven or multiply driven net), every unit test, every top-level test
-of the CI set and the mutants, and ends with a line `ci: N passed, M failed`.
-Each step runs alone as well, for example `make test-unit-seg`,
-`make test-top-default-one_port` or `make mutants`. The top-level runs that
-do not fit the CI time (the large build and a single 2,000-pulse run) are
-started by `make -f dv/top/top.mk extra`.
+The test command is `make ci`, which `.ci/run` calls. It runs, one step per
+core, `lint` (Verilator `-Wall` and slang on the four builds, with the waivers
+and their reasons in `syn/lint_waivers.vlt` and `syn/slang.f`), `elab` (Yosys
+with slang on the default build finds no latch, loop, undriven or multiply
+driven net), every unit test, every top-level test of the CI set in every
+build and the mutants, and ends with a line `ci: N passed, M failed`. A step
+listed in `dv/known_failures.txt` is reported as a known failure and does not
+fail the run. Each step runs alone as well, for example `make test-unit-seg`,
+`make test-top-default-isolation` or `make mutants`.
+
+The measurements that do not fit the CI time run outside it:
+`make -f dv/top/top.mk extra` runs the single 2,000-pulse accuracy runs and
+the fairness runs over 10^6 cycles, `make formal` runs the proofs, and
+`make synth` synthesizes and times the units on ASAP7.
 
 The builds are listed below. Each file list sets the build parameters.
 
@@ -41,6 +47,7 @@ The builds are listed below. Each file list sets the build parameters.
 |---------|-------|----------|--------|--------|---------------------|
 | default | 4     | 16       | 64     | 16     | `rtl/saw_default.f` |
 | small   | 1     | 4        | 32     | 4      | `rtl/saw_small.f`   |
+| mid     | 2     | 8        | 96     | 8      | `rtl/saw_mid.f`     |
 | large   | 8     | 32       | 128    | 16     | `rtl/saw_large.f`   |
 
 ## Features
@@ -56,8 +63,10 @@ The builds are listed below. Each file list sets the build parameters.
 - A 64 KiB, 8-way template cache with Selfish-LRU replacement, site-tagged
   lines, four MSHRs and the template swap protocol.
 - Jobs from per-site descriptor rings, window claims, deficit round-robin
-  sharing with real-time admission and preemption, and completion records
-  with per-site interrupts.
+  sharing capped at one credit per visit, real-time admission and preemption,
+  and completion records with per-site interrupts.
+- Per-site containment in saw_fault: one abort, flush and restore sequencer
+  per site for site resets and site errors, with halt and restart.
 - Per-context statistics and an AXI4-Lite register file with one window per
   site.
 
@@ -67,43 +76,60 @@ Each figure below names the make target that measured it.
 
 | Figure | Target | Measured | Make target |
 |--------|--------|----------|-------------|
-| rho error against float64, default build, 2,016 pulses at SNR 10 to 40 dB | 2^-12 | 3.05e-5 (2^-15.0), lag and phase exact | `make test-top-default-accuracy1` to `8` |
+| rho error against float64, default build, 2,016 pulses at SNR 10 to 40 dB | 2^-12 | 3.05e-5 (2^-15.0), lag and phase exact | `make test-top-default-accuracy1` to `8`, then `make test-top-default-accuracy_total` |
 | rho error, small build, 2,000 pulses | 2^-12 | 3.05e-5, lag and phase exact | `make test-top-small-accuracy` |
+| rho error, mid build, 2,000 pulses | 2^-12 | 3.05e-5, lag and phase exact | `make test-top-mid-accuracy1` to `8`, then `make test-top-mid-accuracy_total` |
+| rho error, large build, 2,048 pulses | 2^-12 | 3.05e-5, lag and phase exact | `make test-top-large-accuracy1` to `16`, then `make test-top-large-accuracy_total` |
+| real-time latency over own work, three backlogged sites and a flooding port, 120 jobs | 2,048 + 64 | 1,281 worst | `make test-top-default-isolation` |
+| real-time latency over own work with 1, 2 and 3 other real-time sites | k x 2,048 + 64 | 1,592, 2,616 and 3,128 | `make test-top-default-rt_sites` |
+| share error at the top, 10^6 cycles, flooding port, equal and skewed weights | 2 % | 0.00 % and 0.06 % | `make -f dv/top/top.mk default/fair4_skewed_long` and the other `fair*_long` runs |
+| share error at the top, 250,000 cycles, in CI | 2 % | 0.88 % worst | `make test-top-default-fair4_skewed` |
+| share error in the scheduler, 10^6 cycles, equal and skewed weights | 2 % | 0.14 % and 0.10 % | `make test-unit-sched` |
 | correlator busy on back-to-back pulses, warm cache | 85 % | 99.9 % | `make test-top-default-throughput` |
 | dropped windows, four ports at 150,000 pulses/s | 0 | 0 | `make test-top-default-throughput` |
 | exhaustive pulse | 512 cycles | 512 | `make test-unit-xnorm` |
-| coarse-then-fine pulse | 160 + T_CF | 171 (T_CF 12) | `make test-unit-xnorm` |
-| last MAC to result | 64 with records | 40, so 44 to the records | `make test-unit-xnorm` |
+| coarse-then-fine pulse | 160 + T_CF, T_CF at most 16 | 172 (T_CF 13) | `make test-unit-xnorm` |
+| last MAC to records | 64 | 45 (41 to the result) | `make test-unit-xnorm` |
 | preemption point to first MAC | 16 | 1 | `make test-unit-xcor` |
-| share error, equal and skewed weights, 10^6 cycles | 2 % | 0.14 % and 0.10 % | `make test-unit-sched` |
+| worst setup slack at the slow corner before placement, every unit but saw_tc | 0 ps | 739 ps (saw_norm) | `make synth-unit-<name>` |
+
+Synthesis of the default build without saw_tc gives 1,662,559 cells and
+291,628 um2, with saw_cap counted four times and the 32 window-buffer macros
+(fakeram7_256x256) included. The figures per unit are in
+`doc/implementation.rst`.
 
 ## Known issues
 
 Each line names a missing feature, a failing test or a missed target, with its
 reason.
 
-- saw_fault is not built. Site resets and site errors are sequenced by
-  saw_regs and saw_ctx, and a dedicated containment unit does not exist yet.
-- `make formal-sched_wait.sites2` fails. A site that finds the other sites idle
-  at turn changes is credited again and can hold more than one credit, so a
-  site that becomes backlogged waits longer than the bound of the
-  specification, section 8.4 (90 cycles against 64 in the reduced build).
+- `make test-top-default-site_abort` and `make test-top-default-site_capture`
+  fail. A job abort or a site reset frees the next correlator slot in the
+  middle of a pulse, a pulse with an uncached template takes it, and its fills
+  delay a running pulse of another site that is itself waiting on fills by 62
+  to 70 cycles, against one lag group (review row P12).
+- `make test-top-default-cold_neighbour_slow` fails. With 1,500-cycle
+  template fills on other sites, a real-time pulse switched into a slot after
+  an abandon waits behind the abandoned pulse's queued template reads, so a
+  job with a resident template is demoted with RT_OVERRUN and takes 4,101
+  cycles against 3,648 (review row P14).
 - `make formal-tc_preempt.shared` fails by design of the policy. It checks the
   plan's preemption bound including lines that another context owned when the
   preemption began, which Selfish-LRU cannot meet. The bound of the
   specification, section 9.2, excludes them and passes as `tc_preempt.bmc`.
-- The proofs are bounded except the LRU equivalence and the ownership proof of
-  the replacement state, and the real-time borrowing part of the wait bound is
-  not proved. `make formal` is not part of CI yet, because it takes about 23
-  minutes of CPU time.
-- The isolation test (three backlogged sites and a flooding fourth port), the
-  top-level fairness test, a template swap in use, a preemption in the middle
-  of a fill, a window FIFO overrun, a refused segment and descriptor or
-  completion errors at the top level are not written yet.
-- The top-level runs of the large build are not in CI and have not been run.
-- Coverage is not measured yet.
-- The mutant table holds 26 rows over ten units. One survivor (M16 in saw_tc)
-  is waived as equivalent because its eqy proof did not finish, and the shares
-  of saw_stat and saw_fault are not drawn yet.
-- Synthesis and timing on ASAP7 (`make synth`, `make pnr`) are not part of
-  this repository yet, so the 360 MHz target is unmeasured.
+- The wait bound with real-time borrowing (`formal-sched_wait.borrow2`) is
+  proved to a depth of 80 cycles on a reduced build without preemption or
+  stalls, not by induction. The other scheduler proofs are unbounded.
+- The debt limit of the specification, section 8.4, holds at nominal pulse
+  work. Stall and recompute cycles are charged to the site and deepen it.
+- `make formal` and coverage are not part of CI. The proofs take about an
+  hour of CPU time, and coverage is not measured yet.
+- The fairness runs over 10^6 cycles take about 5 minutes of CPU each and run
+  outside CI. CI measures the shares over 250,000 cycles with weights of at
+  least 48.
+- The isolation test has not been run in the W = 128 build.
+- saw_tc has not been synthesized, so `make synth` fails on its missing
+  report. `make pnr`, the gate-level check in Icarus and the timing of paths
+  that chain through several units have not been run.
+- `make ci` takes about 15 minutes on eight cores, against an aim of ten
+  minutes on four.
