@@ -580,9 +580,24 @@ def mix_visible(window, old, new, latched):
     return key(mixed) not in (key(old), key(new))
 
 
+def swap_pair(sc, pair, late, shape, latched, bases, old_gen):
+    """Old and new template of a swap pair whose mix the late window shows."""
+    for step in range(40):
+        centre = 28 + (pair % 5) + 0.3 * step
+        old_template = g.template_for(sc.build, centre, shape)
+        new_template = phase0_only(g.template_for(
+            sc.build, centre + 7 - 2 * (pair % 8), shape))
+        if mix_visible(late, old_template, new_template, latched):
+            break
+    else:
+        raise AssertionError("pair %d cannot show a mixed template" % pair)
+    old = (old_template, add_template(sc, bases[0], old_template), old_gen)
+    new = (new_template, add_template(sc, bases[1], new_template), old_gen + 1)
+    return old, new
+
+
 def test_swap_prefetch(sc):
     """Swaps swept over the time the next pulse is prefetched."""
-    build = sc.build
     shape = g.SHAPES[2]
     sweep = [(4, delay) for delay in (0, 5, 10, 15, 20, 40, 60, 80, 100,
                                       140, 180, 220)] + \
@@ -619,21 +634,8 @@ def test_swap_prefetch(sc):
         swap_done(sc, 0, 0, old_gen + 1)
         job_idle(sc, 0, 0)
 
-        late = windows[2 * pair + 1]
-        for step in range(40):
-            centre = 28 + (pair % 5) + 0.3 * step
-            old_template = g.template_for(build, centre, shape)
-            new_template = phase0_only(g.template_for(
-                build, centre + 7 - 2 * (pair % 8), shape))
-            if mix_visible(late, old_template, new_template, latched):
-                break
-        else:
-            raise AssertionError("pair %d cannot show a mixed template" %
-                                 pair)
-        old = (old_template, add_template(sc, old_bases[pair], old_template),
-               old_gen)
-        new = (new_template, add_template(sc, new_bases[pair], new_template),
-               old_gen + 1)
+        old, new = swap_pair(sc, pair, windows[2 * pair + 1], shape, latched,
+                             (old_bases[pair], new_bases[pair]), old_gen)
         expect_job(sc, job, windows[2 * pair:2 * pair + 2], [[old],
                                                               [old, new]],
                    latched)
@@ -645,7 +647,6 @@ def test_swap_prefetch(sc):
 
 def test_swap_rt_prefetch(sc):
     """Swaps while a real-time job's next pulse is prefetched."""
-    build = sc.build
     shape = g.SHAPES[3]
     delays = (40, 100, 200, 300, 400)
     spacing = 800
@@ -680,21 +681,8 @@ def test_swap_rt_prefetch(sc):
         swap_done(sc, 0, 0, old_gen + 1)
         job_idle(sc, 0, 0)
 
-        late = windows[2 * pair + 1]
-        for step in range(40):
-            centre = 28 + (pair % 5) + 0.3 * step
-            old_template = g.template_for(build, centre, shape)
-            new_template = phase0_only(g.template_for(
-                build, centre + 7 - 2 * (pair % 8), shape))
-            if mix_visible(late, old_template, new_template, latched):
-                break
-        else:
-            raise AssertionError("pair %d cannot show a mixed template" %
-                                 pair)
-        old = (old_template, add_template(sc, old_bases[pair], old_template),
-               old_gen)
-        new = (new_template, add_template(sc, new_bases[pair], new_template),
-               old_gen + 1)
+        old, new = swap_pair(sc, pair, windows[2 * pair + 1], shape, latched,
+                             (old_bases[pair], new_bases[pair]), old_gen)
         sc.note("new template not touched in time, so a demotion is allowed")
         expect_job(sc, job, windows[2 * pair:2 * pair + 2], [[old],
                                                               [new, old]],
