@@ -375,34 +375,64 @@ The results below were measured on the integrated design with
 of the CI set. The model self-test passes. The outcome of each run is given in
 the following table.
 
-==================  =======  ===================================================
-Run                 Result   Measured
-==================  =======  ===================================================
-default/one_port    pass     80 checks
-default/stats       pass     400 checks
-default/four_ports  pass     236 checks, both real-time jobs without RT_OVERRUN
-default/zero        pass     83 checks
-default/registers   pass     336 checks
-default/site_reset  pass     158 checks, site 1 reset took 93 cycles
-default/edge        pass     110 checks
-default/errors      pass     watchdog record 2,125 cycles after activation
-default/reset       pass     83 checks
-default/throughput  pass     busy 99.9 % over the burst, target-rate jobs
-                             94,171 cycles against a limit of 98,400, no drop
-default/accuracy*   pass     2,016 pulses, worst error 3.05e-5 (2^-15.0), lag
-                             and phase exact
-small/one_port      pass     83 checks, the seven-pulse real-time job admitted
-small/accuracy      pass     2,000 pulses, worst error 3.05e-5 (2^-15.0)
-mid/one_port        pass     82 checks, the six-pulse real-time job refused
-mid/four_ports      pass     114 checks
-mid/accuracy*       pass     2,000 pulses, worst error 3.05e-5 (2^-15.0), lag
-                             and phase exact
-large/one_port      pass     78 checks, the two-pulse real-time job refused
-large/four_ports    pass     432 checks
-large/site_reset    pass     157 checks
-large/accuracy*     pass     2,048 pulses, worst error 3.05e-5 (2^-15.0), lag
-                             and phase exact
-==================  =======  ===================================================
+====================  =======  ===================================================
+Run                   Result   Measured
+====================  =======  ===================================================
+default/one_port      pass     80 checks
+default/stats         pass     400 checks
+default/four_ports    pass     236 checks, both real-time jobs without RT_OVERRUN
+default/zero          pass     83 checks
+default/registers     pass     336 checks
+default/site_reset    pass     158 checks, site 1 reset took 93 cycles
+default/edge          pass     110 checks
+default/errors        pass     watchdog record 2,125 cycles after activation
+default/reset         pass     83 checks
+default/throughput    pass     busy 99.9 % over the burst, target-rate jobs
+                               94,171 cycles against a limit of 98,400, no drop
+default/accuracy*     pass     2,016 pulses, worst error 3.05e-5 (2^-15.0), lag
+                               and phase exact
+small/one_port        pass     83 checks, the seven-pulse real-time job admitted
+small/accuracy        pass     2,000 pulses, worst error 3.05e-5 (2^-15.0)
+mid/one_port          pass     82 checks, the six-pulse real-time job refused
+mid/four_ports        pass     114 checks
+mid/accuracy*         pass     2,000 pulses, worst error 3.05e-5 (2^-15.0), lag
+                               and phase exact
+large/one_port        pass     78 checks, the two-pulse real-time job refused
+large/four_ports      pass     432 checks
+large/site_reset      pass     157 checks
+large/accuracy*       pass     2,048 pulses, worst error 3.05e-5 (2^-15.0), lag
+                               and phase exact
+default/isolation     pass     1,474 checks, 120 real-time jobs, worst 468 cycles
+                               over own work against 2,112, none abandoned
+default/rt_sites      pass     693 checks, worst 1,592, 2,616 and 3,128 cycles
+                               over own work with k of 1, 2 and 3
+default/fair*         pass     shares within 0.88 % over 250,000 cycles
+preempt_*             pass     45 to 62 checks each
+swap_job              pass     69 checks
+swap_prefetch         pass     234 checks
+swap_rt_prefetch      pass     91 checks
+cold_neighbour        pass     123 checks
+cold_single_slow      pass     69 checks, real-time job 1,877 cycles against
+                               3,648
+cold_neighbour_slow   fail     121 checks, 2 failed, RT_OVERRUN and 4,101 cycles
+                               against 3,648
+rt_evict              pass     163 checks
+rt_admit              pass     86 checks
+cap_faults            pass     137 checks
+ring_full             pass     70 checks
+site_lines            pass     555 checks
+site_pair             pass     496 checks
+site_enable           pass     512 checks
+site_abort            fail     524 checks, 20 failed, other sites delayed 47 to
+                               337 cycles
+site_desc_error       pass     486 checks
+site_cpl_error        pass     471 checks
+site_capture          fail     300 checks, 2 failed, another site's running
+                               pulse delayed 62 cycles
+====================  =======  ===================================================
+
+The rows from default/isolation on are the default build and were measured
+in a clean-clone run of ``.ci/run``.
 
 The mid and large rows were measured run by run (``make -f dv/top/top.mk
 build/test``), and the accuracy figures of the parted builds come from
@@ -431,7 +461,9 @@ lint and elab                       2      110 s     elab, 80 s
 ==================================  =====  ========  ===========================
 
 The total is about 3,900 s, so the CI set needs at least 8 minutes on eight
-cores and 16 minutes on four. The isolation, corner-case and site runs of the
+cores and 16 minutes on four. A whole clean-clone run of ``.ci/run`` with an
+empty HOME, the isolation, corner-case and site runs included, took 10 minutes
+41 seconds on eight cores while a synthesis and a proof ran beside it. The isolation, corner-case and site runs of the
 CI set are not included. The mutant figure is estimated from the unit bench
 times and from four saw_tc rows, which took 21 s each with the compiler cache
 against 48 s without it. Sharing the runtime saves about 13 s per model and

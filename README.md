@@ -80,7 +80,7 @@ Each figure below names the make target that measured it.
 | rho error, small build, 2,000 pulses | 2^-12 | 3.05e-5, lag and phase exact | `make test-top-small-accuracy` |
 | rho error, mid build, 2,000 pulses | 2^-12 | 3.05e-5, lag and phase exact | `make test-top-mid-accuracy1` to `8`, then `make test-top-mid-accuracy_total` |
 | rho error, large build, 2,048 pulses | 2^-12 | 3.05e-5, lag and phase exact | `make test-top-large-accuracy1` to `16`, then `make test-top-large-accuracy_total` |
-| real-time latency over own work, three backlogged sites and a flooding port, 120 jobs | 2,048 + 64 | 1,281 worst | `make test-top-default-isolation` |
+| real-time latency over own work, three backlogged sites and a flooding port, 120 jobs | 2,048 + 64 | 468 worst | `make test-top-default-isolation` |
 | real-time latency over own work with 1, 2 and 3 other real-time sites | k x 2,048 + 64 | 1,592, 2,616 and 3,128 | `make test-top-default-rt_sites` |
 | share error at the top, 10^6 cycles, flooding port, equal and skewed weights | 2 % | 0.00 % and 0.06 % | `make -f dv/top/top.mk default/fair4_skewed_long` and the other `fair*_long` runs |
 | share error at the top, 250,000 cycles, in CI | 2 % | 0.88 % worst | `make test-top-default-fair4_skewed` |
@@ -131,5 +131,6 @@ reason.
 - saw_tc has not been synthesized, so `make synth` fails on its missing
   report. `make pnr`, the gate-level check in Icarus and the timing of paths
   that chain through several units have not been run.
-- `make ci` takes about 15 minutes on eight cores, against an aim of ten
-  minutes on four.
+- A clean-clone `.ci/run` took 11 minutes on eight cores, with other work
+  on the machine, against an aim of ten minutes on four cores. It needs about
+  an hour of CPU time.
