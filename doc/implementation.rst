@@ -95,8 +95,8 @@ saw_tc     ``g_tag[w]``       128 x 29    8      flops, 3,712 bits each
 ====================
 
 The units of the default build were synthesized and timed one at a time
-with ``make synth-unit-<name>``, on the RTL with the changes of section 5.1,
-except ``saw_tc`` (section 7). The results at the slow corner are given in
+with ``make synth-unit-<name>``, on the RTL with the changes of section 5.1.
+The results at the slow corner are given in
 the following table. Slack is the worst setup slack of the unit in picoseconds, and
 register to register (reg-reg) is the worst slack with both ends inside the
 unit. Time and memory are the wall time and peak memory of Yosys in one run
@@ -105,24 +105,26 @@ on the shared build machine.
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 Unit       Copies  Cells      Area (um2)   Macros  Slack    Reg-reg  Time      Memory
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
-saw_sched  1       8,326      991          0       858      1,622    0.6 min   0.2 GB
+saw_sched  1       9,357      1,080        0       801      1,539    0.6 min   0.2 GB
 saw_q      1       17,479     2,540        0       1,136    1,605    0.6 min   0.2 GB
 saw_regs   1       17,513     2,320        0       1,189    1,960    0.9 min   0.2 GB
 saw_fault  1       416        57           0       1,450    2,374    0.1 min   0.2 GB
 saw_stat   1       67,801     8,486        0       1,568    2,003    2.4 min   0.3 GB
 saw_frac   1       30,784     4,199        0       1,251    1,554    1.2 min   0.2 GB
-saw_cap    4       60,598     8,014        0       1,073    1,381    4.6 min   0.3 GB
+saw_cap    4       60,410     7,999        0       1,125    1,399    2.5 min   0.3 GB
 saw_seg    1       59,331     94,750       32      912      1,362    39 min    0.8 GB
 saw_norm   1       295,796    39,436       0       739      739      24 min    1.3 GB
 saw_xcor   1       818,327    93,156       0       1,013    1,591    21 min    12.8 GB
 saw_ctx    1       104,394    13,638       0       772      1,420    10 min    1.0 GB
-saw_tc     1       not run
+saw_tc     1       290,985    61,073       8       1,025    1,025    38 min    3.0 GB
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 
-Without ``saw_tc`` the units hold 1,662,559 cells and 291,628 um2, with
-``saw_cap`` counted four times, and the worst setup slack of the block is
-739 ps in ``saw_norm``. ``make synth-summary`` prints these totals and fails
-on the missing report of ``saw_tc``.
+The units hold 1,953,823 cells and 352,730 um2, with ``saw_cap`` counted
+four times and the 40 macros included, and the worst setup slack of the block
+is 739 ps in ``saw_norm``. ``make synth-summary`` prints these totals. The
+runs of ``saw_tc``, ``saw_sched``, ``saw_q``, ``saw_regs`` and ``saw_cap``
+were made last, on the final RTL of those units, and the run of ``saw_tc``
+took 38 minutes, 90 % of it in ABC.
 
 No synthesized unit has a failing path, and every one keeps more than 400 ps.
 The area of ``saw_seg`` includes its 32 macros (2,752 um2 each). The figures
@@ -174,9 +176,9 @@ saw_norm   final slot (merged flop)    ``u_finish.m1_side_part_r``          756 
 saw_norm   ``group_valid_r``           ``u_search.part_r``                  777 ps
 saw_norm   ``i_ref``                   ``u_ref_energy.square_r``            780 ps
 saw_ctx    ``i_cpl_credit``            ``o_desc_ready``                     772 ps
-saw_sched  ``i_site_rst``              ``o_pick_ctx``                       858 ps
+saw_sched  ``i_pulse``                 ``o_rewind_ctx``                     801 ps
 saw_seg    ``i_site_flush``            ``last_pick_r``                      912 ps
-saw_cap    ``i_site_rst``              ``cnt_drain_r``                      1,073 ps
+saw_cap    ``i_site_rst``              ``seq_r``                            1,125 ps
 saw_q      ``i_cpl_reserve``           ``u_cpl.alloc_r``                    1,136 ps
 saw_regs   ``i_swap_pending``          ``o_restart_req``                    1,189 ps
 saw_frac   ``i_target_urgent``         ``o_rd``                             1,251 ps
@@ -197,16 +199,17 @@ the third chain of section 5.2. Inside the unit the products, the
 adder tree and the accumulators keep at least 1,591 ps, so the area script
 of ABC costs the unit no margin that matters.
 
-``saw_tc`` has not been synthesized (section 7). By reading, the install
-cycle of ``saw_tc_repl`` holds its longest path: the ages, owners and valid
+In ``saw_tc`` the worst path, with 1,025 ps, runs from the registered set
+index of the lookup into the valid bits of the replacement state. The install
+cycle of ``saw_tc_repl`` is the longest by reading: the ages, owners and valid
 bits of the requested set are selected from 128 sets, eight keys are ranked
 in a three-level tree, and the victim way then drives the enables of the tag
 arrays and data macros and the age update, all in one cycle. The flash
 invalidate compares the owner of every one of the 1,024 lines with the flash
 request, and the lines held per site are an OR over 1,024 lines, which
 ``saw_tc`` registers before use. These paths are about 15 to 20 levels deep
-with large fanout from the set index and the flash request, so they are
-expected to fit but need the unit's timing report before layout.
+with large fanout from the set index and the flash request. They fit with
+more than 1,000 ps before wire load.
 
 5.2 Paths Through Several Units
 -------------------------------
@@ -221,8 +224,9 @@ following table, with the RTL that forms them.
 RTL                                    Chain
 =====================================  ==============================================
 saw_ctx.sv ``o_sched_ready``,          saw_q ``u_cpl.credit_r``, saw_ctx
-saw_sched.sv ``o_pick_ctx``            ``o_sched_ready``, saw_sched ``o_pick_ctx``,
-                                       saw_ctx ``drain_r`` of the picked context
+saw_sched.sv ``o_pick_valid``          ``o_sched_ready``, saw_sched
+                                       ``o_pick_valid``, saw_ctx ``drain_r`` of
+                                       the picked context
 saw_frac.sv ``o_beat_full``,           saw_xcor ``o_frac_beat_index``, saw_frac
 saw_xcor_seq.sv ``o_frac_stop``        ``o_beat_full``, saw_xcor ``o_frac_stop``,
                                        saw_frac ``data_r``
@@ -230,14 +234,19 @@ saw_xcor_seq.sv ``o_frac_stop``        saw_ctx ``o_abandon_ctx``, saw_xcor
                                        ``o_frac_stop``, saw_frac ``data_r``
 saw_seg.sv ``o_wr_ready``              saw_xcor ``o_ld_valid``, saw_seg
                                        ``o_wr_ready``, saw_cap write drain
+saw_sched.sv ``o_rewind_ctx``          saw_ctx ``o_sched_pulse``, saw_sched
+                                       ``o_rewind_ctx``, saw_ctx rewind of the
+                                       context
 =====================================  ==============================================
 
-The first chain runs from a register in ``saw_q`` through the credit check
-of ``saw_ctx`` and the pick of ``saw_sched`` back into the job table, in one
-cycle, and is the most likely to fail once the wires between the units are
-placed. Registering the pick in ``saw_sched``, or ``o_sched_ready`` in
-``saw_ctx``, breaks it at the cost of one cycle from a credit to a dispatch.
-The other three chains each pass through a few gates per unit. None of the
+The first chain ran from a register in ``saw_q`` through the credit check
+of ``saw_ctx`` and the selection over all contexts in ``saw_sched`` back into
+the job table, in one cycle. ``saw_sched`` now computes its selection one
+cycle ahead and registers it, so ``o_pick_ctx`` comes from a register and
+only the validity check of the registered pick remains in the chain, two
+multiplexers and a few gates in ``saw_sched``. The other four chains each
+pass through a few gates per unit, and the rewind chain is the worst
+path of ``saw_sched`` (801 ps with both port budgets). None of the
 chains is timed until the block is laid out as a whole.
 
 6. Layout
@@ -279,10 +288,6 @@ The following were not run for this document.
 * ``make synth`` was not run as one command. Each unit was run with
   ``make synth-unit-<name>``, one at a time, and ``make synth-summary``
   added up the reports.
-* ``saw_tc`` was not synthesized. Its run with the ABC area script was
-  stopped after 18 minutes in ABC, still mapping, because the time on the
-  shared build machines ran out. ``make synth`` and ``make synth-summary``
-  therefore fail on its missing report.
 * No layout was made, so nothing after placement, clock tree synthesis or
   routing is known, and hold is not yet checked.
 * The small, mid and large builds were not synthesized.

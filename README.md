@@ -91,12 +91,15 @@ Each figure below names the make target that measured it.
 | coarse-then-fine pulse | 160 + T_CF, T_CF at most 16 | 172 (T_CF 13) | `make test-unit-xnorm` |
 | last MAC to records | 64 | 45 (41 to the result) | `make test-unit-xnorm` |
 | preemption point to first MAC | 16 | 1 | `make test-unit-xcor` |
-| worst setup slack at the slow corner before placement, every unit but saw_tc | 0 ps | 739 ps (saw_norm) | `make synth-unit-<name>` |
+| worst setup slack at the slow corner before placement, every unit | 0 ps | 739 ps (saw_norm) | `make synth-unit-<name>`, then `make synth-summary` |
 
-Synthesis of the default build without saw_tc gives 1,662,559 cells and
-291,628 um2, with saw_cap counted four times and the 32 window-buffer macros
-(fakeram7_256x256) included. The figures per unit are in
-`doc/implementation.rst`.
+Synthesis of the default build, unit by unit because the whole block does
+not fit one run in 24 GiB, gives 1,953,823 cells and 352,730 um2, with saw_cap
+counted four times and the 40 RAM macros (fakeram7_256x256, 32 in the window
+buffer and 8 in the template cache) included. The figures per unit are in
+`doc/implementation.rst`. Layout (`make pnr`) takes the units one at a time
+from the same configuration and SDC, because the block and its largest units
+are far past 40,000 cells.
 
 ## Known issues
 
@@ -128,9 +131,9 @@ reason.
   outside CI. CI measures the shares over 250,000 cycles with weights of at
   least 48.
 - The isolation test has not been run in the W = 128 build.
-- saw_tc has not been synthesized, so `make synth` fails on its missing
-  report. `make pnr`, the gate-level check in Icarus and the timing of paths
-  that chain through several units have not been run.
+- `make pnr`, the gate-level check in Icarus and the timing of paths that
+  chain through several units have not been run. The reduced sizes at which
+  saw_xcor and saw_tc can be laid out are not defined.
 - A clean-clone `.ci/run` took 11 minutes on eight cores, with other work
   on the machine, against an aim of ten minutes on four cores. It needs about
   an hour of CPU time.
