@@ -585,11 +585,27 @@ their number.
 ----------------
 
 Templates are read through a 64 KiB cache of 1,024 lines of 64 bytes in 128
-sets of 8 ways. A line is tagged with its address and with the site of the
-context that brought it in, so two sites never share a line or a fill. Each
-line is owned by one context. Misses take one of four miss status registers
-and are filled by 4-beat INCR bursts on the template master, with the register
-index as ARID. A line is installed only when all four beats have returned OKAY.
+sets of 8 ways. Lines are private to the context that brought them in. A line
+is tagged with its line address and its owning context, a read hits only a
+line of its own context, and ownership never moves. Several contexts that use
+one template therefore each hold their own copy.
+
+The set of a line depends on its context, so that the copies of one template
+do not share sets. For line address A (byte address divided by 64) and
+context c, the set is
+
+   set(A, c) = A[6:0] XOR (bitrev(c) << (7 - CTX_W))
+
+where bitrev reverses the CTX_W bits of the context number. For every context
+this is a bijection of the 128 sets. In the default build, the four copies of
+one 4 KiB template held by the contexts of a site take exactly two ways of
+every set, and sixteen copies of one template take all eight.
+
+Misses take one of four miss status registers and are filled by 4-beat INCR
+bursts on the template master, with the register index as ARID. A line is
+installed only when all four beats have returned OKAY. A fill that was on the
+bus when the read that caused it was withdrawn (section 9.3) is still
+installed.
 
 9.2 Replacement
 ---------------
@@ -600,27 +616,33 @@ a set has an age from 0 (most recent) to 7. The victim key of a way is its age
 extended by a most significant bit that is set when the line's owner differs
 from the requesting context, and invalid ways rank above all valid ones. The
 victim is the way with the largest key, ties to the lower way index, chosen
-when the line is installed. An access makes its line age 0, ages every younger
-line by one and moves ownership to the accessing context.
+when the line is installed. An access makes its line age 0 and ages every
+younger line by one. Ownership is not changed by an access.
 
-As a consequence, a context that is never preempted sees exactly LRU hits,
-misses and victims. After a preemption, the extra misses of the preempted
-context in a set, on lines it owned when the preemption began or brought in
-afterwards, do not exceed the number of distinct lines the preempting context
-accessed in that set, hits included. A line that another context owned when
-the preemption began is outside this bound. Such a line ranks with the other
-contexts' lines as a victim, so the preempted context's own reload can evict
-it, and a later access to it then misses once more than without the
-preemption.
+Because a context never hits a line of another context, every line a job
+relies on is its own. A context that is never preempted therefore sees
+exactly LRU hits, misses and victims, and after a preemption the extra misses
+of the preempted context in a set do not exceed the number of distinct lines
+the preempting context accessed in that set, hits included. Both hold for
+every line, with no exception.
 
 9.3 Misses
 ----------
 
-A miss to a line that already has a live miss status register merges into it.
-The fill is installed for the most recent live requester. A fill answered with
-SLVERR or DECERR is not installed, every job whose context requested the line
-is aborted with status POISONED, and the waiting reads are answered so that no
-read stalls. A fill whose requesters have all been aborted is discarded.
+A miss merges into a live miss status register only when that register holds
+the same line for the same context. Misses of two contexts to one line take
+two registers and two fills. A fill answered with SLVERR or DECERR is not
+installed, the job of the requesting context is aborted with status POISONED,
+and the waiting reads are answered so that no read stalls. A fill is discarded
+when its context's job is aborted, its site is reset, or a template swap
+marks it to be dropped.
+
+The correlator reads the template for the running pulse and prefetches it for
+the next pulse. A prefetch holds at most two of the four miss status
+registers, so the running pulse always finds a register, and reads of the
+running pulse never wait behind a miss of a prefetch. When a pulse is
+abandoned, its reads that have not been answered are withdrawn, and a fill
+already requested for it stays on the bus and is installed.
 
 9.4 Template Replacement
 ------------------------
@@ -633,17 +655,19 @@ first fetch came before the write finish with the old template. A real-time
 prefetch of the old template counts as a user of it, and is cancelled and
 restarted on the new base.
 
-When the old base has no user left, the cache marks every miss in flight for a
-line of the old template to be dropped, invalidates every line of the old
-template of the context's site, and then clears SWAP_PENDING. A dropped fill
-is never installed, and a read still waiting for it is issued again. The old
-buffer may be reused once SWAP_PENDING is clear. Rewriting a template in place
-is a software error, whose only effect is wrong results for the contexts that
-use that template.
+When the old base has no user left, the cache marks every miss of the
+swapping context in flight for a line of the old template to be dropped,
+invalidates every line of the old template held by that context, and then
+clears SWAP_PENDING. Lines of the same template held by other contexts are
+kept. A dropped fill is never installed, and a read still waiting for it is
+issued again. The old buffer may be reused by that context once SWAP_PENDING
+is clear, and by software in general once no context names it. Rewriting a
+template in place is a software error, whose only effect is wrong results for
+the contexts that use that template.
 
 When a real-time job is accepted, every line of its template is touched on
-behalf of its context, so the template is resident before its first window
-commits.
+behalf of its context, so the context's own copy is resident before its first
+window commits.
 
 10. Latencies
 =============
@@ -776,7 +800,8 @@ claim answer and release of one segment    the claim is applied first, then the 
 release and site flush of one segment      the segment is freed once
 cache install and read of one set and way  the read already matched returns the old data, or
                                            is replayed after the install, and never mixes the two
-two misses to one line                     merged into one fill, a request bit per context
+two misses to one line, one context       merged into one fill
+two misses to one line, two contexts      two fills, one line for each context
 register write and job acceptance          the job latches the value held before the write
 statistics update and register read        the read returns the value before the update
 completion write and CQ_PROD               CQ_PROD and the interrupt change only after the
