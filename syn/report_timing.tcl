@@ -84,6 +84,23 @@ puts $summary [format "%-20s %s" design $::env(DESIGN_NAME)]
 puts $summary [format "%-20s %s" build $::env(FLOW_VARIANT)]
 puts $summary [format "%-20s %s" cells [llength [get_cells *]]]
 
+# Signal nets with two or more pins and no wire after routing
+if { $signoff } {
+  set unrouted 0
+  foreach net [[ord::get_db_block] getNets] {
+    if { [$net getSigType] in {POWER GROUND} } {
+      continue
+    }
+    if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+      continue
+    }
+    if { [$net getWire] eq "NULL" } {
+      incr unrouted
+    }
+  }
+  puts $summary [format "%-20s %s" unrouted_nets $unrouted]
+}
+
 foreach corner $::env(CORNERS) {
   puts $summary [format "%-20s %s" setup_${corner}_ps [worst_slack -path_delay max -corner $corner]]
   puts $summary [format "%-20s %s" hold_${corner}_ps [worst_slack -path_delay min -corner $corner]]

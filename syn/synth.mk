@@ -9,7 +9,6 @@ SYN_WORK  ?= $(abspath $(BUILD)/syn)
 SYN_CORES ?= 2
 
 SYN_UNITS := sched q regs fault stat frac cap seg ctx norm tc xcor
-PNR_UNITS ?= sched q regs fault frac
 
 # saw_cap is placed once per port, every other unit once
 SYN_PORTS  := $(shell sed -n 's/^+define+SAW_NUM_PORTS=//p' rtl/saw_$(SYN_BUILD).f)
@@ -26,7 +25,7 @@ SYN_REPORT  = $(SYN_REPORTS)/saw_$(1)/$(SYN_BUILD)/timing_$(2).txt
 SYN_SUMMARY = $(PYTHON) syn/synth_summary.py $(SYN_REPORTS) $(SYN_BUILD)
 
 .PHONY: synth synth-summary pnr $(addprefix synth-unit-,$(SYN_UNITS)) \
-  $(addprefix synth-flow-,$(SYN_UNITS)) $(addprefix pnr-unit-,$(PNR_UNITS))
+  $(addprefix synth-flow-,$(SYN_UNITS))
 
 # -----------------------------------------------------------------------------
 # Synthesis and slow-corner timing
@@ -59,23 +58,33 @@ $(addprefix synth-flow-,$(SYN_UNITS)): synth-flow-%:
 # -----------------------------------------------------------------------------
 # Layout
 # -----------------------------------------------------------------------------
-# The stock flow runs to the final, filled layout, one unit at a time. The
-# default list holds the units below 40,000 cells in the default build, and
-# larger units are laid out from a reduced build (SYN_BUILD). A unit passes
-# with no router violation and no negative slack at either corner.
-pnr: $(addprefix pnr-unit-,$(PNR_UNITS))
+# The stock flow runs to the final, filled layout, one unit at a time, and the
+# summary then reads the reports of every layout in the list. An entry is
+# <module>@<build>, where the module is saw_<module>. Units above about 70,000
+# cells are laid out from the small build, and the correlator, the normalizer
+# and the cache from their submodules (implementation document, section 6).
+PNR_LIST ?= fault@default sched@default q@default regs@default frac@default \
+            seg@default cap@default stat@default ctx@small \
+            xcor_seq@default xcor_win@default norm_finish@small norm_peak@small \
+            tc_repl@default tc_mshr@default
 
-$(addprefix pnr-unit-,$(PNR_UNITS)): pnr-unit-%:
+PNR_TARGETS := $(addprefix pnr-,$(PNR_LIST))
+PNR_SUMMARY  = $(PYTHON) syn/pnr_summary.py $(SYN_WORK) $(1)
+
+.PHONY: pnr pnr-summary $(PNR_TARGETS)
+
+pnr:
+	@$(MAKE) --no-print-directory -k $(PNR_TARGETS); $(call PNR_SUMMARY,$(PNR_LIST))
+
+pnr-summary:
+	@$(call PNR_SUMMARY,$(PNR_LIST))
+
+$(PNR_TARGETS): pnr-%:
 	@mkdir -p $(SYN_WORK)
-	@echo "pnr: saw_$* ($(SYN_BUILD))"
-	@$(SYN_FLOW) SAW_TOP=saw_$* finish > $(SYN_WORK)/saw_$*.pnr.log 2>&1 \
-	  || { tail -30 $(SYN_WORK)/saw_$*.pnr.log; exit 1; }
-	@$(SYN_TIMING) SAW_TOP=saw_$* SAW_SIGNOFF=1 RUN_LOG_NAME_STEM=timing_final \
-	  > $(SYN_WORK)/saw_$*.final.log 2>&1 \
-	  || { tail -30 $(SYN_WORK)/saw_$*.final.log; exit 1; }
-	@sed -n '1,/^failing_endpoints/p' $(call SYN_REPORT,$*,final)
-	@test ! -s $(SYN_WORK)/reports/asap7/saw_$*/$(SYN_BUILD)/5_route_drc.rpt
-	@for check in setup_WC hold_WC setup_BC hold_BC; do \
-	  grep -Eq "^$${check}_ps +[0-9]+$$" $(call SYN_REPORT,$*,final) \
-	    || { echo "pnr: saw_$* $$check negative or missing"; exit 1; }; \
-	done
+	@echo "pnr: $* started $$(date -u +%H:%M)"
+	@$(SYN_FLOW) SAW_TOP=saw_$(firstword $(subst @, ,$*)) SAW_BUILD=$(lastword $(subst @, ,$*)) \
+	  finish > $(SYN_WORK)/$*.pnr.log 2>&1 || { tail -30 $(SYN_WORK)/$*.pnr.log; exit 1; }
+	@$(SYN_TIMING) SAW_TOP=saw_$(firstword $(subst @, ,$*)) SAW_BUILD=$(lastword $(subst @, ,$*)) \
+	  SAW_SIGNOFF=1 RUN_LOG_NAME_STEM=timing_final > $(SYN_WORK)/$*.final.log 2>&1 \
+	  || { tail -30 $(SYN_WORK)/$*.final.log; exit 1; }
+	@$(call PNR_SUMMARY,$*)
