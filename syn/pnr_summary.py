@@ -10,7 +10,7 @@ import re
 import sys
 
 CORNERS = ("WC", "BC")
-TIMING = ["cells", "unrouted_nets"] + [
+TIMING = ["unrouted_nets"] + [
     f"{check}_{corner}_ps" for corner in CORNERS for check in ("setup", "hold")
 ]
 
@@ -34,6 +34,7 @@ def read_unit(work_dir, entry):
         finish = json.load(report)
     with open(os.path.join(logs, "5_2_route.json")) as report:
         route = json.load(report)
+    figures["cells"] = int(finish["finish__design__instance__count"])
     figures["area"] = float(finish["finish__design__instance__area"])
     figures["util"] = 100.0 * float(finish["finish__design__instance__utilization"])
     figures["drc"] = int(route["detailedroute__route__drc_errors"])
