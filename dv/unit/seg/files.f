@@ -6,4 +6,5 @@ rtl/saw_pkg.sv
 rtl/common/saw_ram_sp.sv
 rtl/common/saw_rr_arb.sv
 rtl/units/saw_seg.sv
+dv/unit/seg/saw_seg_refs_sva.sv
 dv/unit/seg/tb_seg.sv
