@@ -96,10 +96,11 @@ column names the test or run that covers the case, or says that none does yet.
        last requester. A reset of that site dropped the fill and stalled the
        other site's read.
      - high
-     - Each miss register keeps a requester bit per context. The site is now
-       part of the tag, so two sites never merge at all.
-     - ``make test-unit-tc`` (two sites on one address, invalidate in mid-fill
-       with OKAY and SLVERR).
+     - Each miss register keeps a requester bit. Lines are now private to
+       their context and a miss merges only with a miss of the same context,
+       so two contexts never share a register.
+     - ``make test-unit-tc`` (merge within a context only, contexts
+       invalidated in mid-fill with OKAY, SLVERR and DECERR).
    * - R8
      - A template swap probe ran while a fill of the old template was in
        flight, and the stale fill was installed afterwards.
@@ -132,8 +133,9 @@ column names the test or run that covers the case, or says that none does yet.
      - medium
      - The bound counts distinct lines accessed by the preempting context, hits
        included.
-     - ``make test-unit-tc`` (preemption traces with a shared line) and
-       ``make formal`` (tc_preempt, bounded, see row P2).
+     - ``make test-unit-tc`` (preemption traces in which the preempting
+       context reads the preempted context's addresses and hits its own
+       older line) and ``make formal-tc_preempt.prove`` (see row P2).
 
 3. Second Review
 ================
@@ -193,8 +195,10 @@ The cases of the second review are listed in the following table.
      - A timeout on one site invalidated template lines that another site was
        using, because ownership had moved to the aborting context.
      - high
-     - The site is part of the cache tag, so sites never share a line.
-     - ``make test-unit-tc`` (two sites on one template, invalidate one).
+     - The owning context is part of the cache tag, so no two contexts share
+       a line.
+     - ``make test-unit-tc`` (copies of one template in every site,
+       invalidate one site).
 
 4. Findings of Proofs and Tests
 ===============================
@@ -230,11 +234,13 @@ failing case from a proof or a test.
        which the preempted context used next, giving two extra misses against
        a bound of one.
      - low
-     - The preemption bound is stated for lines the preempted context owned
-       when the preemption began or brought in afterwards (specification,
-       section 9.2). The plan's wider statement cannot hold.
-     - ``make formal-tc_preempt.bmc`` (restricted bound, passes) and
-       ``make formal-tc_preempt.shared`` (original statement, fails).
+     - Lines are private to their context (row C1), so the preempted context
+       never relies on a line another context owns, and the bound of the
+       specification, section 9.2, holds for every line.
+     - ``make formal-tc_preempt.prove`` (any start state, lines of other
+       contexts at the same address included) and ``make test-unit-tc``
+       (preemption trace in which the preempting context hits its own older
+       line).
    * - P3
      - Two sites with admitted real-time jobs whose windows arrive 3,000
        cycles apart. The real-time turn was held across the window gaps and
@@ -338,3 +344,40 @@ failing case from a proof or a test.
      - Open. An abandon must cancel the queued template reads of its slot in
        saw_frac and saw_tc. Listed in the README.
      - ``make test-top-default-cold_neighbour_slow`` (fails).
+
+5. Review of the Template-Path Change
+=====================================
+
+The change to context-private lines, precedence of the running pulse and
+cancel on abandon was reviewed against the requirements and the
+specification. The findings on the line tags are listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - Private copies of one template at one address all mapped to the same
+       sets, so sixteen contexts on one template needed sixteen ways of 64
+       sets and every read missed.
+     - high
+     - The set index is skewed by the context, set(A, c) = A[6:0] XOR
+       (bitrev(c) << (7 - CTX_W)), so the copies spread over all 128 sets.
+     - ``make test-unit-tc`` (copies of one template in the sets the formula
+       gives, twelve contexts on two templates with victims and LRU order per
+       set, two contexts of one site each missing once and then hitting its
+       own copy).
+   * - C5
+     - A template swap of one context purged its sibling's private copy of
+       the same template.
+     - medium
+     - A swap marks and probes only the swapping context's misses and lines.
+     - ``make test-unit-tc`` (swap of one context with a sibling and another
+       site on the template and a sibling fill in flight, the sibling then
+       hits every line).

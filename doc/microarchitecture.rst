@@ -355,15 +355,35 @@ Signal (saw_tc side)   Type         Dir     Meaning
 i_maint_valid          logic        in      operation offered
 o_maint_ready          logic        out     taken
 i_maint                tc_maint_t   in      invalidate context, invalidate site,
-                                            touch a template
+                                            touch a template, purge one
+                                            context's copy of a template
 i_swap_valid           logic        in      strobe, TMPL_BASE of a context written
 i_swap_ctx             ctx id       in      the context
 i_swap_old_base        line_addr_t  in      base before the write
 o_swap_pending[c]      logic        out     SWAP_PENDING of each context
 o_poison_valid         logic        out     strobe, an errored fill
-o_poison_ctx[c]        logic        out     contexts whose requests it served
+o_poison_ctx[c]        logic        out     the context whose miss it served
 o_site_clean[s]        logic        out     no valid line or MSHR bit of site s
 =====================  ===========  ======  ======================================
+
+Every operation acts on the lines of one context, or of every context of one
+site, and never on another context's copy. An invalidate clears the valid bits
+of its context or site in the cycle it is taken, together with the requester
+bits of their miss registers. A touch reads every line of the template as
+accesses of the named context, so misses fill that context's own copy. A swap
+and a purge request mark the context's misses on the old template to be
+dropped and probe each of its lines at the context's own set index.
+
+Inside saw_tc, a lookup takes four stages. The first forms the set index
+``set(A, c)`` of specification section 9.1 from the line address and the
+requesting context, with one level of XOR, and reads the tag RAMs. The second
+compares each way's tag entry, which holds the line's upper address bits and
+its owning context, with the request. The third takes the hit, miss or install
+decision against the valid, owner and age flops of the set, allocates or
+merges a miss register and starts the data read. The fourth returns the beat.
+A miss register holds one line of one context, so a request matches a register
+only on both. The set index travels with the operation, so no later stage
+recomputes it.
 
 3.10 Register Outputs
 ---------------------

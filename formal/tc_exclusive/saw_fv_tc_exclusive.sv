@@ -35,11 +35,14 @@ module saw_fv_tc_exclusive
 
   localparam int unsigned SETS = 1 << SET_W;
   localparam int unsigned BEAT_W = $clog2(LINE_BEATS);
+  localparam int unsigned SKEW_W = CTX_W;
+  localparam int unsigned TAG_SETS = SETS << SKEW_W;
 
   typedef logic [TAG_W-1:0] small_tag_t;
 
   // Line addresses use a few tags in the low sets. A template starts at set 0
-  // and covers TMPL_LINES consecutive sets.
+  // and covers TMPL_LINES consecutive sets. The context skew moves each copy
+  // into the top index bits, so the cache uses SETS sets per context.
   function automatic line_addr_t line_of(input small_tag_t tag, input logic [SET_W-1:0] set);
     tc_line_t line;
     line.tag = tc_tag_t'(tag);
@@ -230,16 +233,26 @@ module saw_fv_tc_exclusive
   // sets in use, with the wrapper's timing: read data one cycle after an
   // enable without write, held until the next read. Data RAM contents are
   // free, because no property depends on them.
-  tag_entry_t tag_mem_r [TC_WAYS] [SETS];
+  typedef logic [$clog2(TAG_SETS)-1:0] tag_set_t;
+
+  function automatic tag_set_t tag_set(input tc_set_t set);
+    return {set[TC_SET_W-1-:SKEW_W], set[SET_W-1:0]};
+  endfunction
+
+  function automatic logic set_used(input tc_set_t set);
+    return set[TC_SET_W-SKEW_W-1:SET_W] == '0;
+  endfunction
+
+  tag_entry_t tag_mem_r [TC_WAYS] [TAG_SETS];
   tag_entry_t tag_read_r[TC_WAYS];
 
   always_ff @(posedge i_clk) begin
     for (int w = 0; w < TC_WAYS; w++) begin
       if (u_tc.u_lookup.tag_en[w]) begin
         if (u_tc.u_lookup.tag_we[w]) begin
-          tag_mem_r[w][u_tc.u_lookup.tag_addr[SET_W-1:0]] <= u_tc.u_lookup.tag_wdata;
+          tag_mem_r[w][tag_set(u_tc.u_lookup.tag_addr)] <= u_tc.u_lookup.tag_wdata;
         end else begin
-          tag_read_r[w] <= tag_mem_r[w][u_tc.u_lookup.tag_addr[SET_W-1:0]];
+          tag_read_r[w] <= tag_mem_r[w][tag_set(u_tc.u_lookup.tag_addr)];
         end
       end
     end
@@ -250,7 +263,7 @@ module saw_fv_tc_exclusive
       assume (u_tc.u_lookup.tag_rdata[w] == tag_read_r[w]);
     end
     if (i_rst_n && (u_tc.u_lookup.tag_en != '0)) begin
-      a_tag_sets : assert (32'(u_tc.u_lookup.tag_addr) < SETS);
+      a_tag_sets : assert (set_used(u_tc.u_lookup.tag_addr));
     end
   end
 
@@ -273,8 +286,9 @@ module saw_fv_tc_exclusive
       for (int s = 0; s < NUM_SITES; s++) begin
         if (u_tc.flash && u_tc.flash_site_mode && (u_tc.flash_site == site_id_t'(s))) begin
           site_gone_r[s] <= 1'b1;
-        end else if (((u_tc.op.kind == OP_READ) && (u_tc.op.site == site_id_t'(s)))
-                     || (touch_accept && (ctx_site(
+        end else if (((u_tc.op.kind == OP_READ) && (ctx_site(
+                u_tc.op.ctx
+            ) == site_id_t'(s))) || (touch_accept && (ctx_site(
                 i_maint_ctx
             ) == site_id_t'(s)))) begin
           site_gone_r[s] <= 1'b0;
@@ -292,6 +306,64 @@ module saw_fv_tc_exclusive
   end
 
   // ---------------------------------------------------------------------------
+  // Invariants for induction
+  // ---------------------------------------------------------------------------
+  // Every request of a context that is still live in the cache postdates its
+  // last invalidate: queued reads, touches and operations in the lookup
+  // pipeline that are not marked aborted.
+  function automatic logic gone(input ctx_id_t ctx);
+    return ctx_gone_r[ctx] || site_gone_r[ctx_site(ctx)];
+  endfunction
+
+  function automatic logic live_op(input tc_op_t op);
+    return ((op.kind == OP_READ) || (op.kind == OP_REPLAY) || (op.kind == OP_TOUCH)) && !op.aborted;
+  endfunction
+
+  logic queue_ok;
+  logic touch_ok;
+  logic pipe_ok;
+
+  always_comb begin
+    queue_ok = 1'b1;
+    for (int e = 0; e < ORDER_DEPTH; e++) begin
+      if ((u_tc.g_order[0].u_order.state_r[e] != ENT_ERROR) && gone(
+              u_tc.g_order[0].u_order.ctx_r[e]
+          )) begin
+        queue_ok = 1'b0;
+      end
+      if ((u_tc.g_order[1].u_order.state_r[e] != ENT_ERROR) && gone(
+              u_tc.g_order[1].u_order.ctx_r[e]
+          )) begin
+        queue_ok = 1'b0;
+      end
+      if ((u_tc.g_order[2].u_order.state_r[e] != ENT_ERROR) && gone(
+              u_tc.g_order[2].u_order.ctx_r[e]
+          )) begin
+        queue_ok = 1'b0;
+      end
+    end
+
+    // Touch states 1 and 3 are TOUCH_RUN and TOUCH_HOLD
+    touch_ok = 1'b1;
+    if (((u_tc.u_maint.touch_state_r == 2'd1) || (u_tc.u_maint.touch_state_r == 2'd3)) && gone(
+            u_tc.u_maint.run_ctx_r
+        )) begin
+      touch_ok = 1'b0;
+    end
+    if (u_tc.u_maint.wait_valid_r && gone(u_tc.u_maint.wait_ctx_r)) begin
+      touch_ok = 1'b0;
+    end
+    if (u_tc.u_maint.maint_valid_r && (u_tc.u_maint.maint_r.op == TCM_TOUCH) && gone(
+            u_tc.u_maint.maint_r.ctx
+        )) begin
+      touch_ok = 1'b0;
+    end
+
+    pipe_ok = !(live_op(u_tc.u_lookup.s1_r) && gone(u_tc.u_lookup.s1_r.ctx)) &&
+        !(live_op(u_tc.u_lookup.s2_r) && gone(u_tc.u_lookup.s2_r.ctx));
+  end
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
   logic unique_ok;
@@ -304,17 +376,22 @@ module saw_fv_tc_exclusive
     site_ok   = 1'b1;
     gone_ok   = 1'b1;
     bits_ok   = 1'b1;
-    for (int s = 0; s < SETS; s++) begin
+    for (int s = 0; s < TC_SETS; s++) begin
       for (int w = 0; w < TC_WAYS; w++) begin
         logic       line_valid;
         ctx_id_t    line_owner;
         tag_entry_t line_tag;
         line_valid = u_tc.u_lookup.u_repl.valid_r[s][w];
         line_owner = u_tc.u_lookup.u_repl.owner_r[s][w];
-        line_tag   = tag_mem_r[w][s];
+        line_tag   = tag_mem_r[w][tag_set(tc_set_t'(s))];
 
-        // One owner, of the site in the line's tag
-        if (line_valid && (ctx_site(line_owner) != line_tag.site)) begin
+        // Only the modelled sets hold lines
+        if (line_valid && !set_used(tc_set_t'(s))) begin
+          site_ok = 1'b0;
+        end
+
+        // One owner, the context in the line's tag
+        if (line_valid && (line_owner != line_tag.ctx)) begin
           site_ok = 1'b0;
         end
 
@@ -323,10 +400,11 @@ module saw_fv_tc_exclusive
           gone_ok = 1'b0;
         end
 
-        // One valid way per tag and site
+        // One valid way per tag and owner
         for (int v = w + 1; v < TC_WAYS; v++) begin
-          if (line_valid && u_tc.u_lookup.u_repl.valid_r[s][v]
-              && (tag_mem_r[v][s] == line_tag)) begin
+          if (line_valid && u_tc.u_lookup.u_repl.valid_r[s][v] && (tag_mem_r[v][tag_set(
+                  tc_set_t'(s)
+              )] == line_tag)) begin
             unique_ok = 1'b0;
           end
         end
@@ -335,13 +413,12 @@ module saw_fv_tc_exclusive
 
     // No miss register still requests for an invalidated context
     for (int m = 0; m < TC_MSHRS; m++) begin
-      for (int k = 0; k < CTX_PER_SITE; k++) begin
-        ctx_id_t ctx;
-        ctx = ctx_id_t'(int'(u_tc.u_mshr.site_r[m]) * CTX_PER_SITE + k);
-        if ((u_tc.u_mshr.state_r[m] != MSHR_FREE) && u_tc.u_mshr.bits_r[m][k]
-            && (site_gone_r[u_tc.u_mshr.site_r[m]] || ctx_gone_r[ctx])) begin
-          bits_ok = 1'b0;
-        end
+      ctx_id_t ctx;
+      ctx = u_tc.u_mshr.ctx_r[m];
+      if ((u_tc.u_mshr.state_r[m] != MSHR_FREE) && u_tc.u_mshr.want_r[m] && (site_gone_r[ctx_site(
+              ctx
+          )] || ctx_gone_r[ctx])) begin
+        bits_ok = 1'b0;
       end
     end
   end
@@ -352,6 +429,9 @@ module saw_fv_tc_exclusive
       a_owner_site : assert (site_ok);
       a_gone_lines : assert (gone_ok);
       a_gone_requests : assert (bits_ok);
+      a_gone_queued : assert (queue_ok);
+      a_gone_touch : assert (touch_ok);
+      a_gone_pipeline : assert (pipe_ok);
     end
   end
 
@@ -363,7 +443,7 @@ module saw_fv_tc_exclusive
       c_install : cover (u_tc.u_lookup.install);
       c_site_flash :
       cover (u_tc.flash && u_tc.flash_site_mode && (u_tc.u_lookup.u_repl.valid_r[0] != '0));
-      c_merge : cover (u_tc.merge && (u_tc.u_mshr.bits_r[u_tc.merge_idx] != '0));
+      c_merge : cover (u_tc.merge && u_tc.u_mshr.want_r[u_tc.merge_idx]);
       c_drop : cover (u_tc.u_lookup.o_retire && u_tc.retire_drop);
     end
   end

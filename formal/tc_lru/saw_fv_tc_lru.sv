@@ -43,6 +43,7 @@ module saw_fv_tc_lru
   logic    [  TC_WAYS-1:0] valid_row;
   tc_way_t                 victim;
   logic                    access;
+  logic                    access_hit;
   tc_way_t                 access_way;
   logic                    flash;
   logic    [NUM_SITES-1:0] site_used;
@@ -55,6 +56,7 @@ module saw_fv_tc_lru
       .o_valid_row      (valid_row),
       .o_victim         (victim),
       .i_access         (access),
+      .i_install        (access && !access_hit),
       .i_access_way     (access_way),
       .i_access_ctx     (CTX),
       .i_inval          (1'b0),
@@ -68,8 +70,7 @@ module saw_fv_tc_lru
 
   // Tag store and lookup, in place of the tag RAM. A miss installs the line
   // at the victim.
-  line_t   tag_r      [TC_WAYS];
-  logic    access_hit;
+  line_t   tag_r   [TC_WAYS];
   tc_way_t hit_way;
 
   always_comb begin

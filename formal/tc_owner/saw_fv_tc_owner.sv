@@ -25,7 +25,7 @@ module saw_fv_tc_owner
   localparam int unsigned SET_IDX_W = $clog2(SETS);
 
   typedef struct packed {
-    site_id_t          site;
+    ctx_id_t           ctx;
     logic [LINE_W-1:0] line;
   } line_tag_t;
 
@@ -61,7 +61,7 @@ module saw_fv_tc_owner
   tc_way_t                   hit_way;
 
   assign set     = tc_set_t'(i_set);
-  assign request = '{site: ctx_site(i_ctx), line: i_line};
+  assign request = '{ctx: i_ctx, line: i_line};
 
   always_comb begin
     hit     = 1'b0;
@@ -89,6 +89,7 @@ module saw_fv_tc_owner
       .o_valid_row      (valid_row),
       .o_victim         (victim),
       .i_access         (access),
+      .i_install        (access && !hit),
       .i_access_way     (access_way),
       .i_access_ctx     (i_ctx),
       .i_inval          (inval),
@@ -109,8 +110,9 @@ module saw_fv_tc_owner
   // ---------------------------------------------------------------------------
   // Ownership model
   // ---------------------------------------------------------------------------
-  // A line belongs to its last accessor. An access in the same cycle as a
-  // flash invalidate is ordered before it.
+  // A line belongs to the context that brought it in, and a hit leaves the
+  // owner alone. An install in the same cycle as a flash invalidate is
+  // ordered before it.
   logic                    model_valid_r  [SETS][TC_WAYS];
   ctx_id_t                 model_owner_r  [SETS][TC_WAYS];
   logic    [NUM_SITES-1:0] site_flushed_r;
@@ -140,7 +142,7 @@ module saw_fv_tc_owner
           ctx_id_t line_owner;
           line_valid = model_valid_r[s][w];
           line_owner = model_owner_r[s][w];
-          if (access && (i_set == SET_IDX_W'(s)) && (access_way == tc_way_t'(w))) begin
+          if (access && !hit && (i_set == SET_IDX_W'(s)) && (victim == tc_way_t'(w))) begin
             line_valid = 1'b1;
             line_owner = i_ctx;
           end
@@ -193,13 +195,13 @@ module saw_fv_tc_owner
         line_valid = u_repl.valid_r[s][w];
         line_owner = u_repl.owner_r[s][w];
 
-        // One owner, the last accessor, of the line's own site
+        // One owner, the context that brought the line in and that its tag
+        // names
         if (line_valid != model_valid_r[s][w]) begin
           owner_ok = 1'b0;
         end
-        if (line_valid && ((line_owner != model_owner_r[s][w]) || (ctx_site(
-                line_owner
-            ) != tag_r[s][w].site))) begin
+        if (line_valid && ((line_owner != model_owner_r[s][w]) ||
+                           (line_owner != tag_r[s][w].ctx))) begin
           owner_ok = 1'b0;
         end
 
@@ -208,7 +210,7 @@ module saw_fv_tc_owner
           flushed_ok = 1'b0;
         end
 
-        // One way per tag and site
+        // One way per line and owner
         for (int v = w + 1; v < TC_WAYS; v++) begin
           if (line_valid && u_repl.valid_r[s][v] && (tag_r[s][v] == tag_r[s][w])) begin
             unique_ok = 1'b0;
@@ -221,6 +223,9 @@ module saw_fv_tc_owner
   always_comb begin
     if (i_rst_n && started_r) begin
       a_one_owner : assert (owner_ok);
+      if (access && hit) begin
+        a_hit_own : assert (u_repl.owner_r[set][hit_way] == i_ctx);
+      end
       a_unique_tag : assert (unique_ok);
       a_flushed_clean : assert (flushed_ok);
     end

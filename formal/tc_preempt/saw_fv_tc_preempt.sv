@@ -6,16 +6,15 @@ module saw_fv_tc_preempt
   import saw_pkg::*;
   import saw_tc_pkg::*;
 #(
-    parameter int unsigned LINE_W  = 4,
-    parameter bit          PRIVATE = 1'b0
+    parameter int unsigned LINE_W = 3
 ) (
-    input logic              i_clk,
-    input logic              i_rst_n,
-    input logic              i_access,
-    input logic              i_access_other,
-    input logic [LINE_W-1:0] i_access_line,
-    input logic              i_preempt,
-    input logic              i_resume
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input logic                 i_access,
+    input ctx_id_t              i_access_ctx,
+    input logic    [LINE_W-1:0] i_access_line,
+    input logic                 i_preempt,
+    input logic                 i_resume
 );
 
   localparam tc_set_t SET = '0;
@@ -27,10 +26,9 @@ module saw_fv_tc_preempt
   typedef logic [LINE_W-1:0] line_t;
   typedef logic signed [COUNT_W-1:0] count_t;
 
-  // Both contexts belong to site 0, so they can share lines
   typedef struct packed {
-    site_id_t site;
-    line_t    line;
+    ctx_id_t ctx;
+    line_t   line;
   } line_tag_t;
 
   typedef enum logic [1:0] {
@@ -43,8 +41,8 @@ module saw_fv_tc_preempt
   // Start
   // ---------------------------------------------------------------------------
   // A run starts from any consistent state of two equal copies instead of
-  // reset, so that every cache state is a preemption point within the depth
-  // of a bounded proof. Every state reached from reset is one of them.
+  // reset, so every cache state, with lines of any context at any address, is
+  // a preemption point. Every state reached from reset is one of them.
   logic started_r = 1'b0;
   logic start_ok;
 
@@ -74,7 +72,7 @@ module saw_fv_tc_preempt
     end
   end
 
-  // Before the preemption either context may run. During it only the
+  // Before the preemption any context may run. During it only the
   // preempting context runs, and after it only the preempted one.
   logic    access;
   ctx_id_t access_ctx;
@@ -82,7 +80,7 @@ module saw_fv_tc_preempt
 
   always_comb begin
     access        = i_rst_n && i_access;
-    access_ctx    = i_access_other ? PREEMPT_CTX : VICTIM_CTX;
+    access_ctx    = i_access_ctx;
     access_shadow = access;
     case (phase_r)
       PHASE_PREEMPT: begin
@@ -109,7 +107,7 @@ module saw_fv_tc_preempt
   logic      [NUM_SITES-1:0] copy_site_used[2];
   line_tag_t                 access_tag;
 
-  assign access_tag  = '{site: ctx_site(access_ctx), line: i_access_line};
+  assign access_tag  = '{ctx: access_ctx, line: i_access_line};
   assign copy_access = {access_shadow, access};
 
   for (genvar k = 0; k < 2; k++) begin : g_copy
@@ -132,6 +130,7 @@ module saw_fv_tc_preempt
         .o_valid_row      (copy_valid[k]),
         .o_victim         (copy_victim[k]),
         .i_access         (copy_access[k]),
+        .i_install        (copy_access[k] && !copy_hit[k]),
         .i_access_way     (copy_hit[k] ? copy_hit_way[k] : copy_victim[k]),
         .i_access_ctx     (access_ctx),
         .i_inval          (1'b0),
@@ -190,40 +189,11 @@ module saw_fv_tc_preempt
     end
   end
 
-  // Lines of the preempted context's site that another context owns when the
-  // preemption starts. With PRIVATE the preempted context later accesses such
-  // a line only if the preempting context accessed it during the preemption.
-  // Without this the bound fails: a line owned by the preempting context
-  // before the preemption is evicted as a foreign line by an extra miss and
-  // then missed again.
-  logic [LINES-1:0] foreign_r;
-
-  // The copy without the preemption holds still while it runs, so its state
-  // is read then.
-  always_ff @(posedge i_clk) begin
-    if (phase_r == PHASE_PREEMPT) begin
-      foreign_r <= '0;
-      for (int w = 0; w < TC_WAYS; w++) begin
-        if (copy_valid[1][w] && (tag_r[1][w].site == ctx_site(
-                VICTIM_CTX
-            )) && (g_copy[1].u_repl.owner_r[SET][w] != VICTIM_CTX)) begin
-          foreign_r[tag_r[1][w].line] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    if (PRIVATE && (phase_r == PHASE_AFTER) && access) begin
-      assume (!foreign_r[i_access_line] || touched_r[i_access_line]);
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Consistent start state
   // ---------------------------------------------------------------------------
-  // Ages form a permutation, valid lines are distinct and belong to a context
-  // of their own site, and the two copies are equal.
+  // Ages form a permutation, every valid line is owned by the context in its
+  // tag, no two valid ways hold one tag, and the two copies are equal.
   always_comb begin
     start_ok = (phase_r == PHASE_BEFORE) && (touched_r == '0) && (extra_r == '0);
     for (int w = 0; w < TC_WAYS; w++) begin
@@ -233,9 +203,8 @@ module saw_fv_tc_preempt
           || (tag_r[0][w] != tag_r[1][w])) begin
         start_ok = 1'b0;
       end
-      if (g_copy[0].u_repl.valid_r[SET][w] && (ctx_site(
-              g_copy[0].u_repl.owner_r[SET][w]
-          ) != tag_r[0][w].site)) begin
+      if (g_copy[0].u_repl.valid_r[SET][w] && (g_copy[0].u_repl.owner_r[SET][w] != tag_r[0][w].ctx))
+          begin
         start_ok = 1'b0;
       end
       for (int v = w + 1; v < TC_WAYS; v++) begin

@@ -1,17 +1,18 @@
 [tasks]
+prove
 bmc
-shared
 
 [options]
-mode bmc
-depth 5
+prove: mode prove
+bmc: mode bmc
+bmc: depth 10
 
 [engines]
-smtbmc yices
+prove: abc pdr
+bmc: abc bmc3
 
 [script]
-bmc: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=32 -D SAW_NUM_PHASES=4 -G PRIVATE=1 saw_pkg.sv saw_tc_pkg.sv saw_tc_repl.sv saw_fv_tc_preempt.sv --top saw_fv_tc_preempt
-shared: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=32 -D SAW_NUM_PHASES=4 saw_pkg.sv saw_tc_pkg.sv saw_tc_repl.sv saw_fv_tc_preempt.sv --top saw_fv_tc_preempt
+read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=32 -D SAW_NUM_PHASES=4 saw_pkg.sv saw_tc_pkg.sv saw_tc_repl.sv saw_fv_tc_preempt.sv --top saw_fv_tc_preempt
 prep -flatten -top saw_fv_tc_preempt
 opt -full
 opt_clean -purge

@@ -60,7 +60,7 @@ module saw_tc
   tc_op_t                                                 op;
   install_phase_e                                         install_phase_r;
   line_addr_t                                             install_line_r;
-  site_id_t                                               install_site_r;
+  ctx_id_t                                                install_ctx_r;
   mshr_idx_t                                              install_mshr_r;
   logic                                                   prefer_maint_r;
   logic                                                   pick_maint;
@@ -101,7 +101,7 @@ module saw_tc
 
   // Miss registers
   line_addr_t                                             match_line;
-  site_id_t                                               match_site;
+  ctx_id_t                                                match_ctx;
   logic                                                   match_valid;
   mshr_idx_t                                              match_idx;
   logic                                                   free_valid;
@@ -110,18 +110,16 @@ module saw_tc
   logic                                                   alloc;
   logic                                                   merge;
   mshr_idx_t                                              merge_idx;
-  ctx_id_t                                                req_ctx;
   logic                                                   resolve_valid;
   mshr_idx_t                                              resolve_idx;
   line_addr_t                                             resolve_line;
-  site_id_t                                               resolve_site;
+  ctx_id_t                                                resolve_ctx;
   logic                                                   resolve_take;
   logic                                                   retire;
   mshr_idx_t                                              retire_idx;
   ctx_mask_t                                              retire_bits;
   logic                                                   retire_drop;
   logic                                                   retire_err;
-  ctx_id_t                                                retire_owner;
   logic           [         LINE_BITS-1:0]                retire_data;
   ctx_mask_t                                              bits_any;
 
@@ -133,7 +131,7 @@ module saw_tc
   ctx_mask_t                                              flash_mask;
   logic                                                   mark;
   line_addr_t                                             mark_base;
-  site_id_t                                               mark_site;
+  ctx_id_t                                                mark_ctx;
   logic                                                   maint_op_valid;
   tc_op_t                                                 maint_op;
   logic                                                   maint_take;
@@ -249,21 +247,20 @@ module saw_tc
     if (install_phase_r == INSTALL_UPPER) begin
       op.kind = OP_INSTALL_HI;
       op.line = tc_line_t'(install_line_r);
-      op.site = install_site_r;
+      op.ctx  = install_ctx_r;
       op.mshr = install_mshr_r;
     end else if (install_phase_r == INSTALL_BUBBLE) begin
       op.kind = OP_NONE;
     end else if (resolve_valid) begin
       op.kind      = OP_INSTALL;
       op.line      = tc_line_t'(resolve_line);
-      op.site      = resolve_site;
+      op.ctx       = resolve_ctx;
       op.mshr      = resolve_idx;
       resolve_take = 1'b1;
     end else if (replay_any) begin
       op.kind   = issue_error[replay_idx] ? OP_ERROR : OP_REPLAY;
       op.stream = stream_id_t'(replay_idx);
       op.ctx    = issue_ctx[replay_idx];
-      op.site   = ctx_site(issue_ctx[replay_idx]);
       op.line   = tc_line_t'(issue_addr[replay_idx][$bits(beat_addr_t)-1:1]);
       op.half   = issue_addr[replay_idx][0];
       op.entry  = issue_entry[replay_idx];
@@ -276,7 +273,6 @@ module saw_tc
       op.kind   = OP_READ;
       op.stream = req.stream;
       op.ctx    = req.ctx;
-      op.site   = ctx_site(req.ctx);
       op.line   = tc_line_t'(req.addr[$bits(beat_addr_t)-1:1]);
       op.half   = req.addr[0];
       read_take = 1'b1;
@@ -287,7 +283,7 @@ module saw_tc
     if (!i_rst_n) begin
       install_phase_r <= INSTALL_IDLE;
       install_line_r  <= '0;
-      install_site_r  <= '0;
+      install_ctx_r   <= '0;
       install_mshr_r  <= '0;
       prefer_maint_r  <= 1'b0;
     end else begin
@@ -299,7 +295,7 @@ module saw_tc
       endcase
       if (resolve_take) begin
         install_line_r <= resolve_line;
-        install_site_r <= resolve_site;
+        install_ctx_r  <= resolve_ctx;
         install_mshr_r <= resolve_idx;
       end
       if (read_take) begin
@@ -343,7 +339,7 @@ module saw_tc
       .o_resolve_mshr    (resolve_mshr),
       .o_resolve_error   (resolve_error),
       .o_match_line      (match_line),
-      .o_match_site      (match_site),
+      .o_match_ctx       (match_ctx),
       .i_match_valid     (match_valid),
       .i_match_idx       (match_idx),
       .i_free_valid      (free_valid),
@@ -352,13 +348,11 @@ module saw_tc
       .o_alloc           (alloc),
       .o_merge           (merge),
       .o_merge_idx       (merge_idx),
-      .o_req_ctx         (req_ctx),
       .o_retire          (retire),
       .o_retire_idx      (retire_idx),
       .i_retire_bits     (retire_bits),
       .i_retire_drop     (retire_drop),
       .i_retire_err      (retire_err),
-      .i_retire_owner    (retire_owner),
       .i_retire_data     (retire_data),
       .o_touch_seen      (touch_seen),
       .o_touch_retry     (touch_retry),
@@ -380,7 +374,7 @@ module saw_tc
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_match_line   (match_line),
-      .i_match_site   (match_site),
+      .i_match_ctx    (match_ctx),
       .o_match_valid  (match_valid),
       .o_match_idx    (match_idx),
       .o_free_valid   (free_valid),
@@ -389,24 +383,22 @@ module saw_tc
       .i_alloc        (alloc),
       .i_merge        (merge),
       .i_merge_idx    (merge_idx),
-      .i_req_ctx      (req_ctx),
       .o_resolve_valid(resolve_valid),
       .o_resolve_idx  (resolve_idx),
       .o_resolve_line (resolve_line),
-      .o_resolve_site (resolve_site),
+      .o_resolve_ctx  (resolve_ctx),
       .i_resolve_take (resolve_take),
       .i_retire       (retire),
       .i_retire_idx   (retire_idx),
       .o_retire_bits  (retire_bits),
       .o_retire_drop  (retire_drop),
       .o_retire_err   (retire_err),
-      .o_retire_owner (retire_owner),
       .o_retire_data  (retire_data),
       .i_clear        (flash),
       .i_clear_mask   (flash_mask),
       .i_mark         (mark),
       .i_mark_base    (mark_base),
-      .i_mark_site    (mark_site),
+      .i_mark_ctx     (mark_ctx),
       .o_bits_any     (bits_any),
       .o_arvalid      (o_arvalid),
       .i_arready      (i_arready),
@@ -446,7 +438,7 @@ module saw_tc
       .o_flash_mask      (flash_mask),
       .o_mark            (mark),
       .o_mark_base       (mark_base),
-      .o_mark_site       (mark_site),
+      .o_mark_ctx        (mark_ctx),
       .o_op_valid        (maint_op_valid),
       .o_op              (maint_op),
       .i_op_take         (maint_take),
@@ -498,8 +490,9 @@ module saw_tc
       for (int s = 0; s < NUM_SITES; s++) begin
         if (flash && flash_site_mode && (flash_site == site_id_t'(s))) begin
           flushed_r[s] <= 1'b1;
-        end else if (((op.kind == OP_READ) || (op.kind == OP_TOUCH)) &&
-                     (op.site == site_id_t'(s))) begin
+        end else if (((op.kind == OP_READ) || (op.kind == OP_TOUCH)) && (ctx_site(
+                op.ctx
+            ) == site_id_t'(s))) begin
           flushed_r[s] <= 1'b0;
         end
       end

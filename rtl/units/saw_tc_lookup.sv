@@ -35,7 +35,7 @@ module saw_tc_lookup
     output mshr_idx_t                          o_resolve_mshr,
     output logic                               o_resolve_error,
     output line_addr_t                         o_match_line,
-    output site_id_t                           o_match_site,
+    output ctx_id_t                            o_match_ctx,
     input  logic                               i_match_valid,
     input  mshr_idx_t                          i_match_idx,
     input  logic                               i_free_valid,
@@ -44,13 +44,11 @@ module saw_tc_lookup
     output logic                               o_alloc,
     output logic                               o_merge,
     output mshr_idx_t                          o_merge_idx,
-    output ctx_id_t                            o_req_ctx,
     output logic                               o_retire,
     output mshr_idx_t                          o_retire_idx,
     input  ctx_mask_t                          i_retire_bits,
     input  logic                               i_retire_drop,
     input  logic                               i_retire_err,
-    input  ctx_id_t                            i_retire_owner,
     input  logic         [ LINE_BITS-1:0]      i_retire_data,
     output logic                               o_touch_seen,
     output logic                               o_touch_retry,
@@ -75,7 +73,9 @@ module saw_tc_lookup
 
   // Stage registers
   tc_op_t                      s1_r;
+  tc_set_t                     s1_set_r;
   tc_op_t                      s2_r;
+  tc_set_t                     s2_set_r;
   logic       [   TC_WAYS-1:0] s2_match_r;
   resp_t                       s3_r;
   resp_t                       s3_nxt;
@@ -99,6 +99,7 @@ module saw_tc_lookup
 
   // Decision stage
   logic                        p0_lookup;
+  tc_set_t                     set0;
   logic       [   TC_WAYS-1:0] match1;
   tc_set_t                     set2;
   logic       [   TC_WAYS-1:0] valid_row;
@@ -113,7 +114,6 @@ module saw_tc_lookup
   logic                        install;
   logic                        access;
   tc_way_t                     access_way;
-  ctx_id_t                     access_ctx;
   logic                        inval;
   logic                        read_data;
   logic                        ins_go_r;
@@ -127,6 +127,7 @@ module saw_tc_lookup
   // P0: tag read
   // ---------------------------------------------------------------------------
   assign p0_lookup = needs_lookup(i_op.kind);
+  assign set0      = set_of(i_op.line.set, i_op.ctx);
 
   always_comb begin
     for (int w = 0; w < TC_WAYS; w++) begin
@@ -135,8 +136,8 @@ module saw_tc_lookup
     end
   end
 
-  assign tag_addr  = (s2_r.kind == OP_INSTALL) ? set2 : i_op.line.set;
-  assign tag_wdata = '{site: s2_r.site, tag: s2_r.line.tag};
+  assign tag_addr  = (s2_r.kind == OP_INSTALL) ? set2 : set0;
+  assign tag_wdata = '{ctx: s2_r.ctx, tag: s2_r.line.tag};
 
   for (genvar w = 0; w < TC_WAYS; w++) begin : g_tag
     saw_ram_sp #(
@@ -156,9 +157,11 @@ module saw_tc_lookup
     if (!i_rst_n) begin
       s1_r      <= '0;
       s1_r.kind <= OP_NONE;
+      s1_set_r  <= '0;
     end else begin
       s1_r         <= i_op;
       s1_r.aborted <= i_op.aborted || flashed(i_op.kind, i_op.ctx);
+      s1_set_r     <= set0;
     end
   end
 
@@ -167,7 +170,7 @@ module saw_tc_lookup
   // ---------------------------------------------------------------------------
   always_comb begin
     for (int w = 0; w < TC_WAYS; w++) begin
-      match1[w] = (tag_rdata[w].site == s1_r.site) && (tag_rdata[w].tag == s1_r.line.tag);
+      match1[w] = (tag_rdata[w].ctx == s1_r.ctx) && (tag_rdata[w].tag == s1_r.line.tag);
     end
   end
 
@@ -175,9 +178,11 @@ module saw_tc_lookup
     if (!i_rst_n) begin
       s2_r       <= '0;
       s2_r.kind  <= OP_NONE;
+      s2_set_r   <= '0;
       s2_match_r <= '0;
     end else begin
       s2_r         <= s1_r;
+      s2_set_r     <= s1_set_r;
       s2_r.aborted <= s1_r.aborted || flashed(s1_r.kind, s1_r.ctx);
       s2_match_r   <= needs_lookup(s1_r.kind) ? match1 : '0;
     end
@@ -193,7 +198,7 @@ module saw_tc_lookup
   // ---------------------------------------------------------------------------
   // P2: decision
   // ---------------------------------------------------------------------------
-  assign set2 = s2_r.line.set;
+  assign set2 = s2_set_r;
   assign hit_vec = s2_match_r & valid_row;
   assign hit = |hit_vec;
   assign abort2 = s2_r.aborted || flashed(s2_r.kind, s2_r.ctx);
@@ -201,7 +206,7 @@ module saw_tc_lookup
   assign order_empty = i_order_empty[s2_r.stream];
   assign touch_may_alloc = i_free_count >= MSHR_CNT_W'(2);
   assign o_match_line = line_addr_t'(s2_r.line);
-  assign o_match_site = s2_r.site;
+  assign o_match_ctx = s2_r.ctx;
   assign o_retire_idx = s2_r.mshr;
 
   always_comb begin
@@ -217,12 +222,13 @@ module saw_tc_lookup
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_set            (set2),
-      .i_req_ctx        (i_retire_owner),
+      .i_req_ctx        (s2_r.ctx),
       .o_valid_row      (valid_row),
       .o_victim         (victim),
       .i_access         (access),
+      .i_install        (install),
       .i_access_way     (access_way),
-      .i_access_ctx     (access_ctx),
+      .i_access_ctx     (s2_r.ctx),
       .i_inval          (inval),
       .i_inval_way      (hit_way),
       .i_flash          (i_flash),
@@ -235,7 +241,6 @@ module saw_tc_lookup
   always_comb begin
     access           = 1'b0;
     access_way       = hit_way;
-    access_ctx       = s2_r.ctx;
     inval            = 1'b0;
     install          = 1'b0;
     read_data        = 1'b0;
@@ -351,7 +356,6 @@ module saw_tc_lookup
           install    = 1'b1;
           access     = 1'b1;
           access_way = victim;
-          access_ctx = i_retire_owner;
         end
       end
 
@@ -360,7 +364,6 @@ module saw_tc_lookup
     endcase
   end
 
-  assign o_req_ctx          = s2_r.ctx;
   assign o_merge_idx        = i_match_idx;
   assign o_push_stream      = s2_r.stream;
   assign o_push_ctx         = s2_r.ctx;
@@ -495,6 +498,11 @@ module saw_tc_lookup
     end
   end
 
+  initial begin
+    assert (CTX_W <= TC_SET_W)
+    else $fatal(1, "saw_tc_lookup: context skew wider than the set index");
+  end
+
   a_tag_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(p0_lookup && install));
 
@@ -513,7 +521,7 @@ module saw_tc_lookup
   a_read_matched_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    read_data |-> shadow_tag[set2][hit_way] == tag_entry_t
-'{site: s2_r.site, tag: s2_r.line.tag}
+'{ctx: s2_r.ctx, tag: s2_r.line.tag}
   && shadow_full[set2][hit_way]);
 
   a_install_pair :
@@ -521,8 +529,18 @@ module saw_tc_lookup
                    s2_r.kind == OP_INSTALL |-> s1_r.kind == OP_INSTALL_HI && i_op.kind == OP_NONE);
 
   a_install_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) install |-> i_retire_bits[s2_r.ctx]);
+
+  a_set_skew :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) needs_lookup(
+      s2_r.kind
+  ) |-> set2 == set_of(
+      s2_r.line.set, s2_r.ctx
+  ));
+
+  a_owner_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   install |-> i_retire_bits[i_retire_owner]);
+                   hit |-> u_repl.owner_row[hit_way] == s2_r.ctx);
 
   a_replay_rewind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rewind |-> s2_r.kind == OP_REPLAY);

@@ -25,7 +25,7 @@ module saw_tc_maint
     output ctx_mask_t                   o_flash_mask,
     output logic                        o_mark,
     output line_addr_t                  o_mark_base,
-    output site_id_t                    o_mark_site,
+    output ctx_id_t                     o_mark_ctx,
     output logic                        o_op_valid,
     output tc_op_t                      o_op,
     input  logic                        i_op_take,
@@ -102,12 +102,11 @@ module saw_tc_maint
   line_addr_t                     old_base_r       [NUM_CTX];
   logic                           request_valid_r;
   line_addr_t                     request_base_r;
-  site_id_t                       request_site_r;
+  ctx_id_t                        request_ctx_r;
   purge_state_e                   purge_state_r;
   logic                           purge_is_ctx_r;
   ctx_id_t                        purge_ctx_r;
   line_addr_t                     purge_base_r;
-  site_id_t                       purge_site_r;
   logic         [TOUCH_CNT_W-1:0] purge_next_r;
   logic         [   FLIGHT_W-1:0] purge_flight_r;
   logic                           mark_r;
@@ -221,9 +220,7 @@ module saw_tc_maint
   assign touch_finished = (run_next_r == LAST_LINE) && retry_empty && (run_flight_r == '0) &&
       (run_fills_r == '0);
   assign touch_user = ((touch_state_r == TOUCH_RUN) || (touch_state_r == TOUCH_STOP)) &&
-      (run_base_r == purge_base_r) && (ctx_site(
-      run_ctx_r
-  ) == purge_site_r);
+      (run_base_r == purge_base_r) && (run_ctx_r == purge_ctx_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -368,12 +365,11 @@ module saw_tc_maint
       pending_r       <= '0;
       request_valid_r <= 1'b0;
       request_base_r  <= '0;
-      request_site_r  <= '0;
+      request_ctx_r   <= '0;
       purge_state_r   <= PURGE_IDLE;
       purge_is_ctx_r  <= 1'b0;
       purge_ctx_r     <= '0;
       purge_base_r    <= '0;
-      purge_site_r    <= '0;
       purge_next_r    <= '0;
       purge_flight_r  <= '0;
       mark_r          <= 1'b0;
@@ -391,7 +387,7 @@ module saw_tc_maint
       if (maint_valid_r && (maint_r.op == TCM_PURGE) && !request_valid_r) begin
         request_valid_r <= 1'b1;
         request_base_r  <= maint_r.base;
-        request_site_r  <= maint_r.site;
+        request_ctx_r   <= maint_r.ctx;
       end
 
       case (purge_state_r)
@@ -401,12 +397,11 @@ module saw_tc_maint
             purge_is_ctx_r <= 1'b1;
             purge_ctx_r    <= pick_idx;
             purge_base_r   <= pick_base;
-            purge_site_r   <= ctx_site(pick_idx);
           end else if (request_valid_r) begin
             purge_state_r  <= PURGE_WAIT;
             purge_is_ctx_r <= 1'b0;
+            purge_ctx_r    <= request_ctx_r;
             purge_base_r   <= request_base_r;
-            purge_site_r   <= request_site_r;
           end
         end
         PURGE_WAIT: begin
@@ -442,7 +437,7 @@ module saw_tc_maint
   assign o_swap_pending = pending_r;
   assign o_mark         = mark_r;
   assign o_mark_base    = purge_base_r;
-  assign o_mark_site    = purge_site_r;
+  assign o_mark_ctx     = purge_ctx_r;
 
   // ---------------------------------------------------------------------------
   // Operation to the lookup pipeline
@@ -452,12 +447,11 @@ module saw_tc_maint
     o_op.kind = OP_NONE;
     if (probe_valid) begin
       o_op.kind = OP_PROBE;
-      o_op.site = purge_site_r;
+      o_op.ctx  = purge_ctx_r;
       o_op.line = tc_line_t'(purge_base_r + line_addr_t'(purge_next_r));
     end else if (touch_valid) begin
       o_op.kind = OP_TOUCH;
       o_op.ctx  = run_ctx_r;
-      o_op.site = ctx_site(run_ctx_r);
       o_op.line = tc_line_t'(touch_line);
     end
   end

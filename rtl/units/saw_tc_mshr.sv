@@ -9,7 +9,7 @@ module saw_tc_mshr
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     input  line_addr_t                  i_match_line,
-    input  site_id_t                    i_match_site,
+    input  ctx_id_t                     i_match_ctx,
     output logic                        o_match_valid,
     output mshr_idx_t                   o_match_idx,
     output logic                        o_free_valid,
@@ -18,24 +18,22 @@ module saw_tc_mshr
     input  logic                        i_alloc,
     input  logic                        i_merge,
     input  mshr_idx_t                   i_merge_idx,
-    input  ctx_id_t                     i_req_ctx,
     output logic                        o_resolve_valid,
     output mshr_idx_t                   o_resolve_idx,
     output line_addr_t                  o_resolve_line,
-    output site_id_t                    o_resolve_site,
+    output ctx_id_t                     o_resolve_ctx,
     input  logic                        i_resolve_take,
     input  logic                        i_retire,
     input  mshr_idx_t                   i_retire_idx,
     output ctx_mask_t                   o_retire_bits,
     output logic                        o_retire_drop,
     output logic                        o_retire_err,
-    output ctx_id_t                     o_retire_owner,
     output logic       [ LINE_BITS-1:0] o_retire_data,
     input  logic                        i_clear,
     input  ctx_mask_t                   i_clear_mask,
     input  logic                        i_mark,
     input  line_addr_t                  i_mark_base,
-    input  site_id_t                    i_mark_site,
+    input  ctx_id_t                     i_mark_ctx,
     output ctx_mask_t                   o_bits_any,
     output logic                        o_arvalid,
     input  logic                        i_arready,
@@ -52,22 +50,16 @@ module saw_tc_mshr
     input  logic                        i_rlast
 );
 
-  localparam int unsigned LOCAL_CTX = CTX_PER_SITE;
   localparam int unsigned BEAT_W = $clog2(LINE_BEATS);
   localparam logic [7:0] BURST_LEN = 8'(LINE_BEATS - 1);
   localparam logic [2:0] BEAT_SIZE = 3'($clog2(AXI_DATA_W / 8));
   localparam logic [1:0] BURST_INCR = 2'b01;
 
-  typedef logic [LOCAL_CTX-1:0] local_mask_t;
-  typedef logic [LCTX_W-1:0] local_ctx_t;
-
   mshr_state_e                                  state_r      [TC_MSHRS];
   line_addr_t                                   line_r       [TC_MSHRS];
-  site_id_t                                     site_r       [TC_MSHRS];
-  local_mask_t                                  bits_r       [TC_MSHRS];
-  local_mask_t                                  bits_nxt     [TC_MSHRS];
-  // recent_r[m][i][j]: local context i asked for the line after context j
-  local_mask_t [ LOCAL_CTX-1:0]                 recent_r     [TC_MSHRS];
+  ctx_id_t                                      ctx_r        [TC_MSHRS];
+  logic        [  TC_MSHRS-1:0]                 want_r;
+  logic        [  TC_MSHRS-1:0]                 want_nxt;
   logic        [    BEAT_W-1:0]                 beat_r       [TC_MSHRS];
   logic                                         err_r        [TC_MSHRS];
   logic                                         drop_r       [TC_MSHRS];
@@ -80,9 +72,6 @@ module saw_tc_mshr
   logic        [  TC_MSHRS-1:0]                 send_vec;
   logic        [  TC_MSHRS-1:0]                 mark_vec;
   logic                                         alloc_marked;
-  local_ctx_t                                   req_local;
-  local_mask_t                                  retire_live;
-  local_ctx_t                                   retire_owner;
 
   logic                                         ar_valid_r;
   mshr_idx_t                                    ar_idx_r;
@@ -90,14 +79,6 @@ module saw_tc_mshr
   logic                                         rready_r;
   logic                                         send_valid;
   mshr_idx_t                                    send_idx;
-
-  function automatic local_ctx_t local_of(input ctx_id_t ctx);
-    return local_ctx_t'(ctx & ctx_id_t'(LOCAL_CTX - 1));
-  endfunction
-
-  function automatic local_mask_t local_slice(input ctx_mask_t mask, input site_id_t site);
-    return local_mask_t'(mask >> (int'(site) * LOCAL_CTX));
-  endfunction
 
   function automatic logic in_template(input line_addr_t line, input line_addr_t base);
     line_addr_t offset;
@@ -116,7 +97,7 @@ module saw_tc_mshr
     o_free_count  = '0;
     for (int m = TC_MSHRS - 1; m >= 0; m--) begin
       live[m]      = (state_r[m] != MSHR_FREE) && !drop_r[m];
-      match_vec[m] = live[m] && (line_r[m] == i_match_line) && (site_r[m] == i_match_site);
+      match_vec[m] = live[m] && (line_r[m] == i_match_line) && (ctx_r[m] == i_match_ctx);
       free_vec[m]  = (state_r[m] == MSHR_FREE);
       done_vec[m]  = (state_r[m] == MSHR_DONE);
       send_vec[m]  = (state_r[m] == MSHR_ADDR) && !(ar_valid_r && (ar_idx_r == mshr_idx_t'(m)));
@@ -150,74 +131,45 @@ module saw_tc_mshr
   end
 
   assign o_resolve_line = line_r[o_resolve_idx];
-  assign o_resolve_site = site_r[o_resolve_idx];
+  assign o_resolve_ctx = ctx_r[o_resolve_idx];
 
   // ---------------------------------------------------------------------------
   // Retiring register
   // ---------------------------------------------------------------------------
-  // The install goes to the most recent requester whose bit is still set.
-  always_comb begin
-    retire_live  = bits_r[i_retire_idx];
-    retire_owner = '0;
-    for (int i = 0; i < LOCAL_CTX; i++) begin
-      if (retire_live[i] && ((recent_r[i_retire_idx][i] | ~retire_live) | local_mask_t'(1 << i))
-          == '1) begin
-        retire_owner = local_ctx_t'(i);
-      end
-    end
-  end
-
-  assign o_retire_bits = ctx_mask_t'(retire_live) << (int'(site_r[i_retire_idx]) * LOCAL_CTX);
+  assign o_retire_bits = want_r[i_retire_idx] ? ctx_mask_t'(1) << ctx_r[i_retire_idx] : '0;
   assign o_retire_drop = drop_r[i_retire_idx];
   assign o_retire_err = err_r[i_retire_idx];
-  assign o_retire_owner = ctx_id_t'(int'(site_r[i_retire_idx]) * LOCAL_CTX + int'(retire_owner));
   assign o_retire_data = LINE_BITS'(data_r[i_retire_idx]);
 
   // ---------------------------------------------------------------------------
-  // Requester bits
+  // Requester bit
   // ---------------------------------------------------------------------------
-  assign req_local = local_of(i_req_ctx);
-  assign alloc_marked = i_mark && (i_match_site == i_mark_site) && in_template(
+  // A register serves one context. An abort clears its bit, and a later miss
+  // of the same context to the line sets it again.
+  assign alloc_marked = i_mark && (i_match_ctx == i_mark_ctx) && in_template(
       i_match_line, i_mark_base
   );
 
   always_comb begin
     for (int m = 0; m < TC_MSHRS; m++) begin
-      bits_nxt[m] = bits_r[m];
-      if (i_alloc && (o_free_idx == mshr_idx_t'(m))) begin
-        bits_nxt[m] = local_mask_t'(1 << req_local);
+      want_nxt[m] = want_r[m];
+      if ((i_alloc && (o_free_idx == mshr_idx_t'(m))) ||
+          (i_merge && (i_merge_idx == mshr_idx_t'(m)))) begin
+        want_nxt[m] = 1'b1;
       end
-      if (i_merge && (i_merge_idx == mshr_idx_t'(m))) begin
-        bits_nxt[m] = bits_r[m] | local_mask_t'(1 << req_local);
+      if (i_clear && i_clear_mask[ctx_r[m]]) begin
+        want_nxt[m] = 1'b0;
       end
-      if (i_clear) begin
-        bits_nxt[m] = bits_nxt[m] & ~local_slice(i_clear_mask, site_r[m]);
-      end
-      mark_vec[m] = i_mark && (state_r[m] != MSHR_FREE) && (site_r[m] == i_mark_site) &&
+      mark_vec[m] = i_mark && (state_r[m] != MSHR_FREE) && (ctx_r[m] == i_mark_ctx) &&
           in_template(line_r[m], i_mark_base);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int m = 0; m < TC_MSHRS; m++) begin
-        bits_r[m]   <= '0;
-        recent_r[m] <= '0;
-      end
+      want_r <= '0;
     end else begin
-      for (int m = 0; m < TC_MSHRS; m++) begin
-        bits_r[m] <= bits_nxt[m];
-        if (i_alloc && (o_free_idx == mshr_idx_t'(m))) begin
-          recent_r[m]            <= '0;
-          recent_r[m][req_local] <= '1;
-        end
-        if (i_merge && (i_merge_idx == mshr_idx_t'(m))) begin
-          for (int i = 0; i < LOCAL_CTX; i++) begin
-            recent_r[m][i][req_local] <= 1'b0;
-          end
-          recent_r[m][req_local] <= '1;
-        end
-      end
+      want_r <= want_nxt;
     end
   end
 
@@ -229,7 +181,7 @@ module saw_tc_mshr
       for (int m = 0; m < TC_MSHRS; m++) begin
         state_r[m] <= MSHR_FREE;
         line_r[m]  <= '0;
-        site_r[m]  <= '0;
+        ctx_r[m]   <= '0;
         beat_r[m]  <= '0;
         err_r[m]   <= 1'b0;
         drop_r[m]  <= 1'b0;
@@ -244,7 +196,7 @@ module saw_tc_mshr
       if (i_alloc) begin
         state_r[o_free_idx] <= MSHR_ADDR;
         line_r[o_free_idx]  <= i_match_line;
-        site_r[o_free_idx]  <= i_match_site;
+        ctx_r[o_free_idx]   <= i_match_ctx;
         beat_r[o_free_idx]  <= '0;
         err_r[o_free_idx]   <= 1'b0;
         drop_r[o_free_idx]  <= alloc_marked;
@@ -286,8 +238,8 @@ module saw_tc_mshr
   always_comb begin
     o_bits_any = '0;
     for (int m = 0; m < TC_MSHRS; m++) begin
-      if (state_r[m] != MSHR_FREE) begin
-        o_bits_any = o_bits_any | (ctx_mask_t'(bits_r[m]) << (int'(site_r[m]) * LOCAL_CTX));
+      if ((state_r[m] != MSHR_FREE) && want_r[m]) begin
+        o_bits_any[ctx_r[m]] = 1'b1;
       end
     end
   end
@@ -331,7 +283,7 @@ module saw_tc_mshr
     unique_lines = 1'b1;
     for (int a = 0; a < TC_MSHRS; a++) begin
       for (int b = a + 1; b < TC_MSHRS; b++) begin
-        if (live[a] && live[b] && (line_r[a] == line_r[b]) && (site_r[a] == site_r[b])) begin
+        if (live[a] && live[b] && (line_r[a] == line_r[b]) && (ctx_r[a] == ctx_r[b])) begin
           unique_lines = 1'b0;
         end
       end

@@ -34,8 +34,8 @@ package saw_tc_pkg;
   typedef logic [TC_STREAM_W-1:0] stream_id_t;
 
   typedef struct packed {
-    site_id_t site;
-    tc_tag_t  tag;
+    ctx_id_t ctx;
+    tc_tag_t tag;
   } tag_entry_t;
 
   typedef struct packed {
@@ -62,7 +62,6 @@ package saw_tc_pkg;
     op_e        kind;
     stream_id_t stream;
     ctx_id_t    ctx;
-    site_id_t   site;
     tc_line_t   line;
     logic       half;
     order_idx_t entry;
@@ -95,6 +94,18 @@ package saw_tc_pkg;
   function automatic logic needs_lookup(input op_e kind);
     return (kind == OP_READ) || (kind == OP_REPLAY) || (kind == OP_TOUCH) ||
         (kind == OP_PROBE) || (kind == OP_INSTALL);
+  endfunction
+
+  // Set of a line in the copy of one context. The context number, bit
+  // reversed, is XORed into the top of the index, so every context sees a
+  // bijection of the sets and the copies of one template spread over them.
+  function automatic tc_set_t set_of(input tc_set_t index, input ctx_id_t ctx);
+    tc_set_t skew;
+    skew = '0;
+    for (int b = 0; b < CTX_W; b++) begin
+      skew[TC_SET_W-1-b] = ctx[b];
+    end
+    return index ^ skew;
   endfunction
 
   function automatic logic has_ctx(input op_e kind);

@@ -13,6 +13,7 @@ module saw_tc_repl
     output logic     [  TC_WAYS-1:0] o_valid_row,
     output tc_way_t                  o_victim,
     input  logic                     i_access,
+    input  logic                     i_install,
     input  tc_way_t                  i_access_way,
     input  ctx_id_t                  i_access_ctx,
     input  logic                     i_inval,
@@ -102,8 +103,8 @@ module saw_tc_repl
   // ---------------------------------------------------------------------------
   // Valid bits
   // ---------------------------------------------------------------------------
-  // A flash invalidate in the same cycle as an access sees the new owner, so
-  // the access is ordered first.
+  // A flash invalidate in the same cycle as an install sees the new owner, so
+  // the install is ordered first.
   always_comb begin
     for (int s = 0; s < TC_SETS; s++) begin
       for (int w = 0; w < TC_WAYS; w++) begin
@@ -112,7 +113,7 @@ module saw_tc_repl
         logic    accessed;
 
         accessed   = i_access && (tc_set_t'(s) == i_set) && (tc_way_t'(w) == i_access_way);
-        line_owner = accessed ? i_access_ctx : owner_r[s][w];
+        line_owner = (accessed && i_install) ? i_access_ctx : owner_r[s][w];
         line_valid = valid_r[s][w] || accessed;
         if (i_inval && (tc_set_t'(s) == i_set) && (tc_way_t'(w) == i_inval_way)) begin
           line_valid = 1'b0;
@@ -139,8 +140,10 @@ module saw_tc_repl
         valid_r[s] <= valid_nxt[s];
       end
       if (i_access) begin
+        age_r[i_set] <= age_row_nxt;
+      end
+      if (i_access && i_install) begin
         owner_r[i_set][i_access_way] <= i_access_ctx;
-        age_r[i_set]                 <= age_row_nxt;
       end
     end
   end
@@ -239,6 +242,15 @@ module saw_tc_repl
 
   a_one_update :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_access && i_inval));
+
+  a_hit_own_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_access && !i_install |-> o_valid_row[i_access_way]
+                   && owner_row[i_access_way] == i_access_ctx);
+
+  a_install_victim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_access && i_install |-> i_access_way == o_victim);
 `endif
 
 endmodule

@@ -16,6 +16,8 @@ rtl/units/saw_tc_order.sv
 rtl/units/saw_tc_maint.sv
 rtl/units/saw_tc_lookup.sv
 rtl/units/saw_tc.sv
++incdir+dv/unit/tc
 dv/unit/tc/tb_tc_pkg.sv
 dv/unit/tc/tb_tc_mem.sv
+dv/unit/tc/tb_tc_props.sv
 dv/unit/tc/tb_tc.sv

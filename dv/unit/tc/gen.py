@@ -6,18 +6,20 @@
 
 Usage: gen.py <build dir>
 
-Expected outcomes come from the project's Selfish-LRU model, and the
-one-context trace from a plain LRU written here. The testbench never lets two accesses to one set overlap. It issues the next
-access to a set only after the previous one has been answered, and a touch
-sequence runs alone with nothing else in flight. Accesses to different sets
-overlap freely and use any stream, so the outcome of each set depends only on
-the order of its own accesses, and that order is the order of this trace.
+Expected outcomes come from the Selfish-LRU and plain LRU sets written here
+from the specification, with lines private to their context and the set
+index skewed by the context. The testbench never lets two accesses to one set
+overlap. It issues the next access to a set only after the previous one has
+been answered, and a touch sequence runs alone with nothing else in flight.
+Accesses to different sets overlap freely and use any stream, so the outcome
+of each set depends only on the order of its own accesses, and that order is
+the order of this trace.
 
 Files written to the build directory:
   tc_trace.hex   commands, one 128-bit word per line
   tc_events.hex  expected hit, miss and fill events, per section and set
   tc_bound.hex   preemption bound inputs, per section and set
-  tc_lines.hex   per-line misses after a preemption, with the line's class
+  tc_lines.hex   per-line misses after a preemption, with the set's limit
 """
 
 import os
@@ -25,13 +27,11 @@ import sys
 
 import numpy as np
 
-sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
-from saw_model import SelfishLru  # noqa: E402
-
 WAYS = 8
 SETS = 128
 SET_BITS = 7
-CTX_PER_SITE = 4
+NUM_CTX = 16
+CTX_BITS = 4
 TMPL_LINES = 64
 
 CMD_SECTION = 0x01
@@ -49,12 +49,18 @@ EV_FILL = 3
 SENTINEL = 0xFFFFFFFF
 
 
-def site_of(ctx):
-    return ctx // CTX_PER_SITE
+def bitrev(ctx):
+    return int(format(ctx, f"0{CTX_BITS}b")[::-1], 2)
 
 
-def line_set(line):
-    return line & (SETS - 1)
+def line_set(ctx, line):
+    """set(A, c) = A[6:0] XOR (bitrev(c) << (7 - CTX_W))"""
+    return (line % SETS) ^ (bitrev(ctx) << (SET_BITS - CTX_BITS))
+
+
+def line_in_set(tag, set_index, ctx):
+    """Line address with the given tag that context ctx keeps in set_index."""
+    return (tag << SET_BITS) | line_set(ctx, set_index)
 
 
 # -----------------------------------------------------------------------------
@@ -62,8 +68,7 @@ def line_set(line):
 # -----------------------------------------------------------------------------
 class PlainLruSet:
     """One set under textbook LRU: fill the lowest invalid way, else evict
-    the way used longest ago. Written apart from the project model on
-    purpose, so that the one-context trace is checked against plain LRU."""
+    the way used longest ago."""
 
     def __init__(self):
         self.lines = {}
@@ -84,22 +89,52 @@ class PlainLruSet:
         return False, way
 
 
+class SelfishLruSet:
+    """One set under Selfish-LRU. A line is (owner, line address), a hit
+    needs the same owner, and the victim is the lowest invalid way, else the
+    oldest line of another context, else the oldest line of the requester."""
+
+    def __init__(self):
+        self.lines = [None] * WAYS
+        self.recency = []
+
+    def access(self, ctx, line):
+        key = (ctx, line)
+        hit = key in self.lines
+        if hit:
+            way = self.lines.index(key)
+        elif None in self.lines:
+            way = self.lines.index(None)
+        else:
+            foreign = [w for w in self.recency if self.lines[w][0] != ctx]
+            way = (foreign or self.recency)[-1]
+        self.lines[way] = key
+        if way in self.recency:
+            self.recency.remove(way)
+        self.recency.insert(0, way)
+        return hit, way
+
+    def invalidate(self, predicate):
+        for way, key in enumerate(self.lines):
+            if key is not None and predicate(*key):
+                self.lines[way] = None
+                self.recency.remove(way)
+
+
 class Cache:
-    """Event recorder over either the project's Selfish-LRU model or the
-    plain LRU sets above."""
+    """Event recorder over Selfish-LRU sets or plain LRU sets."""
 
     def __init__(self, plain=False):
-        self.plain = [PlainLruSet() for _ in range(SETS)] if plain else None
-        self.selfish = None if plain else SelfishLru(ways=WAYS, sets=SETS)
+        self.plain = plain
+        self.sets = [PlainLruSet() if plain else SelfishLruSet() for _ in range(SETS)]
         self.events = [[] for _ in range(SETS)]
 
     def access(self, ctx, line):
-        set_index = line_set(line)
-        if self.plain is not None:
-            hit, way = self.plain[set_index].access((site_of(ctx), line))
+        set_index = line_set(ctx, line)
+        if self.plain:
+            hit, way = self.sets[set_index].access((ctx, line))
         else:
-            hit, way, _ = self.selfish.access(site_of(ctx), ctx, line)
-            self.selfish.check()
+            hit, way = self.sets[set_index].access(ctx, line)
         if hit:
             self.events[set_index].append((EV_HIT, 0, ctx))
         else:
@@ -135,24 +170,20 @@ class Trace:
                 self.events.append((section << 24) | (set_index << 16) | (kind << 12) | (way << 8) | ctx)
 
 
-def line_of(tag, set_index):
-    return (tag << SET_BITS) | set_index
-
-
 def single_context(trace, section):
-    """One context only: the expected outcome is plain LRU, and the Selfish
-    model must agree with it access for access."""
+    """One context only: the expected outcome is plain LRU, and Selfish-LRU
+    must agree with it access for access."""
     rng = trace.rng
     ctx = 5
-    sets = rng.choice(SETS, size=6, replace=False)
-    tags = {int(s): [0x2100 + int(t) for t in rng.choice(64, size=12, replace=False)] for s in sets}
+    sets = [int(x) for x in rng.choice(SETS, size=6, replace=False)]
+    tags = {s: [0x2100 + int(t) for t in rng.choice(64, size=12, replace=False)] for s in sets}
     lru = Cache(plain=True)
     selfish = Cache()
     trace.command(CMD_SECTION, arg=section)
     for _ in range(600):
         set_index = int(rng.choice(sets))
         hot = tags[set_index][: 9 if rng.random() < 0.8 else 12]
-        line = line_of(int(rng.choice(hot)), set_index)
+        line = line_in_set(int(rng.choice(hot)), set_index, ctx)
         lru.access(ctx, line)
         selfish.access(ctx, line)
         trace.read(ctx, line)
@@ -163,15 +194,17 @@ def single_context(trace, section):
 def preemption(trace, section, victim_ctx, intruder_ctx, shared):
     """Context A warms its sets, B runs in between, A resumes. The extra
     misses of A in each set after resumption must not exceed the distinct
-    lines B touched there, hits included."""
+    lines B accessed there, hits included. With shared, B also reads some of
+    A's line addresses, which B keeps as its own copies in other sets."""
     rng = trace.rng
-    sets = [int(s) for s in rng.choice(SETS, size=5, replace=False)]
-    a_lines = {s: [line_of(0x3000 + k, s) for k in range(8 if s % 2 else 7)] for s in sets}
-    b_lines = {}
+    sets = [int(x) for x in rng.choice(SETS, size=5, replace=False)]
+    a_lines = {s: [line_in_set(0x3000 + k, s, victim_ctx) for k in range(8 if s % 2 else 7)]
+               for s in sets}
+    b_lines = []
     for s in sets:
-        own = [line_of(0x3400 + k, s) for k in range(int(rng.integers(1, 5)))]
-        common = list(rng.choice(a_lines[s], size=shared, replace=False)) if shared else []
-        b_lines[s] = own + [int(x) for x in common]
+        b_lines += [line_in_set(0x3400 + k, s, intruder_ctx) for k in range(int(rng.integers(1, 5)))]
+        if shared:
+            b_lines += [int(x) for x in rng.choice(a_lines[s], size=shared, replace=False)]
 
     def a_phase(count):
         out = []
@@ -181,10 +214,7 @@ def preemption(trace, section, victim_ctx, intruder_ctx, shared):
         return out
 
     warm = [line for s in sets for line in a_lines[s]] + a_phase(150)
-    middle = []
-    for _ in range(60):
-        s = int(rng.choice(sets))
-        middle.append(int(rng.choice(b_lines[s])))
+    middle = [int(rng.choice(b_lines)) for _ in range(60)]
     resume = a_phase(150)
 
     full = Cache()
@@ -194,20 +224,21 @@ def preemption(trace, section, victim_ctx, intruder_ctx, shared):
         full.access(victim_ctx, line)
         alone.access(victim_ctx, line)
         trace.read(victim_ctx, line)
-    touched = {s: set() for s in sets}
+    touched = {s: set() for s in range(SETS)}
     for line in middle:
         full.access(intruder_ctx, line)
-        touched[line_set(line)].add(line)
+        touched[line_set(intruder_ctx, line)].add(line)
         trace.read(intruder_ctx, line)
     trace.command(CMD_DRAIN)
     trace.command(CMD_RESUME, ctx=victim_ctx)
     full_miss = {s: 0 for s in sets}
     alone_miss = {s: 0 for s in sets}
     for line in resume:
+        s = line_set(victim_ctx, line)
         if full.access(victim_ctx, line):
-            full_miss[line_set(line)] += 1
+            full_miss[s] += 1
         if alone.access(victim_ctx, line):
-            alone_miss[line_set(line)] += 1
+            alone_miss[s] += 1
         trace.read(victim_ctx, line)
     extra_total = 0
     for s in sets:
@@ -219,48 +250,35 @@ def preemption(trace, section, victim_ctx, intruder_ctx, shared):
     trace.close(section, full)
 
 
-LINE_OWN = 0
-LINE_FOREIGN = 1
-LINE_LIMIT = 2
-
-
-def preemption_foreign(trace, section, set_index):
+def preemption_rehit(trace, section, set_index):
     """A full set in which the preempting context already owns the oldest
-    line. Its one new line evicts the preempted context's oldest line, whose
-    reload then evicts the preempting context's old line, and the preempted
-    context uses that line next. The bound of the specification covers the
-    first extra miss. The second falls on a line another context owned when
-    the preemption began, which the bound leaves out, and costs exactly one
-    more miss than the run without the preemption."""
+    line and hits it during the preemption, then brings in one new line. Both
+    count towards the bound. Misses of the preempted context are checked
+    line by line against the model."""
     victim_ctx, intruder_ctx = 0, 1
-    foreign = line_of(0x3503, set_index)
-    own = [line_of(0x3500 + k, set_index) for k in (11, 4, 5, 6, 7, 8, 9)]
-    new_line = line_of(0x350A, set_index)
+    old = line_in_set(0x3503, set_index, intruder_ctx)
+    own = [line_in_set(0x3500 + k, set_index, victim_ctx) for k in (11, 4, 5, 6, 7, 8, 9)]
+    new_line = line_in_set(0x350A, set_index, intruder_ctx)
 
     full = Cache()
     alone = Cache()
     trace.command(CMD_SECTION, arg=section)
-    full.access(intruder_ctx, foreign)
-    alone.access(intruder_ctx, foreign)
-    trace.read(intruder_ctx, foreign)
+    full.access(intruder_ctx, old)
+    alone.access(intruder_ctx, old)
+    trace.read(intruder_ctx, old)
     for line in own:
         full.access(victim_ctx, line)
         alone.access(victim_ctx, line)
         trace.read(victim_ctx, line)
 
-    model = full.selfish
-    held = {model.tag[set_index][w][1]: model.owner[set_index][w]
-            for w in range(WAYS) if model.tag[set_index][w] is not None}
-    assert len(held) == WAYS and held[foreign] == intruder_ctx
-
-    middle = [new_line]
+    middle = [old, new_line, old]
     for line in middle:
         full.access(intruder_ctx, line)
         trace.read(intruder_ctx, line)
     limit = len(set(middle))
     trace.command(CMD_DRAIN)
     trace.command(CMD_RESUME, ctx=victim_ctx)
-    resume = [own[0], foreign] + own[1:] + [own[0], foreign]
+    resume = own + own[:3]
     full_miss = {}
     alone_miss = {}
     for line in resume:
@@ -270,24 +288,44 @@ def preemption_foreign(trace, section, set_index):
 
     own_extra = 0
     for line in full_miss:
-        kind = LINE_FOREIGN if held.get(line, victim_ctx) != victim_ctx else LINE_OWN
-        extra = full_miss[line] - alone_miss[line]
-        if kind == LINE_FOREIGN:
-            assert extra == 1, "foreign line does not miss once more"
-        else:
-            own_extra += extra
-        trace.lines.append((section << 56) | (set_index << 48) | (kind << 40)
+        own_extra += full_miss[line] - alone_miss[line]
+        trace.lines.append((section << 56) | (set_index << 48) | (LINE_OWN << 40)
                            | (alone_miss[line] << 32) | (full_miss[line] << 24) | line)
-    assert 0 < own_extra <= limit, "owned lines outside the bound or not provoked"
+    assert 0 < own_extra <= limit, "extra misses outside the bound or not provoked"
     trace.lines.append((section << 56) | (set_index << 48) | (LINE_LIMIT << 40) | (limit << 32))
     trace.close(section, full)
+
+
+def shared_template(trace, section):
+    """Twelve contexts of three sites read one template, then a second one,
+    in random order. Each keeps its own copy in the sets the skewed index
+    gives, and the second template forces victims in every set."""
+    rng = trace.rng
+    contexts = [0, 1, 2, 3, 4, 5, 6, 7, 9, 10, 13, 14]
+    first = 0x5000 * TMPL_LINES
+    second = 0x5010 * TMPL_LINES
+    cache = Cache()
+    trace.command(CMD_SECTION, arg=section)
+    for base in (first, second, first):
+        reads = [(ctx, base + k) for ctx in contexts for k in range(TMPL_LINES)]
+        reads += [(int(rng.choice(contexts)), base + int(rng.integers(0, TMPL_LINES)))
+                  for _ in range(200)]
+        for count, index in enumerate(rng.permutation(len(reads))):
+            ctx, line = reads[int(index)]
+            cache.access(ctx, line)
+            trace.read(ctx, line)
+            if count % 256 == 255:
+                trace.command(CMD_DRAIN)
+    fills = sum(kind == EV_FILL for events in cache.events for kind, _, _ in events)
+    assert fills > 2 * TMPL_LINES * len(contexts), "no line of the first template was evicted"
+    trace.close(section, cache)
 
 
 def mixed(trace, section):
     """Several contexts of three sites with a touch sequence in the middle."""
     rng = trace.rng
     contexts = [0, 1, 4, 9]
-    sets = [int(s) for s in rng.choice(SETS, size=10, replace=False)]
+    sets = [int(x) for x in rng.choice(SETS, size=10, replace=False)]
     tags = [0x4000 + k for k in range(14)]
     cache = Cache()
     trace.command(CMD_SECTION, arg=section)
@@ -295,18 +333,21 @@ def mixed(trace, section):
     def burst(count):
         for _ in range(count):
             ctx = int(rng.choice(contexts))
-            set_index = int(rng.choice(sets))
-            line = line_of(int(rng.choice(tags)), set_index)
+            line = line_in_set(int(rng.choice(tags)), int(rng.choice(sets)), ctx)
             cache.access(ctx, line)
             trace.read(ctx, line)
 
     burst(400)
-    base = line_of(tags[3], 0)
+    base = tags[3] << SET_BITS
     trace.command(CMD_TOUCH, ctx=1, addr=base)
     for k in range(TMPL_LINES):
         cache.access(1, base + k)
     burst(400)
     trace.close(section, cache)
+
+
+LINE_OWN = 0
+LINE_LIMIT = 2
 
 
 def main():
@@ -318,7 +359,8 @@ def main():
     preemption(trace, 3, victim_ctx=1, intruder_ctx=2, shared=2)
     preemption(trace, 4, victim_ctx=0, intruder_ctx=6, shared=0)
     mixed(trace, 5)
-    preemption_foreign(trace, 6, set_index=45)
+    preemption_rehit(trace, 6, set_index=45)
+    shared_template(trace, 7)
     trace.command(CMD_END)
 
     with open(os.path.join(out_dir, "tc_trace.hex"), "w") as handle:

@@ -15,7 +15,6 @@ module tb_tc;
   localparam int unsigned BOUND_MAX = 256;
   localparam int unsigned LINE_MAX = 256;
   localparam int unsigned LINE_OWN = 0;
-  localparam int unsigned LINE_FOREIGN = 1;
   localparam int unsigned LINE_LIMIT = 2;
 
   localparam logic [7:0] CMD_SECTION = 8'h01;
@@ -179,8 +178,15 @@ module tb_tc;
   int unsigned     err_responses;
   longint unsigned last_abort    [   NUM_CTX];
 
-  function automatic tc_set_t set_of(input beat_addr_t addr);
-    return addr[TC_SET_W:1];
+  // Set of a context's copy of a line: A[6:0] XOR (bitrev(c) << (7 - CTX_W))
+  function automatic tc_set_t cache_set(input ctx_id_t ctx, input line_addr_t line);
+    ctx_id_t reversed;
+    reversed = {<<{ctx}};
+    return line[TC_SET_W-1:0] ^ (tc_set_t'(reversed) << (TC_SET_W - CTX_W));
+  endfunction
+
+  function automatic tc_set_t set_of(input read_t r);
+    return cache_set(r.ctx, line_addr_t'(r.addr >> 1));
   endfunction
 
   function automatic read_t make_read(input ctx_id_t ctx, input int stream, input line_addr_t line,
@@ -204,7 +210,7 @@ module tb_tc;
       current  <= preload;
       rd       <= '{stream: preload.stream, ctx: preload.ctx, addr: preload.addr};
       if (preload_valid && preload.trace) begin
-        set_open[set_of(preload.addr)]++;
+        set_open[set_of(preload)]++;
       end
       if (!rst_prev) begin
         check(!rd_ready && !arvalid && !rsp_valid && !maint_ready && !rready,
@@ -224,10 +230,10 @@ module tb_tc;
       if (free && (issue_q.size() != 0) && ($urandom_range(99) < issue_pct)) begin
         read_t next;
         next = issue_q[0];
-        if (!next.trace || (set_open[set_of(next.addr)] == 0)) begin
+        if (!next.trace || (set_open[set_of(next)] == 0)) begin
           void'(issue_q.pop_front());
           if (next.trace) begin
-            set_open[set_of(next.addr)]++;
+            set_open[set_of(next)]++;
           end
           current  <= next;
           rd_valid <= 1'b1;
@@ -258,7 +264,7 @@ module tb_tc;
               "data mismatch ctx %0d stream %0d beat %h", want.ctx, want.stream, want.addr));
       end
       if (want.trace) begin
-        set_open[set_of(want.addr)]--;
+        set_open[set_of(want)]--;
       end
       responses[rsp.stream]++;
     end
@@ -298,7 +304,7 @@ module tb_tc;
         end
       end
       if (dut.u_lookup.install) begin
-        events[set].push_back({EV_FILL, 4'(dut.u_lookup.victim), 8'(dut.u_lookup.access_ctx)});
+        events[set].push_back({EV_FILL, 4'(dut.u_lookup.victim), 8'(dut.u_lookup.s2_r.ctx)});
       end
     end
   end
@@ -342,32 +348,32 @@ module tb_tc;
     endcase
   endfunction
 
-  // Way holding the line for the site, or -1
-  function automatic int way_of(input site_id_t site, input line_addr_t line);
+  // Way holding the context's copy of the line, or -1. The owner flops must
+  // agree with the tag.
+  function automatic int way_of(input ctx_id_t ctx, input line_addr_t line);
     int set;
-    set = int'(line[TC_SET_W-1:0]);
+    set = int'(cache_set(ctx, line));
     for (int w = 0; w < TC_WAYS; w++) begin
       tag_entry_t entry;
       entry = tag_of(set, w);
-      if (dut.u_lookup.u_repl.valid_r[set][w] && (entry.site == site) && (entry.tag == line[$bits(
+      if (dut.u_lookup.u_repl.valid_r[set][w] && (entry.ctx == ctx) && (entry.tag == line[$bits(
               line_addr_t
           )-1:TC_SET_W])) begin
+        check(dut.u_lookup.u_repl.owner_r[set][w] == ctx, "owner flops differ from the tag");
         return w;
       end
     end
     return -1;
   endfunction
 
-  function automatic int owner_of(input site_id_t site, input line_addr_t line);
-    int way;
-    way = way_of(site, line);
-    return (way < 0) ? -1 : int'(dut.u_lookup.u_repl.owner_r[line[TC_SET_W-1:0]][way]);
+  function automatic bit holds(input int ctx, input line_addr_t line);
+    return way_of(ctx_id_t'(ctx), line) >= 0;
   endfunction
 
-  function automatic int mshr_of(input site_id_t site, input line_addr_t line);
+  function automatic int mshr_of(input int ctx, input line_addr_t line);
     for (int m = 0; m < TC_MSHRS; m++) begin
       if ((dut.u_mshr.state_r[m] != MSHR_FREE) && (dut.u_mshr.line_r[m] == line) &&
-          (dut.u_mshr.site_r[m] == site)) begin
+          (dut.u_mshr.ctx_r[m] == ctx_id_t'(ctx))) begin
         return m;
       end
     end
@@ -577,9 +583,8 @@ module tb_tc;
       $display("tb_tc: section %0d set %3d extra misses %0d, preempting lines %0d", section, set,
                int'(resume_miss[set]) - base, limit);
     end
-    // Misses by line after a preemption: lines the preempted context owned
-    // or brought in keep the bound, and a line another context owned when
-    // the preemption began misses exactly once more than without it.
+    // Misses by line after a preemption, and their sum per set against the
+    // preempting context's distinct lines there
     begin
       int own_extra[int];
       for (int i = 0; i < LINE_MAX; i++) begin
@@ -604,13 +609,13 @@ module tb_tc;
           check(own_extra.exists(set), $sformatf(
                 "section %0d set %0d: no owned line checked", section, set));
           check(own_extra[set] <= alone, $sformatf(
-                "section %0d set %0d: %0d extra misses on owned lines, bound %0d",
+                "section %0d set %0d: %0d extra misses, bound %0d",
                 section,
                 set,
                 own_extra[set],
                 alone
                 ));
-          $display("tb_tc: section %0d set %3d owned-line extra misses %0d, preempting lines %0d",
+          $display("tb_tc: section %0d set %3d line-checked extra misses %0d, preempting lines %0d",
                    section, set, own_extra[set], alone);
           continue;
         end
@@ -625,19 +630,7 @@ module tb_tc;
         if (!own_extra.exists(set)) begin
           own_extra[set] = 0;
         end
-        if (kind == LINE_FOREIGN) begin
-          check(seen == alone + 1, $sformatf(
-                "section %0d line %h owned by another context: %0d misses, %0d without preemption",
-                section,
-                line,
-                seen,
-                alone
-                ));
-          $display("tb_tc: section %0d line %h owned by another context: %0d extra miss", section,
-                   line, seen - alone);
-        end else begin
-          own_extra[set] += seen - alone;
-        end
+        own_extra[set] += seen - alone;
       end
     end
     $display("tb_tc: section %0d matched %0d events", section, compared);
@@ -724,7 +717,7 @@ module tb_tc;
     check(dut.u_mshr.o_free_count == 0, "free count with every register busy");
     check(fills_of(spread_line(12'h714, 45)) == 0, "fifth miss issued without a register");
     answered = responses[0];
-    read_line(10, 1, warm, 1'b1, 1'b0);
+    read_line(9, 1, warm, 1'b1, 1'b0);
     wait_responses(1, 2, "hit on stream 1 behind misses on stream 0");
     check(responses[0] == answered, "stream 0 answered while its fills are held");
     hold_all = 1'b0;
@@ -734,57 +727,98 @@ module tb_tc;
     end
   endtask
 
+  // Three reads of one context merge into one register. The same line read
+  // by a sibling context and by a context of another site takes a register
+  // and a fill each, and every copy lands in its own context's set.
   task automatic case_merge();
     line_addr_t line;
     int         m;
-    $display("tb_tc: merged miss of two contexts of one site");
+    $display("tb_tc: merge within a context only");
     reset_dut(1'b0);
     issue_pct               = 100;
     line                    = spread_line(12'h720, 50);
     hold_line[u64_t'(line)] = 1'b1;
     read_line(3, 0, line, 1'b0, 1'b0);
-    read_line(1, 1, line, 1'b1, 1'b0);
-    read_line(2, 2, line, 1'b1, 1'b0);
+    read_line(3, 1, line, 1'b1, 1'b0);
+    read_line(3, 2, line, 1'b1, 1'b0);
+    read_line(1, 1, line, 1'b0, 1'b0);
+    read_line(6, 2, line, 1'b0, 1'b0);
     wait_cycles(30);
-    m = mshr_of(0, line);
-    check(m >= 0, "no miss register for the held line");
-    check(fills_of(line) == 1, "merged miss fetched twice");
-    check($countones(dut.u_mshr.bits_r[m]) == 3, "merged miss lost a requester bit");
+    m = mshr_of(3, line);
+    check(m >= 0 && mshr_of(1, line) >= 0 && mshr_of(6, line) >= 0,
+          "a context has no miss register of its own");
+    check(busy_mshrs() == 3, "misses of three contexts not in three registers");
+    check(fills_of(line) == 3, "fills of one line not one per context");
     release_line(line);
-    wait_quiet("merged fill");
-    check(owner_of(0, line) == 2, "merged fill not owned by the most recent requester");
+    wait_quiet("fills of three contexts");
+    check(fills_of(line) == 3, "line fetched again after its fills");
+    check(holds(3, line) && holds(1, line) && holds(6, line), "a context has no copy of the line");
+    clear_events();
+    read_line(3, 0, line, 1'b0, 1'b0);
+    read_line(1, 1, line, 1'b1, 1'b0);
+    read_line(6, 2, line, 1'b1, 1'b0);
+    wait_quiet("hits of the three copies");
+    for (int k = 0; k < 3; k++) begin
+      int ctx;
+      int set;
+      ctx = (k == 0) ? 3 : ((k == 1) ? 1 : 6);
+      set = int'(cache_set(ctx_id_t'(ctx), line));
+      check(events[set].size() == 1 && events[set][0] == {EV_HIT, 4'h0, 8'(ctx)}, $sformatf(
+            "context %0d does not hit its copy in set %0d", ctx, set));
+    end
   endtask
 
-  task automatic case_two_sites();
-    line_addr_t line;
-    $display("tb_tc: two sites reading one address");
+  // Two contexts of one site and one of another site read every line of one
+  // template: each misses once per line, then hits its own copy.
+  task automatic case_two_contexts();
+    line_addr_t base;
+    int         ctx_list[3];
+    $display("tb_tc: contexts of one and of two sites on one template");
     reset_dut(1'b0);
-    issue_pct               = 100;
-    line                    = spread_line(12'h730, 51);
-    hold_line[u64_t'(line)] = 1'b1;
-    read_line(0, 0, line, 1'b0, 1'b0);
-    read_line(4, 1, line, 1'b0, 1'b0);
-    wait_cycles(30);
-    check(fills_of(line) == 2, "two sites shared one fill");
-    release_line(line);
-    wait_quiet("fills of two sites");
-    check(way_of(0, line) >= 0 && way_of(1, line) >= 0, "a site has no line of its own");
-    check(way_of(0, line) != way_of(1, line), "two sites in one way");
-    check(owner_of(0, line) == 0 && owner_of(1, line) == 4, "owners of the two site lines");
+    issue_pct = 100;
+    base      = line_addr_t'(34'h2_4000);
+    ctx_list  = '{4, 5, 8};
+    foreach (ctx_list[i]) begin
+      for (int k = 0; k < TMPL_LINES; k++) begin
+        read_line(ctx_list[i], i, base + k, k[0], 1'b0);
+      end
+    end
+    wait_quiet("three copies of the template");
     clear_events();
-    read_line(1, 2, line, 1'b1, 1'b0);
-    read_line(5, 2, line, 1'b1, 1'b0);
-    wait_quiet("hits of both sites");
-    check(
-        events[51].size() == 2 && events[51][0][15:12] == EV_HIT && events[51][1][15:12] == EV_HIT,
-        "site lines not hit by their own sites");
+    foreach (ctx_list[i]) begin
+      for (int k = 0; k < TMPL_LINES; k++) begin
+        read_line(ctx_list[i], (i + 1) % TC_STREAMS, base + k, !k[0], 1'b0);
+      end
+    end
+    wait_quiet("reads of the three copies");
+    for (int k = 0; k < TMPL_LINES; k++) begin
+      check(fills_of(base + k) == 3, $sformatf("line %0d not filled once per context", k));
+      foreach (ctx_list[i]) begin
+        check(holds(ctx_list[i], base + k), $sformatf(
+              "context %0d lost line %0d of its copy", ctx_list[i], k));
+      end
+    end
+    for (int s = 0; s < TC_SETS; s++) begin
+      int want;
+      want = 0;
+      foreach (ctx_list[i]) begin
+        for (int k = 0; k < TMPL_LINES; k++) begin
+          want += int'(cache_set(ctx_id_t'(ctx_list[i]), base + k) == tc_set_t'(s));
+        end
+      end
+      check(events[s].size() == want, $sformatf(
+            "set %0d: %0d accesses, %0d expected", s, events[s].size(), want));
+      foreach (events[s][e]) begin
+        check(events[s][e][15:12] == EV_HIT, $sformatf("set %0d: second read missed", s));
+      end
+    end
   endtask
 
   task automatic case_abort_in_fill();
     line_addr_t line;
     $display("tb_tc: contexts invalidated during a fill");
 
-    // OKAY fill, later requester aborted: installed for the other
+    // OKAY fills, one context aborted: only the other copy installed
     reset_dut(1'b0);
     issue_pct               = 100;
     line                    = spread_line(12'h740, 60);
@@ -798,9 +832,10 @@ module tb_tc;
     check(responses[0] == 0 && responses[1] == 0, "held fill answered early");
     release_line(line);
     wait_quiet("fill after abort");
-    check(owner_of(0, line) == 3, "fill not installed for the most recent live requester");
+    check(holds(1, line) && holds(3, line), "fill of a live context not installed");
+    check(!holds(2, line), "fill of the aborted context installed");
 
-    // OKAY fill, whole site aborted: discarded
+    // OKAY fills, whole site aborted: discarded
     line = spread_line(12'h741, 61);
     hold_line[u64_t'(line)] = 1'b1;
     read_line(0, 0, line, 1'b0, 1'b1);
@@ -812,11 +847,11 @@ module tb_tc;
     check(site_clean[0], "site not clean after its invalidate");
     release_line(line);
     wait_quiet("fill after site abort");
-    check(way_of(0, line) < 0, "fill of an aborted site installed");
-    check(fills_of(line) == 1, "fill of an aborted site issued again");
+    check(!holds(0, line) && !holds(1, line), "fill of an aborted site installed");
+    check(fills_of(line) == 2, "fills of an aborted site issued again");
     check(site_clean[0], "site not clean after its fill was discarded");
 
-    // SLVERR, one requester aborted: only the other is poisoned
+    // SLVERR, one context aborted: only the other is poisoned
     line = spread_line(12'h742, 62);
     hold_line[u64_t'(line)] = 1'b1;
     error_line[u64_t'(line)] = RESP_SLVERR;
@@ -830,10 +865,10 @@ module tb_tc;
     release_line(line);
     wait_quiet("errored fill");
     check(poison_count == 1 && poison_last == (ctx_mask_t'(1) << 1),
-          "SLVERR poison not limited to the live requester");
-    check(way_of(0, line) < 0, "errored fill installed");
+          "SLVERR poison not limited to the live context");
+    check(!holds(0, line) && !holds(1, line), "errored fill installed");
 
-    // DECERR, both requesters live
+    // DECERR, both contexts live: one poison per context
     line = spread_line(12'h743, 63);
     error_line[u64_t'(line)] = RESP_DECERR;
     poison_allowed = (ctx_mask_t'(1) << 2) | (ctx_mask_t'(1) << 3);
@@ -844,7 +879,7 @@ module tb_tc;
     wait_cycles(30);
     release_line(line);
     wait_quiet("DECERR fill");
-    check(poison_count == 1 && poison_last == poison_allowed, "DECERR poison of both requesters");
+    check(poison_count == 2, "DECERR poison not sent once per context");
   endtask
 
   task automatic case_flash_in_flight();
@@ -869,9 +904,9 @@ module tb_tc;
     hold_all = 1'b0;
     wait_quiet("fills after the site invalidate");
     check(site_clean[1], "site 1 holds lines after its fills returned");
-    check(owner_of(0, keep) == 0, "other site lost its fill");
+    check(holds(0, keep), "other site lost its fill");
     for (int k = 1; k < 4; k++) begin
-      check(way_of(1, spread_line(12'h750 + k, 70 + k)) < 0, "aborted fill installed");
+      check(!holds(3 + k, spread_line(12'h750 + k, 70 + k)), "aborted fill installed");
     end
   endtask
 
@@ -893,7 +928,7 @@ module tb_tc;
     slot_base[0] <= old_base;
     read_line(2, 0, resident, 1'b0, 1'b0);
     wait_quiet("resident line");
-    check(way_of(0, resident) >= 0, "resident line missing");
+    check(holds(2, resident), "resident line missing");
 
     hold_line[u64_t'(pending)] = 1'b1;
     read_line(2, 0, pending, 1'b1, 1'b0);
@@ -903,9 +938,9 @@ module tb_tc;
     check(swap_pending[2], "purge ran while a slot still used the old base");
     slot_valid[0] <= 1'b0;
     wait_until_pending_clear(2, "purge of the old template");
-    m = mshr_of(0, pending);
+    m = mshr_of(2, pending);
     check(m >= 0 && dut.u_mshr.drop_r[m], "fill of the old template not marked to drop");
-    check(way_of(0, resident) < 0, "old template line survived the purge");
+    check(!holds(2, resident), "old template line survived the purge");
 
     rewrite_lines(u64_t'(old_base), TMPL_LINES);
     release_line(pending);
@@ -914,10 +949,8 @@ module tb_tc;
     clear_events();
     read_line(2, 1, pending, 1'b1, 1'b0);
     wait_quiet("read of the reissued line");
-    check(
-        events[pending[TC_SET_W-1:0]].size() == 1 &&
-          events[pending[TC_SET_W-1:0]][0][15:12] == EV_HIT,
-        "reissued line not resident");
+    check(events[cache_set(2, pending)].size() == 1 && events[cache_set(2, pending
+          )][0][15:12] == EV_HIT, "reissued line not resident");
 
     // Aborted requester: the dropped fill is not issued again
     old_base = line_addr_t'(34'hA000);
@@ -932,29 +965,33 @@ module tb_tc;
     release_line(pending);
     wait_quiet("dropped fill without requester");
     check(fills_of(pending) == 1, "dropped fill issued again with no requester left");
-    check(way_of(1, pending) < 0, "dropped fill installed");
+    check(!holds(6, pending), "dropped fill installed");
   endtask
 
+  // A purge request names one context: its sibling and a context of another
+  // site keep their copies of the same lines.
   task automatic case_purge_request();
     line_addr_t base;
-    $display("tb_tc: purge request of one site's template");
+    $display("tb_tc: purge request of one context's template");
     reset_dut(1'b0);
     issue_pct = 100;
     base      = line_addr_t'(34'hF000);
     for (int k = 0; k < 3; k++) begin
       read_line(1, k, base + 2 * k, 1'b0, 1'b0);
+      read_line(2, k, base + 2 * k, 1'b0, 1'b0);
       read_line(5, k, base + 2 * k, 1'b1, 1'b0);
     end
     read_line(1, 0, base + TMPL_LINES, 1'b0, 1'b0);
-    wait_quiet("lines of two sites");
-    send_maint(TCM_PURGE, 0, 0, base);
+    wait_quiet("lines of three contexts");
+    send_maint(TCM_PURGE, 1, 0, base);
     wait_cycles(4);
     wait_quiet("purge request");
     for (int k = 0; k < 3; k++) begin
-      check(way_of(0, base + 2 * k) < 0, "purged line of site 0 still valid");
-      check(owner_of(1, base + 2 * k) == 5, "purge of site 0 removed a line of site 1");
+      check(!holds(1, base + 2 * k), "purged line of context 1 still valid");
+      check(holds(2, base + 2 * k), "purge of context 1 removed its sibling's copy");
+      check(holds(5, base + 2 * k), "purge of context 1 removed a copy of site 1");
     end
-    check(owner_of(0, base + TMPL_LINES) == 1, "purge removed a line past the template");
+    check(holds(1, base + TMPL_LINES), "purge removed a line past the template");
   endtask
 
   // The templates just below and just above a purged one stay resident, so
@@ -1034,10 +1071,10 @@ module tb_tc;
     wait_until_pending_clear(3, "purge after a cancelled touch");
     wait_quiet("restarted touches");
     for (int k = 0; k < TMPL_LINES; k++) begin
-      check(way_of(0, old_base + k) < 0, "line of the cancelled touch left after the purge");
-      check(owner_of(0, new_base + k) == 3, "restarted touch missed a line of the new base");
-      check(owner_of(1, other_base + k) == 7, "queued touch missed a line");
-      check(owner_of(2, third_base + k) == 11, "held touch missed a line");
+      check(!holds(3, old_base + k), "line of the cancelled touch left after the purge");
+      check(holds(3, new_base + k), "restarted touch missed a line of the new base");
+      check(holds(7, other_base + k), "queued touch missed a line");
+      check(holds(11, third_base + k), "held touch missed a line");
     end
     latency_min = 2;
     latency_max = 40;
@@ -1127,6 +1164,8 @@ module tb_tc;
     arready_pct = 70;
   endtask
 
+  `include "tb_tc_tags.svh"
+
   // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
@@ -1157,13 +1196,16 @@ module tb_tc;
     run_traces();
     case_mshrs_busy();
     case_merge();
-    case_two_sites();
+    case_two_contexts();
     case_abort_in_fill();
     case_flash_in_flight();
     case_swap_during_fill();
     case_purge_request();
     case_purge_neighbours();
     case_touch_then_swap();
+    case_swap_sibling();
+    case_site_flush();
+    case_touch_own();
     case_reset_in_traffic();
     case_stress(6000);
 
