@@ -42,25 +42,40 @@ Part                         Content
                              and sequence numbers of a sparse sample stream
 ``encode_*()``               descriptor, pulse record and job record words
 ``ContextStats``             STAT register values of a context
-``SelfishLru``               trace model of the template cache replacement
+``SelfishLru``               trace model of the template cache: private lines,
+                             skewed sets and Selfish-LRU
 ``rt_admitted()``, others    admission, L_RT, T_wait, credit and share
 ===========================  ====================================================
 
-``SelfishLru(ways=8, sets=128, selfish=True)`` takes accesses as
-``access(site, ctx, line_addr)`` and returns ``(hit, way, evicted)``, where
-``line_addr`` is the byte address divided by 64, ``way`` is the hit or victim
-way and ``evicted`` is the ``(site, line_addr)`` that was replaced, or None.
-With ``selfish=False`` it is plain LRU. Invalidation by context, by site and by
-template range is provided for the abort and swap cases.
+``SelfishLru(ways=8, sets=128, contexts=16, selfish=True)`` takes accesses as
+``access(ctx, line_addr)`` and returns ``(hit, way, evicted)``, where ``ctx``
+is the global context number, ``line_addr`` is the byte address divided by 64,
+``way`` is the hit or victim way and ``evicted`` is the ``(ctx, line_addr)``
+that was replaced, or None. A line is tagged with its owning context, a read
+hits only a line of its own context, and the set is set(A, c) of the
+specification (``cache_set()``), with CTX_W the width of a context number of
+the build. A miss installs its line at once, so a later access of the same
+context to that line hits, which stands for a miss merged into a live fill.
+``fills()`` returns the misses of a trace in order, which are the fills the
+template master must issue. With ``selfish=False`` it is plain LRU.
+Invalidation by context (job abort), by site (site reset) and of one context's
+lines of a template (template swap) is provided.
 
 The model checks itself with ``python3 dv/model/saw_model.py --selftest``. The
 self-test compares the correlation with a direct sum, checks that a template
 equal to the window gives RHO 0x8000 at lag 0 and phase 0, that delays of
 -32 and +31 are flagged and fail, that invalid results report zeros, the tie
-and side-lobe rules, the capture rules on hand-worked streams, the encodings,
-LRU equivalence for one context against an independent LRU, the preemption
-bound over 300 random preempted traces, and the scheduling limits of the
-default build.
+and side-lobe rules, the capture rules on hand-worked streams and the
+encodings. For the cache it checks that set(A, c) is a bijection for every
+context of 4 to 32 contexts, that two contexts of one site on one template
+each miss once and then hit their own copy, that the four contexts of a site
+on one 4 KiB template take exactly two ways of every set and sixteen copies
+all eight, a hand-worked Selfish-LRU victim order in one set with two owners
+and an invalid way, that a swap purge keeps a sibling's copy, LRU equivalence
+for one context against an independent LRU with other contexts' lines
+resident, and the preemption bound of the specification, section 9.2, over
+400 random preempted traces, half of them on a template that both contexts
+use. It also checks the scheduling limits of the default build.
 
 3. Testbench
 ============

@@ -673,29 +673,64 @@ class ContextStats:
 
 
 # =============================================================================
-# Template cache replacement
+# Template cache
 # =============================================================================
 
-class SelfishLru:
-    """Trace model of the template cache replacement.
+LINE_BYTES = 64
+CACHE_WAYS = 8
+CACHE_SETS = 128
 
-    Lines are identified by (site, line address), where the line address is
-    the byte address divided by 64 and the set is its low bits. access()
-    returns (hit, way, evicted), where way is the hit way or the victim way
-    and evicted is the (site, line address) it held, or None. With
-    selfish=False the ownership bit is ignored, which gives plain LRU.
+
+def bit_reverse(value, width):
+    result = 0
+    for _ in range(width):
+        result = (result << 1) | (value & 1)
+        value >>= 1
+    return result
+
+
+def ctx_width(contexts):
+    return max(1, (contexts - 1).bit_length())
+
+
+def cache_set(line_addr, ctx, contexts, sets=CACHE_SETS):
+    """set(A, c) = A[6:0] XOR (bitrev(c) << (7 - CTX_W)) for 128 sets."""
+    set_bits = sets.bit_length() - 1
+    width = ctx_width(contexts)
+    assert sets == 1 << set_bits and width <= set_bits
+    skew = bit_reverse(ctx, width) << (set_bits - width)
+    return (line_addr & (sets - 1)) ^ skew
+
+
+def template_trace(ctx, base, size):
+    """Line accesses of one pass over a template, in phase order."""
+    return [(ctx, line) for line in range(base // LINE_BYTES,
+                                          (base + size) // LINE_BYTES)]
+
+
+class SelfishLru:
+    """Trace model of the template cache.
+
+    A line is tagged with its owning context and its line address (byte
+    address divided by 64), and a read hits only a line of its own context.
+    access() returns (hit, way, evicted), where way is the hit or victim way
+    and evicted is the (ctx, line address) it held, or None. A miss installs
+    the line at once, so a later access of the same context to that line is
+    a hit, which is the merge of a miss into a live fill. With selfish=False
+    the ownership bit is ignored, which gives plain LRU.
     """
 
-    def __init__(self, ways=8, sets=128, selfish=True):
+    def __init__(self, ways=CACHE_WAYS, sets=CACHE_SETS, contexts=16,
+                 selfish=True):
         self.ways = ways
         self.sets = sets
+        self.contexts = contexts
         self.selfish = selfish
         self.tag = [[None] * ways for _ in range(sets)]
-        self.owner = [[None] * ways for _ in range(sets)]
         self.recency = [[] for _ in range(sets)]
 
-    def set_of(self, line_addr):
-        return line_addr % self.sets
+    def set_of(self, ctx, line_addr):
+        return cache_set(line_addr, ctx, self.contexts, self.sets)
 
     def ages(self, set_index):
         """Age of each way, None for an invalid way."""
@@ -703,10 +738,10 @@ class SelfishLru:
         return [order.index(w) if w in order else None
                 for w in range(self.ways)]
 
-    def lookup(self, site, line_addr):
-        set_index = self.set_of(line_addr)
+    def lookup(self, ctx, line_addr):
+        set_index = self.set_of(ctx, line_addr)
         for way, tag in enumerate(self.tag[set_index]):
-            if tag == (site, line_addr):
+            if tag == (ctx, line_addr):
                 return way
         return None
 
@@ -718,67 +753,77 @@ class SelfishLru:
         ages = self.ages(set_index)
         best_way, best_key = None, -1
         for way in range(self.ways):
-            foreign = self.selfish and self.owner[set_index][way] != ctx
+            foreign = self.selfish and tags[way][0] != ctx
             key = (int(foreign) << 3) | ages[way]
             if key > best_key:
                 best_way, best_key = way, key
         return best_way
 
-    def touch(self, set_index, way, ctx):
+    def touch(self, set_index, way):
         order = self.recency[set_index]
         if way in order:
             order.remove(way)
         order.insert(0, way)
-        self.owner[set_index][way] = ctx
 
-    def access(self, site, ctx, line_addr):
-        set_index = self.set_of(line_addr)
-        way = self.lookup(site, line_addr)
+    def access(self, ctx, line_addr):
+        set_index = self.set_of(ctx, line_addr)
+        way = self.lookup(ctx, line_addr)
         if way is not None:
-            self.touch(set_index, way, ctx)
+            self.touch(set_index, way)
             return True, way, None
         way = self.victim(set_index, ctx)
         evicted = self.tag[set_index][way]
-        self.tag[set_index][way] = (site, line_addr)
-        self.touch(set_index, way, ctx)
+        self.tag[set_index][way] = (ctx, line_addr)
+        self.touch(set_index, way)
         return False, way, evicted
 
     def run(self, trace):
-        """Results of a trace of (site, ctx, line address) accesses."""
+        """Results of a trace of (ctx, line address) accesses."""
         return [self.access(*item) for item in trace]
 
+    def fills(self, trace):
+        """Misses of a trace in order, each as (ctx, line address)."""
+        return [item for item in trace if not self.access(*item)[0]]
+
+    def copy(self):
+        other = SelfishLru(self.ways, self.sets, self.contexts, self.selfish)
+        other.tag = [list(row) for row in self.tag]
+        other.recency = [list(row) for row in self.recency]
+        return other
+
     def invalidate(self, predicate):
-        """Drop every valid line for which predicate(site, line, owner)."""
+        """Drop every valid line for which predicate(ctx, line)."""
         for set_index in range(self.sets):
             for way in range(self.ways):
                 tag = self.tag[set_index][way]
-                if tag is None:
-                    continue
-                if predicate(tag[0], tag[1], self.owner[set_index][way]):
+                if tag is not None and predicate(*tag):
                     self.tag[set_index][way] = None
-                    self.owner[set_index][way] = None
                     self.recency[set_index].remove(way)
 
     def invalidate_ctx(self, ctx):
-        self.invalidate(lambda site, line, owner: owner == ctx)
+        self.invalidate(lambda owner, line: owner == ctx)
 
     def invalidate_site(self, site, ctx_per_site):
-        self.invalidate(lambda s, line, owner: owner // ctx_per_site == site)
+        self.invalidate(lambda owner, line: owner // ctx_per_site == site)
 
-    def purge(self, site, first_line, count):
-        self.invalidate(lambda s, line, owner: s == site and
+    def purge(self, ctx, first_line, count):
+        """Swap of one context: its lines of the old template only."""
+        self.invalidate(lambda owner, line: owner == ctx and
                         first_line <= line < first_line + count)
 
+    def valid_ways(self, set_index):
+        return sum(tag is not None for tag in self.tag[set_index])
+
     def check(self):
-        """Ages order exactly the valid ways, and no tag is held twice."""
+        """Ages order exactly the valid ways, each line in its own set once."""
         for set_index in range(self.sets):
             tags = [t for t in self.tag[set_index] if t is not None]
             assert len(tags) == len(set(tags))
+            for ctx, line in tags:
+                assert self.set_of(ctx, line) == set_index
             valid = {w for w in range(self.ways)
                      if self.tag[set_index][w] is not None}
             assert set(self.recency[set_index]) == valid
-            for way in valid:
-                assert self.owner[set_index][way] is not None
 
 
 # =============================================================================
@@ -850,25 +895,6 @@ def _direct_correlation(x, r, lag):
         if 0 <= k < len(x):
             total += x[k] * r[m].conjugate()
     return total
-
-
-def _lru_reference(ways, sets, trace):
-    """Independent plain LRU with an ordered dict per set."""
-    state = [OrderedDict() for _ in range(sets)]
-    results = []
-    for site, _, line in trace:
-        entries = state[line % sets]
-        key = (site, line)
-        if key in entries:
-            entries.move_to_end(key)
-            results.append((True, None))
-            continue
-        evicted = None
-        if len(entries) == ways:
-            evicted = entries.popitem(last=False)[0]
-        entries[key] = True
-        results.append((False, evicted))
-    return results
 
 
 def _selftest_measurement(rng):
@@ -1051,63 +1077,162 @@ def _selftest_records():
     assert reg_stat(0, 1, "STAT_HIST", 7) == 0x1000 + 0x820 + 0x40 + 28
 
 
+def _lru_reference(ways, set_of, trace):
+    """Independent plain LRU with an ordered dict per set."""
+    state = {}
+    results = []
+    for ctx, line in trace:
+        entries = state.setdefault(set_of(ctx, line), OrderedDict())
+        key = (ctx, line)
+        if key in entries:
+            entries.move_to_end(key)
+            results.append((True, None))
+            continue
+        evicted = None
+        if len(entries) == ways:
+            evicted = entries.popitem(last=False)[0]
+        entries[key] = True
+        results.append((False, evicted))
+    return results
+
+
+def _line_in_set(cache, ctx, set_index, tag):
+    """Line address of the given tag that context ctx keeps in set_index."""
+    low = cache.set_of(ctx, 0) ^ set_index
+    return tag * cache.sets + low
+
+
+def _random_cache(rng, contexts, lines):
+    """A small cache warmed by random accesses of several contexts."""
+    cache = SelfishLru(ways=4, sets=8, contexts=contexts)
+    for ctx, line in zip(rng.integers(0, contexts, lines),
+                         rng.integers(0, 48, lines)):
+        cache.access(int(ctx), int(line))
+    return cache
+
+
+def _extra_misses(cache, ctx, after, alone, trace):
+    """Misses of the preempted context per set beyond its run alone."""
+    extra = {}
+    for (hit, _, _), (hit0, _, _), (_, line) in zip(after, alone, trace):
+        set_index = cache.set_of(ctx, line)
+        extra[set_index] = extra.get(set_index, 0) + int(hit0) - int(hit)
+    return extra
+
+
 def _selftest_cache(rng):
-    # One context: Selfish-LRU equals plain LRU and an independent LRU
-    for _ in range(20):
-        lines = rng.integers(0, 64, 400) * 4 + rng.integers(0, 4, 400)
-        trace = [(0, 1, int(line)) for line in lines]
-        selfish = SelfishLru(ways=4, sets=4).run(trace)
-        plain = SelfishLru(ways=4, sets=4, selfish=False).run(trace)
-        reference = _lru_reference(4, 4, trace)
-        assert selfish == plain
-        for (hit, _, evicted), (ref_hit, ref_evicted) in zip(selfish,
-                                                             reference):
-            assert hit == ref_hit and evicted == ref_evicted
+    # Skewed sets: a bijection for every context of every build
+    for contexts in (4, 8, 16, 32):
+        cache = SelfishLru(contexts=contexts)
+        for ctx in range(contexts):
+            assert sorted(cache.set_of(ctx, line) for line in range(128)) == \
+                list(range(128))
+    default = SelfishLru()
+    assert [default.set_of(ctx, 0) for ctx in range(4)] == [0, 64, 32, 96]
+    assert default.set_of(5, 0x1234) == 0x34 ^ 0x50
 
-    # Preemption bound per set against the unpreempted run
-    for trial in range(300):
-        sets = 2
-        trace_a = [(0, 0, int(v)) for v in rng.integers(0, 12, 60)]
+    # Two contexts of a site on one template miss once, then hit their copy
+    base = 0x40_0000
+    cache = SelfishLru()
+    first = cache.run(template_trace(4, base, 4096) +
+                      template_trace(5, base, 4096))
+    assert not any(hit for hit, _, _ in first)
+    assert all(evicted is None for _, _, evicted in first)
+    again = cache.run(template_trace(5, base, 4096) +
+                      template_trace(4, base, 4096))
+    assert all(hit for hit, _, _ in again)
+    assert cache.lookup(6, base // LINE_BYTES) is None
+    cache.check()
+
+    # Four copies of a site take two ways of every set, sixteen take all
+    cache = SelfishLru()
+    for ctx in range(4, 8):
+        cache.run(template_trace(ctx, base, 4096))
+    assert all(cache.valid_ways(s) == 2 for s in range(128))
+    for ctx in list(range(4)) + list(range(8, 16)):
+        assert not any(hit for hit, _, _ in
+                       cache.run(template_trace(ctx, base, 4096)))
+    assert all(cache.valid_ways(s) == 8 for s in range(128))
+    for ctx in range(16):
+        assert all(hit for hit, _, _ in
+                   cache.run(template_trace(ctx, base, 4096)))
+    cache.check()
+
+    # Victim order with private lines, worked by hand in set 9
+    cache = SelfishLru()
+
+    def line(ctx, tag):
+        return _line_in_set(cache, ctx, 9, tag)
+
+    for tag in range(4):
+        assert cache.access(0, line(0, tag)) == (False, tag, None)
+    for tag in range(4):
+        assert cache.access(5, line(5, tag)) == (False, 4 + tag, None)
+    # Ages by way 0 to 7: 7 6 5 4 3 2 1 0
+    assert cache.access(0, line(0, 1)) == (True, 1, None)
+    # Context 0 evicts the oldest line of context 5 (way 4)
+    assert cache.access(0, line(0, 4)) == (False, 4, (5, line(5, 0)))
+    # Context 5 evicts the oldest line of context 0 (way 0), not its own
+    assert cache.access(5, line(5, 6)) == (False, 0, (0, line(0, 0)))
+    # Context 5 again: ways 2, 3 and 1 of context 0 go next, oldest first
+    assert cache.access(5, line(5, 7))[1:] == (2, (0, line(0, 2)))
+    assert cache.access(5, line(5, 8))[1:] == (3, (0, line(0, 3)))
+    assert cache.access(5, line(5, 9))[1:] == (1, (0, line(0, 1)))
+    # Context 0's last line is way 4, then context 5 evicts its own oldest
+    assert cache.access(5, line(5, 10))[1:] == (4, (0, line(0, 4)))
+    assert cache.access(5, line(5, 11))[1:] == (5, (5, line(5, 1)))
+    # Context 0 alone in a full set of another context takes its oldest
+    assert cache.access(0, line(0, 12))[1:] == (6, (5, line(5, 2)))
+    # An invalid way ranks above every valid one
+    cache.invalidate_ctx(5)
+    assert cache.valid_ways(9) == 1
+    assert cache.access(5, line(5, 13)) == (False, 0, None)
+    cache.check()
+
+    # A swap purges the swapping context's copy and keeps its sibling's
+    cache = SelfishLru()
+    cache.run(template_trace(8, base, 4096) + template_trace(9, base, 4096))
+    cache.purge(8, base // LINE_BYTES, 64)
+    assert all(hit for hit, _, _ in cache.run(template_trace(9, base, 4096)))
+    assert cache.fills(template_trace(8, base, 4096)) == \
+        template_trace(8, base, 4096)
+    cache.invalidate_site(2, 4)
+    assert cache.lookup(8, base // LINE_BYTES) is None
+    assert cache.lookup(9, base // LINE_BYTES) is None
+    cache.check()
+
+    # A context never preempted sees plain LRU, whatever others left behind
+    for _ in range(40):
+        cache = _random_cache(rng, 4, 60)
+        cache.invalidate_ctx(1)
+        trace = [(1, int(line)) for line in rng.integers(0, 48, 300)]
+        reference = _lru_reference(4, cache.set_of, trace)
+        selfish = cache.copy().run(trace)
+        assert [hit for hit, _, _ in selfish] == [hit for hit, _ in reference]
+        fresh = SelfishLru(ways=4, sets=8, contexts=4).run(trace)
+        plain = SelfishLru(ways=4, sets=8, contexts=4, selfish=False).run(
+            trace)
+        assert fresh == plain
+        assert [(hit, evicted) for hit, _, evicted in fresh] == reference
+
+    # Extra misses after a preemption stay within the preempting context's
+    # distinct lines per set, on shared templates too
+    for trial in range(400):
+        cache = _random_cache(rng, 4, int(rng.integers(0, 40)))
         shared = trial % 2 == 1
-        base_b = 0 if shared else 100
-        trace_b = [(0, 1, base_b + int(v)) for v in rng.integers(0, 10, 12)]
+        trace_a = [(0, int(v)) for v in rng.integers(0, 24, 60)]
+        base_b = 0 if shared else 24
+        trace_b = [(1, base_b + int(v)) for v in rng.integers(0, 20, 14)]
         cut = int(rng.integers(1, len(trace_a)))
-        alone = SelfishLru(ways=4, sets=sets).run(trace_a)
-        preempted = SelfishLru(ways=4, sets=sets).run(
-            trace_a[:cut] + trace_b + trace_a[cut:])
+        alone = cache.copy().run(trace_a)
+        preempted = cache.copy().run(trace_a[:cut] + trace_b +
+                                     trace_a[cut:])
         after = preempted[cut + len(trace_b):]
-        for set_index in range(sets):
-            extra = sum(1 for (hit, _, _), (hit0, _, _), item in
-                        zip(after, alone[cut:], trace_a[cut:])
-                        if item[2] % sets == set_index and hit0 and not hit)
-            extra -= sum(1 for (hit, _, _), (hit0, _, _), item in
-                         zip(after, alone[cut:], trace_a[cut:])
-                         if item[2] % sets == set_index and hit and not hit0)
-            touched = {item[2] for item in trace_b
-                       if item[2] % sets == set_index}
-            assert extra <= len(touched), (trial, set_index, extra, touched)
-
-    # Victim rule: invalid first, then foreign LRU, then own LRU
-    cache = SelfishLru(ways=4, sets=1)
-    for line in range(4):
-        assert cache.access(0, 0, line)[1] == line
-    cache.access(0, 1, 2)
-    hit, way, evicted = cache.access(0, 0, 9)
-    assert (hit, way, evicted) == (False, 2, (0, 2))
-    hit, way, evicted = cache.access(0, 1, 10)
-    assert (hit, way, evicted) == (False, 0, (0, 0))
-    cache.check()
-
-    # The site is part of the tag
-    cache = SelfishLru(ways=4, sets=1)
-    assert cache.access(0, 0, 5)[0] is False
-    assert cache.access(1, 4, 5)[0] is False
-    assert cache.access(0, 0, 5)[0] is True
-    cache.invalidate_site(1, 4)
-    assert cache.lookup(1, 5) is None and cache.lookup(0, 5) is not None
-    cache.purge(0, 4, 2)
-    assert cache.lookup(0, 5) is None
-    cache.check()
+        extra = _extra_misses(cache, 0, after, alone[cut:], trace_a[cut:])
+        for set_index, count in extra.items():
+            touched = {line for ctx, line in trace_b
+                       if cache.set_of(ctx, line) == set_index}
+            assert count <= len(touched), (trial, set_index, count, touched)
 
 
 def _selftest_scheduling():

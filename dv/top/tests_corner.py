@@ -25,21 +25,38 @@ def template_lines(sc, base):
                                                  LINE_BYTES)]
 
 
+def global_ctx(sc, site, ctx):
+    return site * sc.build.ctx_per_site + ctx
+
+
 def trace_of(sc, site, ctx, base):
     """Line accesses of one pass over a template, in phase order."""
-    return [(site, ctx, addr // LINE_BYTES) for addr in template_lines(sc,
-                                                                       base)]
+    return sm.template_trace(global_ctx(sc, site, ctx), base,
+                             sc.build.tmpl_bytes)
 
 
-def misses(trace, low, high, cache=None):
-    """Byte addresses in low to high that miss, in order, under Selfish-LRU."""
-    cache = cache or sm.SelfishLru()
-    missed = []
-    for site, ctx, line in trace:
-        hit, _, _ = cache.access(site, ctx, line)
-        if not hit and low <= line * LINE_BYTES < high:
-            missed.append(line * LINE_BYTES)
-    return missed
+def new_cache(sc):
+    return sm.SelfishLru(contexts=sc.build.contexts)
+
+
+def misses(sc, trace, low, high, cache=None):
+    """Byte addresses in low to high that miss, in order, under the model."""
+    cache = cache or new_cache(sc)
+    return [line * LINE_BYTES for _, line in cache.fills(trace)
+            if low <= line * LINE_BYTES < high]
+
+
+def same_sets(sc, site, ctx, other, start):
+    """First base from start, in 4 KiB steps, whose copy for the context
+    takes exactly the sets of another context's copy of its template."""
+    cache = new_cache(sc)
+    wanted = {cache.set_of(c, line) for c, line in trace_of(sc, *other)}
+    base = start
+    while {cache.set_of(c, line) for c, line in
+           trace_of(sc, site, ctx, base)} != wanted:
+        base += 0x1000
+        assert base < start + 2 * SET_SPAN, "no base shares the sets"
+    return base
 
 
 def expect_fills(sc, base, addrs, size=None):
@@ -285,8 +302,8 @@ def test_preempt_fill(sc):
     for split in (0, 4, 8, 32, 60):
         trace = lines_rt + lines_bg[:split] + lines_rt + lines_rt + \
             lines_bg[split - split % 4:]
-        got = (misses(trace, base_bg, base_bg + build.tmpl_bytes),
-               misses(trace, base_rt, base_rt + build.tmpl_bytes))
+        got = (misses(sc, trace, base_bg, base_bg + build.tmpl_bytes),
+               misses(sc, trace, base_rt, base_rt + build.tmpl_bytes))
         assert expected is None or got == expected
         expected = got
     expect_fills(sc, base_bg, expected[0])
@@ -355,13 +372,13 @@ def test_preempt_next(sc):
                rt=True)
     sc.cmd("DEADLINE", "ffffffff", "78000000", own_work(sc, 1, rt.mode),
            latency_limit(sc, 1, rt.mode))
-    expect_fills(sc, base_rt, misses(trace_of(sc, 0, 1, base_rt) * 3,
+    expect_fills(sc, base_rt, misses(sc, trace_of(sc, 0, 1, base_rt) * 3,
                                      base_rt, base_rt + build.tmpl_bytes))
     sc.check_idle([0])
 
 
 def test_preempt_share(sc):
-    """Two contexts of one site share a template that is still filling."""
+    """Two contexts of one site use one template that is still filling."""
     build = sc.build
     shape = g.SHAPES[3]
     base = CORNER_REGION + 0x5000
@@ -381,7 +398,7 @@ def test_preempt_share(sc):
     rt = configure(sc, 0, 1, base, sm.MODE_EXHAUSTIVE, 4)
     sc.write(sm.reg_site(0, "CAP_CTRL"), 1)
 
-    sc.note("the real-time touch merges into the background fills")
+    sc.note("the real-time touch fills its own copy beside the background")
     sc.cmd("MTLAT", 80)
     job_bg = sc.add_job(0, 0, 1, tag=0x71000000)
     sc.kick(0)
@@ -404,7 +421,7 @@ def test_preempt_share(sc):
     lines = trace_of(sc, 0, 0, base)
     trace = lines[:4] + lines[:8] + trace_of(sc, 0, 1, base) * 2 + \
         lines[:4] + lines
-    expect_fills(sc, base, misses(trace, base, base + build.tmpl_bytes))
+    expect_fills(sc, base, misses(sc, trace, base, base + build.tmpl_bytes))
     sc.check_idle([0])
 
 
@@ -460,9 +477,9 @@ def test_preempt_repeat(sc):
     expect_job(sc, job_rt, windows[2:], [[(rt_template, rt_id, 1)]] *
                rt_pulses, rt, rt=True)
     sc.cmd("DONEORDER", "75000000", "74000000")
-    expect_fills(sc, base_bg, misses(trace_of(sc, 0, 0, base_bg), base_bg,
-                                     base_bg + build.tmpl_bytes))
-    expect_fills(sc, base_rt, misses(trace_of(sc, 0, 1, base_rt) *
+    expect_fills(sc, base_bg, misses(sc, trace_of(sc, 0, 0, base_bg),
+                                     base_bg, base_bg + build.tmpl_bytes))
+    expect_fills(sc, base_rt, misses(sc, trace_of(sc, 0, 1, base_rt) *
                                      (2 + rt_pulses), base_rt,
                                      base_rt + build.tmpl_bytes))
     sc.check_idle([0])
@@ -533,11 +550,11 @@ def test_swap_job(sc):
                [[(template_a, id_a, 1)]] +
                [[(template_b, id_b, 2)]] * (count - 1), latched)
     trace = trace_of(sc, 0, 0, base_a)
-    expect_fills(sc, base_a, misses(trace, base_a, base_a + 0x1000))
-    cache = sm.SelfishLru()
-    misses(trace, 0, 0, cache)
-    cache.purge(0, base_a // LINE_BYTES, 64)
-    expect_fills(sc, base_b, misses(trace_of(sc, 0, 0, base_b) * count,
+    expect_fills(sc, base_a, misses(sc, trace, base_a, base_a + 0x1000))
+    cache = new_cache(sc)
+    cache.run(trace)
+    cache.purge(global_ctx(sc, 0, 0), base_a // LINE_BYTES, 64)
+    expect_fills(sc, base_b, misses(sc, trace_of(sc, 0, 0, base_b) * count,
                                     base_b, base_b + 0x1000, cache))
 
     sc.note("swap during a real-time touch with its fills in flight")
@@ -559,11 +576,11 @@ def test_swap_job(sc):
     sc.cmd("WAITREC", 20000)
     expect_job(sc, rt_job, windows[count:count + 1], [[(template_c, id_c,
                                                         3)]], rt, rt=True)
-    cache = sm.SelfishLru()
-    misses(trace_of(sc, 0, 1, base_v)[:6], 0, 0, cache)
-    cache.purge(0, base_v // LINE_BYTES, 64)
-    expect_fills(sc, base_v, misses(trace_of(sc, 0, 1, base_v) * 2, base_v,
-                                    base_v + 0x1000, cache))
+    cache = new_cache(sc)
+    cache.run(trace_of(sc, 0, 1, base_v)[:6])
+    cache.purge(global_ctx(sc, 0, 1), base_v // LINE_BYTES, 64)
+    expect_fills(sc, base_v, misses(sc, trace_of(sc, 0, 1, base_v) * 2,
+                                    base_v, base_v + 0x1000, cache))
     sc.check_idle([0])
     sc.check_capture(0, count + 1, count + 1)
 
@@ -777,7 +794,7 @@ def test_cold_neighbour(sc, fill=SLOW_FILL, neighbours=((1, 0), (1, 1),
     for (site, ctx), base in zip(neighbours, bases):
         trace += trace_of(sc, site, ctx, base) * 2
     for base in bases:
-        expect_fills(sc, base, misses(trace, base, base + 0x1000))
+        expect_fills(sc, base, misses(sc, trace, base, base + 0x1000))
     sc.check_idle([0] + sites)
     sc.check_capture(0, rt_pulses, rt_pulses)
 
@@ -789,8 +806,9 @@ def test_rt_evict(sc):
     base_rt = CORNER_REGION
     fillers = [(1, 0), (1, 1), (1, 2), (2, 0), (2, 1), (2, 2), (2, 3)]
     replacer = (1, 3)
-    bases = [CORNER_REGION + SET_SPAN * (k + 1)
-             for k in range(len(fillers) + 1)]
+    bases = [same_sets(sc, site, ctx, (0, 1, base_rt),
+                       CORNER_REGION + SET_SPAN * (k + 1))
+             for k, (site, ctx) in enumerate(fillers + [replacer])]
     base_unused = CORNER_REGION + SET_SPAN * 12 + 0x1000
     shapes = {site: g.SHAPES[site] for site in range(3)}
 
@@ -879,16 +897,16 @@ def test_rt_evict(sc):
                                                  2)]], cfgs[-1])
 
     sc.note("the model evicts the real-time lines, which come back once")
-    cache = sm.SelfishLru()
+    cache = new_cache(sc)
     before = trace_of(sc, 0, 1, base_rt) * 2
     for (site, ctx), base in zip(fillers, bases):
         before += trace_of(sc, site, ctx, base)
     before += trace_of(sc, replacer[0], replacer[1], bases[-1])
-    misses(before, 0, 0, cache)
-    assert all(cache.lookup(0, line) is None for _, _, line in
+    cache.run(before)
+    assert all(cache.lookup(ctx, line) is None for ctx, line in
                trace_of(sc, 0, 1, base_rt)), "the model kept the template"
     after = trace_of(sc, 0, 1, base_rt) * (1 + rt_pulses)
-    expect_fills(sc, base_rt, misses(after, base_rt, base_rt + 0x1000,
+    expect_fills(sc, base_rt, misses(sc, after, base_rt, base_rt + 0x1000,
                                      cache))
     sc.cmd("DEADLINE", "ffffffff", "68000000", own_work(sc, rt_pulses,
                                                         rt.mode),

@@ -261,7 +261,7 @@ def expected_fills(sc, events, counted):
     events holds ("use", site, ctx) for one pass over the context's
     template, ("reset", site) and ("mark",).
     """
-    cache = sm.SelfishLru()
+    cache = sm.SelfishLru(contexts=sc.build.contexts)
     per_site = sc.build.ctx_per_site
     counting = False
     fills = {key: 0 for key in counted}
@@ -274,7 +274,7 @@ def expected_fills(sc, events, counted):
             _, site, ctx = event
             low, high = template_range(sc, site, ctx)
             for addr in range(low, high, LINE_BYTES):
-                hit, _, _ = cache.access(site, site * per_site + ctx,
+                hit, _, _ = cache.access(site * per_site + ctx,
                                          addr // LINE_BYTES)
                 if counting and not hit and (site, ctx) in fills:
                     fills[(site, ctx)] += 1

@@ -100,9 +100,18 @@ $(TOP)/$(1)/obj/Vtb: $(SOURCES) $(RUNTIME)/verilated.o
 	  || { tail -40 $(TOP)/$(1)/build.log; exit 1; }
 endef
 
+# The model checks itself once after each change, ahead of every run
+MODEL_OK := $(TOP)/model.ok
+
+$(MODEL_OK): dv/model/saw_model.py
+	@mkdir -p $(TOP)
+	@$(PYTHON) dv/model/saw_model.py --selftest > $(TOP)/model.log 2>&1 \
+	  || { cat $(TOP)/model.log; exit 1; }
+	@touch $@
+
 # Generate, simulate, then check the dumped records against float64
 define RUN_RULE
-$(1): $(TOP)/$(word 1,$(subst /, ,$(1)))/obj/Vtb
+$(1): $(TOP)/$(word 1,$(subst /, ,$(1)))/obj/Vtb $(MODEL_OK)
 	@rm -rf $(TOP)/$(1) && mkdir -p $(TOP)/$(1)
 	@$(PYTHON) dv/top/gen_top.py --build rtl/saw_$(word 1,$(subst /, ,$(1))).f \
 	  --test $(word 2,$(subst /, ,$(1))) --out $(TOP)/$(1) \
