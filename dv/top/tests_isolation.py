@@ -164,13 +164,15 @@ def rt_schedule(count, fast, period, offset):
     return starts
 
 
-def test_isolation(sc, bursts=40, fast=3, period=8448):
+def test_isolation(sc, bursts=40, fast=3, period=8448, shared=False):
     """Real-time jobs of three backlogged sites beside a flooding port.
 
     A burst of one to three windows every period, two pulses a window,
     arrives about 3 % slower than a quarter of the correlator serves it, so
     that the debt a site may run up after real-time work does not overflow
-    the claim FIFO of its background context.
+    the claim FIFO of its background context. With shared set, the
+    real-time context of a site uses the background context's template and
+    keeps its own copy of it.
     """
     build = sc.build
     assert build.ports == 4, "the isolation test needs four sites"
@@ -193,11 +195,16 @@ def test_isolation(sc, bursts=40, fast=3, period=8448):
         sc.cycles = max(sc.cycles, length // 8 + 60000)
         sc.setup_site(site, threshold, build.win, build.win // 2,
                       dq_entries=128, cq_entries=256)
-        sc.setup_context(site, 0, g.template_for(build, 28, shape),
-                         sm.MODE_EXHAUSTIVE, 3, base=spread_base(2 * site))
-        sc.setup_context(site, 2, g.template_for(build, 34, shape),
-                         sm.MODE_EXHAUSTIVE, 5,
-                         base=spread_base(2 * site + 1))
+        background = g.template_for(build, 28, shape)
+        sc.setup_context(site, 0, background, sm.MODE_EXHAUSTIVE, 3,
+                         base=spread_base(2 * site))
+        if shared:
+            sc.setup_context(site, 2, background, sm.MODE_EXHAUSTIVE, 5,
+                             base=spread_base(2 * site))
+        else:
+            sc.setup_context(site, 2, g.template_for(build, 34, shape),
+                             sm.MODE_EXHAUSTIVE, 5,
+                             base=spread_base(2 * site + 1))
         sc.add_job(site, 0, BACKGROUND_PULSES)
         for k, size in enumerate(sizes):
             sc.add_job(site, 2, size, rt=True,
@@ -390,7 +397,8 @@ def fairness_test(weights, flooder_jobs, span, warmup):
     return lambda sc: test_fairness(sc, weights, flooder_jobs, span, warmup)
 
 
-TESTS = {"isolation": test_isolation, "rt_sites": test_rt_sites}
+TESTS = {"isolation": test_isolation, "rt_sites": test_rt_sites,
+         "isolation_shared": lambda sc: test_isolation(sc, shared=True)}
 for _name, (_short, _long, _flooder_jobs) in FAIRNESS.items():
     TESTS[_name] = fairness_test(_short, _flooder_jobs, SHORT_SPAN,
                                  SHORT_WARMUP)

@@ -69,7 +69,8 @@ CI_RUNS    := large/four_ports $(call ACCURACY_PARTS,large) large/site_reset \
 EXTRA_RUNS := large/accuracy default/accuracy mid/accuracy \
               $(addprefix default/fair,3_equal_long 3_skewed_long 4_equal_long 4_skewed_long)
 
-# Isolation and fairness, cache and scheduling corner cases, site containment
+# Isolation and fairness, cache and scheduling corner cases, site
+# containment, and contexts that share a template
 ISOLATION_RUNS := default/isolation default/fair3_equal default/fair3_skewed \
                   default/fair4_equal default/fair4_skewed default/rt_sites
 CORNER_RUNS    := default/swap_prefetch default/cold_neighbour_slow \
@@ -81,7 +82,10 @@ CORNER_RUNS    := default/swap_prefetch default/cold_neighbour_slow \
 SITE_RUNS      := default/site_lines default/site_pair default/site_enable \
                   default/site_abort default/site_desc_error \
                   default/site_cpl_error default/site_capture
-CI_RUNS        := $(ISOLATION_RUNS) $(CI_RUNS) $(CORNER_RUNS) $(SITE_RUNS)
+CACHE_RUNS     := default/isolation_shared default/throughput_shared \
+                  default/cache_preempt default/cache_swap_sibling
+CI_RUNS        := $(ISOLATION_RUNS) $(CI_RUNS) $(CORNER_RUNS) $(SITE_RUNS) \
+                  $(CACHE_RUNS)
 
 SOURCES := $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv dv/top/*.sv dv/top/*.svh dv/top/files.f)
 
