@@ -56,7 +56,7 @@ hits only a line of its own context, and the set is set(A, c) of the
 specification (``cache_set()``), with CTX_W the width of a context number of
 the build. A miss installs its line at once, so a later access of the same
 context to that line hits, which stands for a miss merged into a live fill.
-``fills()`` returns the misses of a trace in order, which are the fills the
+``fills()`` returns the misses of a trace in order, which give the fills the
 template master must issue. With ``selfish=False`` it is plain LRU.
 Invalidation by context (job abort), by site (site reset) and of one context's
 lines of a template (template swap) is provided.
@@ -178,10 +178,10 @@ rt_sites              real-time bursts on two,      L_RT with k of 1, 2 and 3, n
 preempt_fill          a background pulse on slow    its result exact after the          corner case
                       fills preempted by a          preemption, each template line
                       real-time job                 filled once as the model predicts
-preempt_share,        preemption with a shared      as preempt_fill, no duplicate       corner case
-preempt_repeat,       template, three preemptions   fill
-preempt_next          of one pulse, a cold next
-                      pulse
+preempt_share,        preemption on a template      as preempt_fill, each context       corner case
+preempt_repeat,       that both contexts use, three fills its own copy once
+preempt_next          preemptions of one pulse, a
+                      cold next pulse
 swap_job              TMPL_BASE written during a    every record from the template of   corner case
                       multi-pulse job and during a  its GEN, SWAP_PENDING and the
                       touch, old buffer rewritten,  SLVERR of a second write
@@ -197,7 +197,8 @@ cold_neighbour_slow   as cold_neighbour with fills  as cold_neighbour           
                       of 1,500 cycles
 rt_evict              another site's swap evicts    latency within L_RT, 64 lines       corner case
                       a real-time template before   refilled
-                      acceptance
+                      acceptance, the other copies
+                      placed in its sets
 rt_admit              N at the admission limit and  RT and RT_OVERRUN, job unchanged    admission
                       N + 1 in both modes, a mode   by later register writes
                       change after acceptance
@@ -221,7 +222,29 @@ site_cpl_error        completion write errors       ENABLE, registers kept, othe
                                                     exact
 site_capture          site reset with capture       TREADY low in reset, counters       containment
                       running                       cleared, first beat after it
+cache_preempt         a real-time context preempts  the fills of each step as the       template cache
+                      a background context on the   model predicts them, extra misses
+                      same template, after seven    per set within the real-time
+                      other copies fill the ways    lines of that set, L_RT, order of
+                      and the touch evicts the      completion, every record
+                      background copy
+cache_swap_sibling    one context swaps away from   the sibling refills no line and     template cache
+                      a template while its          meets L_RT without RT_OVERRUN,
+                      sibling's real-time pulse     the swapper refetches each line
+                      reads it, then swaps back     once, every record
+throughput_shared     as throughput with all four   correlator busy at least 85 %       throughput
+                      contexts of a site on its     over the burst, no dropped or
+                      one template, each window     skipped window
+                      measured by every context
+isolation_shared      as isolation with the         as isolation                        isolation
+                      real-time and background
+                      contexts of a site on one
+                      template
 ====================  ============================  ==================================  ==================
+
+The specification does not give the order in which misses are issued, so
+the cache tests compare the fills of each step, between marks in the script,
+as a set against the model's misses of that step.
 
 4.1 Builds
 ----------
@@ -373,7 +396,8 @@ Command                                         Runs
 ==============================================  ==========================================
 
 Each run leaves its scenario, ``run.log`` and ``records.txt`` in
-``build/top/<build>/<test>/``.
+``build/top/<build>/<test>/``. Every top-level run depends on the model
+self-test, which runs once after each change of the model.
 
 ``make ci`` runs every step as its own make target, one step per core by
 default (``CI_JOBS``). The longest steps start first: the mutants, then the

@@ -405,34 +405,6 @@ class saw_tb_host;
     check_pass();
   endfunction
 
-  // One read stream allocates its misses in read order, so where nothing
-  // else misses in the range the order is checked as well
-  function automatic void fill_sequence(axi_addr_t low, axi_addr_t high, axi_addr_t lines[$]);
-    axi_addr_t seen[$];
-    string text;
-    foreach (mt_read.ar_log[i]) begin
-      if (mt_read.ar_log[i] >= low && mt_read.ar_log[i] < high) seen.push_back(mt_read.ar_log[i]);
-    end
-    text = "";
-    foreach (seen[i]) text = {text, $sformatf(" %0h", seen[i])};
-    $display("tb_top %s: %0d fills of %h to %h in order:%s", test, seen.size(), low, high, text);
-    if (seen.size() != lines.size()) begin
-      check_fail($sformatf(
-                 "%0d fills of %h to %h, the model expects %0d", seen.size(), low, high, lines.size()
-                 ));
-      return;
-    end
-    foreach (lines[i]) begin
-      if (seen[i] != lines[i]) begin
-        check_fail($sformatf(
-                   "fill %0d of %h to %h is %h, the model expects %h", i, low, high, seen[i], lines[i]
-                   ));
-        return;
-      end
-    end
-    check_pass();
-  endfunction
-
   // Fills of a group of lines, such as one context's lines of one set,
   // against a limit
   function automatic void fill_bound(int unsigned group, int unsigned limit, axi_addr_t lines[$]);
@@ -938,15 +910,6 @@ class saw_tb_host;
             lines.push_back(d[AXI_ADDR_W-1:0]);
           end
           fill_check(a[AXI_ADDR_W-1:0], b[AXI_ADDR_W-1:0], lines);
-        end
-        "FILLSEQ": begin
-          axi_addr_t lines[$];
-          rc = $fscanf(fd, "%h %h %d", a, b, c);
-          for (int i = 0; i < int'(c); i++) begin
-            rc += $fscanf(fd, "%h", d);
-            lines.push_back(d[AXI_ADDR_W-1:0]);
-          end
-          fill_sequence(a[AXI_ADDR_W-1:0], b[AXI_ADDR_W-1:0], lines);
         end
         "FILLBOUND": begin
           axi_addr_t lines[$];

@@ -16,13 +16,6 @@ BURST_TAG = 0x72000000
 # Helpers
 # =============================================================================
 
-def expect_sequence(sc, base, addrs, size=None):
-    """Fills of one read stream since the last FILLMARK, in model order."""
-    size = size or sc.build.tmpl_bytes
-    sc.cmd("FILLSEQ", "%x" % base, "%x" % (base + size), len(addrs),
-           *["%x" % a for a in addrs])
-
-
 def addresses(fills, base, size):
     return [line * c.LINE_BYTES for _, line in fills
             if base <= line * c.LINE_BYTES < base + size]
@@ -41,7 +34,7 @@ def expect_bound(sc, cache, trace, with_fills, alone_fills, intruder):
     """Misses of a preempted context per set, at most its misses alone plus
     the distinct lines the preempting context accessed in that set."""
     ctx = trace[0][0]
-    extra = per_set(cache, with_fills, ctx)
+    misses = per_set(cache, with_fills, ctx)
     alone = per_set(cache, alone_fills, ctx)
     touched = {}
     for owner, line in set(intruder):
@@ -52,7 +45,7 @@ def expect_bound(sc, cache, trace, with_fills, alone_fills, intruder):
         groups.setdefault(cache.set_of(ctx, line), set()).add(line)
     for set_index, lines in sorted(groups.items()):
         limit = alone.get(set_index, 0) + touched.get(set_index, 0)
-        assert extra.get(set_index, 0) <= limit, \
+        assert misses.get(set_index, 0) <= limit, \
             "the model misses the preemption bound in set %d" % set_index
         sc.cmd("FILLBOUND", set_index, limit, len(lines),
                *["%x" % (line * c.LINE_BYTES) for line in sorted(lines)])
@@ -141,7 +134,7 @@ def test_cache_preempt(sc):
     c.play(sc, 0, names[0])
     c.fill_wait(sc, base, 64)
     sc.cmd("WAIT", 2000)
-    expect_sequence(sc, base, addresses(first_fills, base, size))
+    c.expect_fills(sc, base, addresses(first_fills, base, size))
 
     sc.note("seven contexts of sites 1 and 2 fill the other ways")
     sc.cmd("FILLMARK")
@@ -153,9 +146,9 @@ def test_cache_preempt(sc):
     g.start_streams(sc, [1, 2])
     for site, ctx in fillers:
         c.job_idle(sc, site, ctx)
-    expect_sequence(sc, base, [])
+    c.expect_fills(sc, base, [])
     for b, fills in zip(filler_bases, filler_fills):
-        expect_sequence(sc, b, addresses(fills, b, size))
+        c.expect_fills(sc, b, addresses(fills, b, size))
 
     sc.note("dispatch off, the next window queued, the real-time touch")
     sc.write(sm.reg_global("CTRL"), 0)
@@ -169,7 +162,6 @@ def test_cache_preempt(sc):
     c.job_active(sc, 0, rt_ctx)
     c.fill_wait(sc, base, 64)
     sc.cmd("WAIT", 400)
-    sc.note("the touch order is free, so its fills are compared as a set")
     c.expect_fills(sc, base, addresses(touch_fills, base, size))
 
     sc.note("the background pulse refills on slow fills and is preempted")
@@ -192,10 +184,10 @@ def test_cache_preempt(sc):
         c.expect_job(sc, job, filler_windows[job.site],
                      [[(template_k, tid_k, 1)]], cfg)
 
-    sc.note("each background line refilled once, in read order")
-    expect_sequence(sc, base, addresses(second_fills, base, size))
+    sc.note("each background line refilled once")
+    c.expect_fills(sc, base, addresses(second_fills, base, size))
     for b in filler_bases:
-        expect_sequence(sc, b, [])
+        c.expect_fills(sc, b, [])
     sc.note("extra misses per set within the real-time lines of that set")
     expect_bound(sc, cache, bg_trace, second_fills, alone_fills, rt_trace)
     sc.cmd("DONEORDER", "%x" % job_rt.tag, "%x" % job_bg.tag)
@@ -218,8 +210,8 @@ def test_cache_swap_sibling(sc):
     base_new = SHARED_REGION + 0x1000
     size = build.tmpl_bytes
     centres = []
-    for part in range(4):
-        centres += g.pulse_centres(1, 30, first_beat=400 * part + 40)
+    for part, count in enumerate((1, 2, 1, 1)):
+        centres += g.pulse_centres(count, 30, first_beat=400 * part + 40)
     stream, windows, threshold = c.stream_for(sc, 0, centres, shape)
     names = c.parts(sc, 0, stream, (400, 800, 1200))
     template_old = g.template_for(build, 29, shape)
@@ -243,7 +235,7 @@ def test_cache_swap_sibling(sc):
     swap_ctx = c.global_ctx(sc, 0, swapper)
     first_fills = cache.fills(old_swapper + old_sibling)
     cache.purge(swap_ctx, base_old // c.LINE_BYTES, size // c.LINE_BYTES)
-    swap_fills = cache.fills(old_sibling * 2 + new_swapper + old_sibling)
+    swap_fills = cache.fills(old_sibling * 3 + new_swapper)
     cache.purge(swap_ctx, base_new // c.LINE_BYTES, size // c.LINE_BYTES)
     back_fills = cache.fills(old_swapper + old_sibling * 2)
     assert len(first_fills) == 128 and len(back_fills) == 64
@@ -267,7 +259,7 @@ def test_cache_swap_sibling(sc):
     sc.cmd("WAIT", 400)
     c.play(sc, 0, names[1])
     sc.cmd("SRCWAIT", 0)
-    sc.cmd("WAIT", 150)
+    sc.cmd("WAIT", 100)
     c.swap(sc, 0, swapper, base_new, 2)
     new_job = sc.add_job(0, swapper, 1, tag=0x54000000)
     sc.kick(0)
@@ -276,8 +268,8 @@ def test_cache_swap_sibling(sc):
     c.job_idle(sc, 0, sibling)
     c.job_idle(sc, 0, swapper)
     sc.note("the sibling keeps every line, the swapper fills the new one")
-    expect_sequence(sc, base_old, addresses(swap_fills, base_old, size))
-    expect_sequence(sc, base_new, addresses(swap_fills, base_new, size))
+    c.expect_fills(sc, base_old, addresses(swap_fills, base_old, size))
+    c.expect_fills(sc, base_new, addresses(swap_fills, base_new, size))
 
     sc.note("swap back, the swapper refetches, the sibling still hits")
     sc.cmd("FILLMARK")
@@ -293,25 +285,25 @@ def test_cache_swap_sibling(sc):
     c.job_idle(sc, 0, sibling)
     sc.cycles = 80000
     sc.cmd("WAITREC", 20000)
-    expect_sequence(sc, base_old, addresses(back_fills, base_old, size))
-    expect_sequence(sc, base_new, [])
+    c.expect_fills(sc, base_old, addresses(back_fills, base_old, size))
+    c.expect_fills(sc, base_new, [])
 
     old = (template_old, id_old, 1)
     c.expect_job(sc, warm_jobs[0], windows[0:1], [[old]], swap_cfg)
     c.expect_job(sc, warm_jobs[1], windows[0:1], [[old]], sib_cfg)
     c.expect_job(sc, rt_job, windows[1:3], [[old]] * 2, sib_cfg, rt=True)
-    c.expect_job(sc, new_job, windows[2:3], [[(template_new, id_new, 2)]],
+    c.expect_job(sc, new_job, windows[3:4], [[(template_new, id_new, 2)]],
                  swap_cfg)
-    c.expect_job(sc, back_job, windows[3:4], [[(template_old, id_old, 3)]],
+    c.expect_job(sc, back_job, windows[4:5], [[(template_old, id_old, 3)]],
                  swap_cfg)
-    c.expect_job(sc, rt_again, windows[3:4], [[old]], sib_cfg, rt=True)
+    c.expect_job(sc, rt_again, windows[4:5], [[old]], sib_cfg, rt=True)
     sc.note("the sibling's real-time jobs run on a resident template")
     for job, pulses in ((rt_job, 2), (rt_again, 1)):
         sc.cmd("DEADLINE", "ffffffff", "%x" % job.tag,
                c.own_work(sc, pulses, sib_cfg.mode),
                c.latency_limit(sc, pulses, sib_cfg.mode))
     sc.check_idle([0])
-    sc.check_capture(0, 4, 4)
+    sc.check_capture(0, 5, 5)
 
 
 # =============================================================================
