@@ -42,25 +42,40 @@ Part                         Content
                              and sequence numbers of a sparse sample stream
 ``encode_*()``               descriptor, pulse record and job record words
 ``ContextStats``             STAT register values of a context
-``SelfishLru``               trace model of the template cache replacement
+``SelfishLru``               trace model of the template cache: private lines,
+                             skewed sets and Selfish-LRU
 ``rt_admitted()``, others    admission, L_RT, T_wait, credit and share
 ===========================  ====================================================
 
-``SelfishLru(ways=8, sets=128, selfish=True)`` takes accesses as
-``access(site, ctx, line_addr)`` and returns ``(hit, way, evicted)``, where
-``line_addr`` is the byte address divided by 64, ``way`` is the hit or victim
-way and ``evicted`` is the ``(site, line_addr)`` that was replaced, or None.
-With ``selfish=False`` it is plain LRU. Invalidation by context, by site and by
-template range is provided for the abort and swap cases.
+``SelfishLru(ways=8, sets=128, contexts=16, selfish=True)`` takes accesses as
+``access(ctx, line_addr)`` and returns ``(hit, way, evicted)``, where ``ctx``
+is the global context number, ``line_addr`` is the byte address divided by 64,
+``way`` is the hit or victim way and ``evicted`` is the ``(ctx, line_addr)``
+that was replaced, or None. A line is tagged with its owning context, a read
+hits only a line of its own context, and the set is set(A, c) of the
+specification (``cache_set()``), with CTX_W the width of a context number of
+the build. A miss installs its line at once, so a later access of the same
+context to that line hits, which stands for a miss merged into a live fill.
+``fills()`` returns the misses of a trace in order, which give the fills the
+template master must issue. With ``selfish=False`` it is plain LRU.
+Invalidation by context (job abort), by site (site reset) and of one context's
+lines of a template (template swap) is provided.
 
 The model checks itself with ``python3 dv/model/saw_model.py --selftest``. The
 self-test compares the correlation with a direct sum, checks that a template
 equal to the window gives RHO 0x8000 at lag 0 and phase 0, that delays of
 -32 and +31 are flagged and fail, that invalid results report zeros, the tie
-and side-lobe rules, the capture rules on hand-worked streams, the encodings,
-LRU equivalence for one context against an independent LRU, the preemption
-bound over 300 random preempted traces, and the scheduling limits of the
-default build.
+and side-lobe rules, the capture rules on hand-worked streams and the
+encodings. For the cache it checks that set(A, c) is a bijection for every
+context of 4 to 32 contexts, that two contexts of one site on one template
+each miss once and then hit their own copy, that the four contexts of a site
+on one 4 KiB template take exactly two ways of every set and sixteen copies
+all eight, a hand-worked Selfish-LRU victim order in one set with two owners
+and an invalid way, that a swap purge keeps a sibling's copy, LRU equivalence
+for one context against an independent LRU with other contexts' lines
+resident, and the preemption bound of the specification, section 9.2, over
+400 random preempted traces, half of them on a template that both contexts
+use. It also checks the scheduling limits of the default build.
 
 3. Testbench
 ============
@@ -163,10 +178,10 @@ rt_sites              real-time bursts on two,      L_RT with k of 1, 2 and 3, n
 preempt_fill          a background pulse on slow    its result exact after the          corner case
                       fills preempted by a          preemption, each template line
                       real-time job                 filled once as the model predicts
-preempt_share,        preemption with a shared      as preempt_fill, no duplicate       corner case
-preempt_repeat,       template, three preemptions   fill
-preempt_next          of one pulse, a cold next
-                      pulse
+preempt_share,        preemption on a template      as preempt_fill, each context       corner case
+preempt_repeat,       that both contexts use, three fills its own copy once
+preempt_next          preemptions of one pulse, a
+                      cold next pulse
 swap_job              TMPL_BASE written during a    every record from the template of   corner case
                       multi-pulse job and during a  its GEN, SWAP_PENDING and the
                       touch, old buffer rewritten,  SLVERR of a second write
@@ -182,7 +197,8 @@ cold_neighbour_slow   as cold_neighbour with fills  as cold_neighbour           
                       of 1,500 cycles
 rt_evict              another site's swap evicts    latency within L_RT, 64 lines       corner case
                       a real-time template before   refilled
-                      acceptance
+                      acceptance, the other copies
+                      placed in its sets
 rt_admit              N at the admission limit and  RT and RT_OVERRUN, job unchanged    admission
                       N + 1 in both modes, a mode   by later register writes
                       change after acceptance
@@ -206,7 +222,29 @@ site_cpl_error        completion write errors       ENABLE, registers kept, othe
                                                     exact
 site_capture          site reset with capture       TREADY low in reset, counters       containment
                       running                       cleared, first beat after it
+cache_preempt         a real-time context preempts  the fills of each step as the       template cache
+                      a background context on the   model predicts them, extra misses
+                      same template, after seven    per set within the real-time
+                      other copies fill the ways    lines of that set, L_RT, order of
+                      and the touch evicts the      completion, every record
+                      background copy
+cache_swap_sibling    one context swaps away from   the sibling refills no line and     template cache
+                      a template while its          meets L_RT without RT_OVERRUN,
+                      sibling's real-time pulse     the swapper refetches each line
+                      reads it, then swaps back     once, every record
+throughput_shared     as throughput with all four   correlator busy at least 85 %       throughput
+                      contexts of a site on its     over the burst, no dropped or
+                      one template, each window     skipped window
+                      measured by every context
+isolation_shared      as isolation with the         as isolation                        isolation
+                      real-time and background
+                      contexts of a site on one
+                      template
 ====================  ============================  ==================================  ==================
+
+The specification does not give the order in which misses are issued, so
+the cache tests compare the fills of each step, between marks in the script,
+as a set against the model's misses of that step.
 
 4.1 Builds
 ----------
@@ -358,7 +396,8 @@ Command                                         Runs
 ==============================================  ==========================================
 
 Each run leaves its scenario, ``run.log`` and ``records.txt`` in
-``build/top/<build>/<test>/``.
+``build/top/<build>/<test>/``. Every top-level run depends on the model
+self-test, which runs once after each change of the model.
 
 ``make ci`` runs every step as its own make target, one step per core by
 default (``CI_JOBS``). The longest steps start first: the mutants, then the

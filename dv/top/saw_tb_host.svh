@@ -405,6 +405,23 @@ class saw_tb_host;
     check_pass();
   endfunction
 
+  // Fills of a group of lines, such as one context's lines of one set,
+  // against a limit
+  function automatic void fill_bound(int unsigned group, int unsigned limit, axi_addr_t lines[$]);
+    int unsigned count;
+    count = 0;
+    foreach (mt_read.ar_log[i]) begin
+      foreach (lines[k]) begin
+        if (mt_read.ar_log[i] == lines[k]) count++;
+      end
+    end
+    if (count > limit) begin
+      check_fail($sformatf("%0d fills of group %0d, at most %0d allowed", count, group, limit));
+      return;
+    end
+    check_pass();
+  endfunction
+
   function automatic void done_order(word_t first_tag, word_t second_tag);
     int first;
     int second;
@@ -893,6 +910,15 @@ class saw_tb_host;
             lines.push_back(d[AXI_ADDR_W-1:0]);
           end
           fill_check(a[AXI_ADDR_W-1:0], b[AXI_ADDR_W-1:0], lines);
+        end
+        "FILLBOUND": begin
+          axi_addr_t lines[$];
+          rc = $fscanf(fd, "%d %d %d", a, b, c);
+          for (int i = 0; i < int'(c); i++) begin
+            rc += $fscanf(fd, "%h", d);
+            lines.push_back(d[AXI_ADDR_W-1:0]);
+          end
+          fill_bound(int'(a), int'(b), lines);
         end
         "HOLD": begin
           rc = $fscanf(fd, "%d %d", a, b);
