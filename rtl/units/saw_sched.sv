@@ -457,10 +457,34 @@ module saw_sched
     end
   end
 
-  assign o_rewind_valid = trigger || evict || stall_drop;
-  assign o_rewind_ctx   = trigger ? blocker : (evict ? next_ctx_r : i_occ_ctx);
-  assign o_demote_valid = trigger || over_any;
-  assign o_demote_ctx   = trigger ? blocker : over_ctx;
+  // Rewind and demote strobes
+  // Both are registered, so the job table acts on them one cycle after the
+  // decision. A context picked in that cycle is still caught, because the job
+  // table holds its abandon until the pick and the offer have passed.
+  logic             rewind_valid_r;
+  logic [CTX_W-1:0] rewind_ctx_r;
+  logic             demote_valid_r;
+  logic [CTX_W-1:0] demote_ctx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rewind_valid_r <= 1'b0;
+      demote_valid_r <= 1'b0;
+    end else begin
+      rewind_valid_r <= trigger || evict || stall_drop;
+      demote_valid_r <= trigger || over_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rewind_ctx_r <= trigger ? blocker : (evict ? next_ctx_r : i_occ_ctx);
+    demote_ctx_r <= trigger ? blocker : over_ctx;
+  end
+
+  assign o_rewind_valid = rewind_valid_r;
+  assign o_rewind_ctx   = rewind_ctx_r;
+  assign o_demote_valid = demote_valid_r;
+  assign o_demote_ctx   = demote_ctx_r;
 
   // ---------------------------------------------------------------------------
   // Next state
@@ -623,6 +647,15 @@ module saw_sched
     end
   end
 
+  // Projected deficit, less the work dispatched and not yet charged
+  deficit_t projected[NUM_SITES];
+
+  always_comb begin
+    for (int s = 0; s < NUM_SITES; s++) begin
+      projected[s] = deficit_r[s] - $signed({{(DEFICIT_W - PENDING_W) {1'b0}}, pending_r[s]});
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
@@ -669,10 +702,8 @@ module saw_sched
         pending_r[s] <= pending_nxt[s];
         rr_r[s] <= rr_nxt[s];
         // An idle site is clamped in this cycle, so it has no credit next cycle
-        has_credit_r[s] <= ((deficit_r[s] - $signed(
-            {4'b0000, pending_r[s]}
-        )) > 0) && (site_ready[s] || site_flight[s]);
-        may_borrow_r[s] <= (deficit_r[s] - $signed({4'b0000, pending_r[s]})) > BORROW_LIMIT;
+        has_credit_r[s] <= (projected[s] > 0) && (site_ready[s] || site_flight[s]);
+        may_borrow_r[s] <= projected[s] > BORROW_LIMIT;
       end
       for (int c = 0; c < NUM_CTX; c++) begin
         flight_rt_r[c] <= flight_rt_nxt[c];

@@ -901,7 +901,8 @@ module tb_sched;
   // The probe makes a real-time job ready in the cycle after a background
   // pulse of another context than the running one enters the next slot. That
   // pulse is the only one of its context in the correlator, so the scheduler
-  // must name it for eviction in that very cycle.
+  // must decide its eviction in that very cycle. The rewind strobe is
+  // registered and names it one cycle later.
   bit probe_armed;
   int probe_rt_ctx;
   int probe_victim;
@@ -916,7 +917,7 @@ module tb_sched;
       probe_cycle <= cycle;
       avail[probe_rt_ctx] <= 1;
     end
-    if (rst_n && probe_seen && cycle == probe_cycle + 1) begin
+    if (rst_n && probe_seen && cycle == probe_cycle + 2) begin
       probe_rewound <= rewind_valid && int'(rewind_ctx) == probe_victim;
     end
   end
