@@ -133,6 +133,7 @@ module saw_ctx
   logic        [ NUM_SITES-1:0] site_down;
   logic        [ NUM_SITES-1:0] site_reset;
   logic        [ NUM_SITES-1:0] site_enable;
+  logic        [ NUM_SITES-1:0] offer_enable_r;
   logic        [ NUM_SITES-1:0] site_inval_req;
   logic        [ NUM_SITES-1:0] site_inval_grant;
   logic        [ NUM_SITES-1:0] site_contexts_down;
@@ -296,7 +297,7 @@ module saw_ctx
         !(i_pick_valid && (i_pick_ctx == CTX_W'(c))) &&
         !(i_offer_valid && (i_offer_ctx == CTX_W'(c)));
 
-    assign o_sched_ready[c] = ctx_ready[c] && site_enable[SITE] &&
+    assign o_sched_ready[c] = ctx_ready[c] && offer_enable_r[SITE] &&
                               (!ctx_need_credit[c] || credit_ok[SITE]);
     assign o_sched_rt[c] = ctx_rt[c];
     assign o_sched_last[c] = ctx_last[c];
@@ -317,6 +318,18 @@ module saw_ctx
     assign site_contexts_down[s] = &ctx_down[FIRST+:CTX_PER_SITE];
     assign site_inval_req[s] = i_site_inval_req[s];
     assign site_enable[s] = i_global_enable && i_site_enable[s] && !i_site_rst[s] && !site_down[s];
+
+    // The offers see the enables one cycle late, so no input of the unit
+    // reaches the scheduler in the same cycle. The scheduler masks an
+    // aborting site and the global enable itself, so only a cleared site
+    // enable can still let one pulse through.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        offer_enable_r[s] <= 1'b0;
+      end else begin
+        offer_enable_r[s] <= site_enable[s];
+      end
+    end
 
     // Descriptor intake and ring reservations
     ctx_cfg_t site_cfg[CTX_PER_SITE];

@@ -94,8 +94,31 @@ module saw_ctx_intake
   assign reserved = avail_t'(reserve_r);
   assign spare = avail_t'(spare_r);
   assign avail = credit - reserved + spare;
-  assign o_credit_ok = avail > 0;
-  assign accept_ok = avail > avail_t'(1);
+
+  // Both room flags are registered, so the credit of saw_q never reaches the
+  // scheduler or the descriptor channel in the same cycle. They are formed
+  // from the room left after this cycle's draws, counting no entry that the
+  // host frees meanwhile, which the credit shows one cycle later.
+  avail_t avail_next;
+  logic   credit_ok_r;
+  logic   accept_ok_r;
+
+  assign avail_next = credit - reserved - avail_t'(reserve_nxt) + avail_t'(spare_nxt);
+
+  // In reset nothing is reserved, so the flags follow the credit alone and
+  // are right in the first cycle after it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_ok_r <= credit > 0;
+      accept_ok_r <= credit > avail_t'(1);
+    end else begin
+      credit_ok_r <= avail_next > 0;
+      accept_ok_r <= avail_next > avail_t'(1);
+    end
+  end
+
+  assign o_credit_ok = credit_ok_r;
+  assign accept_ok = accept_ok_r;
 
   assign o_take = i_desc_valid && !bad && !i_site_down && !i_site_rst && i_slot_free[target] &&
                   accept_ok;
@@ -143,6 +166,10 @@ module saw_ctx_intake
 
   a_draw_covered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_site_down) avail_t'(draw) <= avail);
+
+  a_room_flags_safe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_site_down)
+                   (!credit_ok_r || avail > 0) && (!accept_ok_r || avail > avail_t'(1)));
 
   a_one_intake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_take && i_bad_grant));

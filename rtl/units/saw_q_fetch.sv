@@ -202,9 +202,10 @@ module saw_q_fetch
     end
   end
 
-  // A descriptor is withdrawn in the first cycle of a site reset, as the
-  // buffer clears at the following edge.
-  assign o_desc_valid = buf_valid_r & ~i_site_rst;
+  // The offer comes straight from the buffer, so it stays up in the first
+  // cycle of a site reset. The job table takes nothing from a site in reset,
+  // and the buffer clears at the following edge.
+  assign o_desc_valid = buf_valid_r;
   assign o_err        = done_bad;
   assign o_busy       = busy_r;
 
@@ -246,6 +247,10 @@ module saw_q_fetch
     a_desc_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      held_d && !i_site_rst[s] |-> o_desc_valid[s] && buf_r[s] == desc_d);
+
+    a_no_take_in_reset :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     o_desc_valid[s] && i_desc_ready[s] |-> !i_site_rst[s]);
 
     // Only a site's own abort or halt completes its read without effect
     a_read_kept :

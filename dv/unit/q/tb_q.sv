@@ -284,6 +284,7 @@ module tb_q;
   logic               w_last_seen;
   int                 res_now          [NSITE];
   logic [  NSITE-1:0] rst_seen = '0;
+  logic [  NSITE-1:0] desc_rst_r = '0;
   bit                 arvalid_q = 1'b0;
   bit                 awvalid_q = 1'b0;
 
@@ -452,9 +453,6 @@ module tb_q;
 
     for (int s = 0; s < NSITE; s++) begin
       if (hs_desc[s]) begin
-        if (site_rst[s]) begin
-          check(1'b0, $sformatf("descriptor of site %0d offered during reset", s));
-        end
         check(exp_desc[s].size() != 0, $sformatf("descriptor of site %0d expected", s));
         check(desc_seen[s] == exp_desc[s][0], $sformatf("descriptor of site %0d in ring order", s));
         void'(exp_desc[s].pop_front());
@@ -649,7 +647,7 @@ module tb_q;
   task automatic drive_job_table();
     int pick[$];
     for (int s = 0; s < NSITE; s++) begin
-      desc_ready[s]  = coin(60);
+      desc_ready[s]  = coin(60) && !site_rst[s];
       cpl_reserve[s] = '0;
       if (!site_rst[s] && site_enable[s] && rec_made[s] + reserved[s] < rec_target[s] && coin(
               50
@@ -717,9 +715,14 @@ module tb_q;
     hs_w = wvalid && wready;
     hs_b = bvalid && bready;
     hs_cpl = cpl_valid && cpl_ready;
+    // The job table takes no descriptor while a site is in reset, and the
+    // offer may stay up only in the first cycle of the reset
     for (int s = 0; s < NSITE; s++) begin
-      hs_desc[s]   = desc_valid[s] && desc_ready[s];
-      desc_seen[s] = desc[s];
+      check(!(desc_valid[s] && site_rst[s] && desc_rst_r[s]), $sformatf(
+            "descriptor of site %0d offered after the first cycle of a reset", s));
+      desc_rst_r[s] = site_rst[s];
+      hs_desc[s]    = desc_valid[s] && desc_ready[s];
+      desc_seen[s]  = desc[s];
     end
   endtask
 
