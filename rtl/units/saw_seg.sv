@@ -206,65 +206,90 @@ module saw_seg
   logic                    wr_header;
   logic                    wr_cancel;
 
+  // Write register and skid
+  // A granted row write is registered, with one copy of segment and data for
+  // every group of macros, to keep the grant and its fanout off the macro
+  // pins. The write goes out in the next cycle without a load. A write granted
+  // while the register waits behind a load goes to the skid register, so the
+  // grant depends only on registers of this unit and never on the loader
+  // strobe of the same cycle. A load of a row still waiting in either
+  // register takes its data from there, the skid first because it is younger.
+  localparam int unsigned RAM_GROUPS = 4;
+  localparam int unsigned GROUP_ROWS = SEG_ROWS / RAM_GROUPS;
+  localparam int unsigned GROUP_W = $clog2(RAM_GROUPS);
+
+  logic                    wr_room;
+  logic                    wq_load;
+  logic                    wq_issue;
+  logic                    wq_take;
+  logic                    wq_valid_r;
+  logic    [ SEG_ROWS-1:0] wq_en_r;
+  logic    [SEG_ROW_W-1:0] wq_row_r;
+  seg_id_t                 wq_seg_r     [RAM_GROUPS];
+  row_t                    wq_data_r    [RAM_GROUPS];
+  logic                    skid_valid_r;
+  logic    [SEG_ROW_W-1:0] skid_row_r;
+  seg_id_t                 skid_seg_r;
+  row_t                    skid_data_r;
+  logic    [SEG_ROW_W-1:0] next_row;
+  seg_id_t                 next_seg;
+  row_t                    next_data;
+
+  assign wr_room = !skid_valid_r;
+
   saw_rr_arb #(
       .N(NUM_PORTS)
   ) u_write_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (i_wr_valid),
-      .i_advance  (!i_ld_valid),
+      .i_advance  (wr_room),
       .o_grant    (wr_grant),
       .o_grant_idx(wr_port),
       .o_valid    (wr_any)
   );
 
-  assign wr_go      = wr_any && !i_ld_valid;
-  assign o_wr_ready = i_ld_valid ? '0 : wr_grant;
+  assign wr_go      = wr_any && wr_room;
+  assign o_wr_ready = wr_room ? wr_grant : '0;
   assign wr_sel     = i_wr[wr_port];
   assign wr_site    = site_t'(wr_port);
   assign wr_header  = wr_go && (wr_sel.kind == WR_HEADER);
   assign wr_cancel  = wr_go && (wr_sel.kind == WR_CANCEL);
 
-  // Write register
-  // A granted row write is registered, with one copy of segment and data for
-  // every group of macros, to keep the grant and its fanout off the macro
-  // pins. The write goes out in the next cycle without a load, and a load of
-  // the same row while it waits takes its data from the register.
-  localparam int unsigned RAM_GROUPS = 4;
-  localparam int unsigned GROUP_ROWS = SEG_ROWS / RAM_GROUPS;
-  localparam int unsigned GROUP_W = $clog2(RAM_GROUPS);
-
-  logic                    wq_load;
-  logic                    wq_issue;
-  logic                    wq_valid_r;
-  logic    [ SEG_ROWS-1:0] wq_en_r;
-  logic    [SEG_ROW_W-1:0] wq_row_r;
-  seg_id_t                 wq_seg_r   [RAM_GROUPS];
-  row_t                    wq_data_r  [RAM_GROUPS];
-
-  assign wq_load  = wr_go && (wr_sel.kind != WR_CANCEL);
-  assign wq_issue = wq_valid_r && !i_ld_valid;
+  assign wq_load    = wr_go && (wr_sel.kind != WR_CANCEL);
+  assign wq_issue   = wq_valid_r && !i_ld_valid;
+  assign wq_take    = !wq_valid_r || wq_issue;
+  assign next_row   = skid_valid_r ? skid_row_r : wr_sel.row;
+  assign next_seg   = skid_valid_r ? skid_seg_r : wr_sel.seg;
+  assign next_data  = skid_valid_r ? skid_data_r : wr_sel.data;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wq_valid_r <= 1'b0;
-    end else if (wq_load) begin
-      wq_valid_r <= 1'b1;
-    end else if (wq_issue) begin
-      wq_valid_r <= 1'b0;
+      wq_valid_r   <= 1'b0;
+      skid_valid_r <= 1'b0;
+    end else begin
+      if (wq_take) begin
+        wq_valid_r <= skid_valid_r || wq_load;
+      end
+      skid_valid_r <= wq_take ? 1'b0 : (skid_valid_r || wq_load);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (wq_load) begin
-      wq_row_r <= wr_sel.row;
+    if (wq_take && (skid_valid_r || wq_load)) begin
+      wq_row_r <= next_row;
       for (int r = 0; r < SEG_ROWS; r++) begin
-        wq_en_r[r] <= (wr_sel.row == SEG_ROW_W'(r));
+        wq_en_r[r] <= (next_row == SEG_ROW_W'(r));
       end
       for (int g = 0; g < RAM_GROUPS; g++) begin
-        wq_seg_r[g]  <= wr_sel.seg;
-        wq_data_r[g] <= wr_sel.data;
+        wq_seg_r[g]  <= next_seg;
+        wq_data_r[g] <= next_data;
       end
+    end
+    if (!wq_take && wq_load) begin
+      skid_row_r  <= wr_sel.row;
+      skid_seg_r  <= wr_sel.seg;
+      skid_data_r <= wr_sel.data;
     end
   end
 
@@ -300,12 +325,18 @@ module saw_seg
   end
 
   // Loader read, two cycles
+  // Neither register moves in the cycle of a load: the write register does
+  // not issue, and the skid is only filled then, so the forwarded data is
+  // still in place one cycle later.
   logic               ld_hit;
+  logic               ld_skid_hit;
   logic               ld_fwd_r;
+  logic               ld_skid_r;
   logic [GROUP_W-1:0] ld_group;
 
-  assign ld_hit   = wq_valid_r && (wq_row_r == i_ld.row) && (wq_seg_r[0] == i_ld.seg);
-  assign ld_group = ld_row_r[SEG_ROW_W-1-:GROUP_W];
+  assign ld_hit      = wq_valid_r && (wq_row_r == i_ld.row) && (wq_seg_r[0] == i_ld.seg);
+  assign ld_skid_hit = skid_valid_r && (skid_row_r == i_ld.row) && (skid_seg_r == i_ld.seg);
+  assign ld_group    = ld_row_r[SEG_ROW_W-1-:GROUP_W];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -319,11 +350,18 @@ module saw_seg
 
   always_ff @(posedge i_clk) begin
     if (i_ld_valid) begin
-      ld_row_r <= i_ld.row;
-      ld_fwd_r <= ld_hit;
+      ld_row_r  <= i_ld.row;
+      ld_fwd_r  <= ld_hit;
+      ld_skid_r <= ld_skid_hit;
     end
     if (ld_stage1_r) begin
-      ld_data_r <= ld_fwd_r ? wq_data_r[ld_group] : ram_rdata[ld_row_r];
+      if (ld_skid_r) begin
+        ld_data_r <= skid_data_r;
+      end else if (ld_fwd_r) begin
+        ld_data_r <= wq_data_r[ld_group];
+      end else begin
+        ld_data_r <= ram_rdata[ld_row_r];
+      end
     end
   end
 
@@ -707,7 +745,16 @@ module saw_seg
 
   a_loader_served :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_ld_valid |-> ram_en[i_ld.row] && !ram_we && (o_wr_ready == '0));
+                   i_ld_valid |-> ram_en[i_ld.row] && !ram_we);
+
+  a_skid_behind_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> wq_valid_r);
+
+  a_write_held_by_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_ld_valid && wq_valid_r |=> wq_valid_r && $stable(
+      wq_row_r
+  ));
 
   a_loader_committed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -142,6 +142,7 @@ module tb_seg;
   bit      obs_wr_done       [NUM_PORTS];
   int      grants            [NUM_PORTS];
   int      commit_queue      [        $];
+  int      m_wq;
 
   function automatic void model_reset();
     for (int i = 0; i < NUM_SEG; i++) begin
@@ -157,6 +158,7 @@ module tb_seg;
     end
     m_unpushed = 0;
     m_pushed = 0;
+    m_wq = 0;
     m_events_old = 0;
     m_event_stamp.delete();
     prev_free = NUM_SEG;
@@ -304,8 +306,11 @@ module tb_seg;
     end
 
     // Row writes
+    // Two write registers stand between the grant and the macros. A write
+    // leaves them in a cycle without a load, and a port is granted whenever
+    // one of them will be free.
     check($onehot0(wr_ready), "more than one write granted");
-    check(!(ld_valid && (wr_ready != '0)), "write granted over the loader");
+    check(!((m_wq == 2) && (wr_ready != '0)), "write granted with both write registers full");
     check((wr_ready & ~wr_valid) == '0, "ready without valid");
     for (int p = 0; p < NUM_PORTS; p++) begin
       obs_wr_done[p] = 1'b0;
@@ -333,8 +338,16 @@ module tb_seg;
         endcase
       end
     end
-    if (!ld_valid && (wr_valid != '0)) begin
+    if ((m_wq < 2) && (wr_valid != '0)) begin
       check(wr_grants == 1, "a waiting write was not granted");
+    end
+    if ((m_wq > 0) && !ld_valid) begin
+      m_wq--;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (wr_valid[p] && wr_ready[p] && (wr[p].kind != WR_CANCEL)) begin
+        m_wq++;
+      end
     end
 
     // Commit notice, one cycle after the header
