@@ -298,8 +298,11 @@ module saw_regs_site
       || (wr_dec.sel == SR_TMPL_BASE_LO && swap_busy[wr_dec.lctx]);
   assign o_rd_err = (rd_dec.sel == SR_NONE) || (i_site_abort && rd_dec.sel != SR_SITE_CTRL);
 
+  // SITE_CTRL is never refused, so its write is decoded without the error
+  // checks. The reset request then comes from registers of this unit alone,
+  // which keeps the halt and restore answer of saw_fault within one cycle.
   assign wr_ok = i_wr_en && !o_wr_err;
-  assign ctrl_wr = wr_ok && wr_dec.sel == SR_SITE_CTRL;
+  assign ctrl_wr = i_wr_en && wr_dec.sel == SR_SITE_CTRL;
   assign reset_wr = ctrl_wr && wdata[CTRL_RESET];
 
   // A finished site reset returns every register of the window to its reset
@@ -583,6 +586,9 @@ module saw_regs_site
 `ifndef SYNTHESIS
   a_reset_req_in_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reset_req_r |-> i_site_abort);
+
+  a_ctrl_never_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctrl_wr |-> wr_ok);
 
   a_no_write_in_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
