@@ -90,6 +90,28 @@ elab:
 	done
 
 # -----------------------------------------------------------------------------
+# Combinational paths
+# -----------------------------------------------------------------------------
+# Yosys lists the input ports in the combinational fan-in of every output of
+# each unit, and every such path must be listed with its budget in the
+# microarchitecture document.
+COMB_UNITS := cap seg xcor frac norm stat tc ctx sched q regs fault
+
+.PHONY: comb-paths $(addprefix comb-path-,$(COMB_UNITS))
+
+comb-paths:
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix comb-path-,$(COMB_UNITS))
+	@$(PYTHON) syn/comb_paths.py doc/microarchitecture.rst doc/implementation.rst \
+	  $(foreach u,$(COMB_UNITS),$(BUILD)/comb/saw_$(u).txt)
+
+$(addprefix comb-path-,$(COMB_UNITS)): comb-path-%:
+	@mkdir -p $(BUILD)/comb
+	@rm -f $(BUILD)/comb/saw_$*.txt
+	@SAW_UNIT=saw_$* SAW_FLIST=rtl/saw_default.f SAW_OUT=$(BUILD)/comb/saw_$*.txt \
+	  yosys -q -l $(BUILD)/comb/saw_$*.log -c syn/comb_paths.tcl > /dev/null \
+	  || { tail -20 $(BUILD)/comb/saw_$*.log; exit 1; }
+
+# -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
 # A unit testbench lives in dv/unit/<name>/ with files.f (paths from the

@@ -194,8 +194,8 @@ unit, so each keeps at least 795 ps.
 
 The worst paths of ``saw_xcor`` run from ``i_abandon_ctx`` through the
 sequencer to the phase-buffer controls of ``saw_frac`` (``o_frac_slot_release``
-and ``o_frac_stop``), with 1,013 ps from input to output. They are part of
-the third chain of section 5.2. Inside the unit the products, the
+and ``o_frac_stop``), with 1,013 ps from input to output. They pass through
+``saw_xcor`` alone, because ``o_abandon_ctx`` of ``saw_ctx`` is a register. Inside the unit the products, the
 adder tree and the accumulators keep at least 1,591 ps, so the area script
 of ABC costs the unit no margin that matters.
 
@@ -214,40 +214,53 @@ more than 1,000 ps before wire load.
 5.2 Paths Through Several Units
 -------------------------------
 
-Several units have outputs that are combinational from their inputs,
-although the unit interfaces are registered unless stated otherwise. Each
-unit meets the port budget on its own, but at the top level these paths
-chain. The chains found in the unit reports and the RTL are listed in the
-following table, with the RTL that forms them.
+Every unit is timed against the port budgets of section 2, so a path that
+passes combinationally through one unit, from a register of one neighbour to
+a register of another, is covered by the synthesis of that unit alone. Two
+such paths in a row are not, and the unit reports do not show them. The
+chains found in the unit reports and the RTL are listed in the following
+table with the change made to each. ``make comb-paths`` lists every path from
+an input to an output of a unit and compares it with the allowed paths of the
+microarchitecture document (section 3.12).
 
 =====================================  ==============================================
-RTL                                    Chain
+Chain                                  Change
 =====================================  ==============================================
-saw_ctx.sv ``o_sched_ready``,          saw_q ``u_cpl.credit_r``, saw_ctx
-saw_sched.sv ``o_pick_valid``          ``o_sched_ready``, saw_sched
-                                       ``o_pick_valid``, saw_ctx ``drain_r`` of
-                                       the picked context
-saw_frac.sv ``o_beat_full``,           saw_xcor ``o_frac_beat_index``, saw_frac
-saw_xcor_seq.sv ``o_frac_stop``        ``o_beat_full``, saw_xcor ``o_frac_stop``,
-                                       saw_frac ``data_r``
-saw_xcor_seq.sv ``o_frac_stop``        saw_ctx ``o_abandon_ctx``, saw_xcor
-                                       ``o_frac_stop``, saw_frac ``data_r``
-saw_seg.sv ``o_wr_ready``              saw_xcor ``o_ld_valid``, saw_seg
-                                       ``o_wr_ready``, saw_cap write drain
-saw_sched.sv ``o_rewind_ctx``          saw_ctx ``o_sched_pulse``, saw_sched
-                                       ``o_rewind_ctx``, saw_ctx rewind of the
-                                       context
+saw_q ``credit_r``, saw_ctx            removed: saw_ctx registers the ring-room flags
+``o_sched_ready``, saw_sched           and the site enables of its offers, so only
+``o_pick_valid``, saw_ctx job table    the pick check of saw_sched remains between
+                                       registers of saw_ctx
+saw_ctx ``o_sched_pulse``, saw_sched   removed: ``o_rewind_valid``, ``o_rewind_ctx``
+``o_rewind_ctx``, saw_ctx rewind       and the demote strobe are registered
+saw_xcor ``o_ld_valid``, saw_seg       removed: a skid register behind the write
+``o_wr_ready``, saw_cap write drain    register takes a write granted during a load,
+                                       so the grant no longer waits for the loader
+saw_fault ``o_site_abort``, saw_q      removed: the descriptor offer is the buffer
+``o_desc_valid``, saw_ctx              register, and saw_ctx refuses a site in reset
+``o_desc_ready``, saw_q
+saw_tc ``o_swap_pending`` or saw_fault removed: the SITE_CTRL write is decoded
+``o_site_abort``, saw_regs             without the error checks, which never refuse
+``o_reset_req``, saw_fault             it, so the path starts at registers of
+``o_halt``, saw_regs site registers    saw_regs
+saw_xcor ``o_frac_beat_index``,        kept, with 618 ps in saw_frac and 1,000 ps in
+saw_frac ``o_beat_full``, saw_xcor     saw_xcor, while saw_frac is reworked
+``o_frac_stop``, saw_frac ``data_r``
+saw_xcor ``o_frac_target_*``,          as above
+saw_frac ``o_switch_ready``,
+saw_xcor ``o_frac_switch_*``, saw_frac
 =====================================  ==============================================
 
-The first chain ran from a register in ``saw_q`` through the credit check
-of ``saw_ctx`` and the selection over all contexts in ``saw_sched`` back into
-the job table, in one cycle. ``saw_sched`` now computes its selection one
-cycle ahead and registers it, so ``o_pick_ctx`` comes from a register and
-only the validity check of the registered pick remains in the chain, two
-multiplexers and a few gates in ``saw_sched``. The other four chains each
-pass through a few gates per unit, and the rewind chain is the worst
-path of ``saw_sched`` (801 ps with both port budgets). None of the
-chains is timed until the block is laid out as a whole.
+The descriptor chain and the reset-request chain (fourth and fifth rows) were
+found by ``make comb-paths``. The second of them is the site-control path of
+the microarchitecture document (section 3.11). The path from ``o_abandon_ctx`` of saw_ctx, a
+register, through saw_xcor to saw_frac passes through one unit and is allowed
+with 1,000 ps. The last two chains share one cycle between the two units and
+are not timed until the block is laid out as a whole.
+
+The synthesis results of section 4 and the paths of section 5.1 were taken
+before these changes and have not been repeated. The worst path of
+``saw_sched`` then ran from ``i_pulse`` to ``o_rewind_ctx``, which now ends at
+a register.
 
 6. Layout
 =========
@@ -291,7 +304,9 @@ The following were not run for this document.
 * No layout was made, so nothing after placement, clock tree synthesis or
   routing is known, and hold is not yet checked.
 * The small, mid and large builds were not synthesized.
-* The chains of section 5.2 were not timed across the units.
+* The two chains of section 5.2 that remain were not timed across the units.
+* The units changed for section 5.2 (``saw_sched``, ``saw_ctx``, ``saw_seg``,
+  ``saw_q`` and ``saw_regs``) were not synthesized again.
 * The synthesized netlist was not simulated in Icarus. That run will use the
   platform's Verilog model of ``fakeram7_256x256``, whose read data turns
   unknown in a cycle without enable, while the model behind ``saw_ram_sp``

@@ -62,7 +62,12 @@ A write of kind ``WR_DATA`` stores a sample row (rows 1 to W/8). A write of
 kind ``WR_HEADER`` stores row 0 and commits the segment. A request of kind
 ``WR_CANCEL`` returns a segment that was allocated but will never be
 committed, and stores nothing. The buffer grants at most one write per cycle,
-after the window loader, round robin over the ports.
+round robin over the ports. A granted write waits in a write register until a
+cycle without a loader read, and a second register takes one more write while
+the first waits, so the grant depends on the requests and on registers of
+saw_seg only, never on a loader read in the same cycle. A port is granted
+whenever the second register is empty. A loader read of a row that still
+waits in either register returns the written data.
 
 3.2 Window Buffer to Job Table
 ------------------------------
@@ -197,6 +202,13 @@ i_rewind_valid         logic        in      strobe, abandon the context's pulses
 i_rewind_ctx           ctx id       in      and replay them from its oldest claim
 =====================  ===========  ======  ======================================
 
+The offers of saw_ctx come from registers. Ring room and the site enables
+reach ``o_sched_ready`` one cycle late, and the room is counted after the
+reservations of the current cycle, so a late flag can only withhold a pulse
+while room is being freed. saw_sched masks an aborting site and the global
+enable itself. The strobes ``o_rewind_valid`` and ``o_demote_valid`` of
+saw_sched are registered and reach saw_ctx one cycle after the decision.
+
 A rewind is carried to saw_xcor as an abandon. saw_ctx releases claims,
 replays pulses or raises a site flush 72 cycles (DRAIN_MAX plus 8) after an
 abandon, so every pulse of the context has left the datapath by then. A
@@ -212,20 +224,22 @@ limit. The count continues when the waiter changes, so a job that takes over
 after an abandon gets no fresh limit behind the same pulse. The 32 cycles, the
 abandon and the 16-cycle switch fit in the Q of the latency bound.
 
-saw_sched registers its selection one cycle before the pick, so
-``i_pick_ctx`` comes straight from a register, and ``o_sched_ready`` reaches
+saw_sched registers its selection one cycle before the pick, so ``i_pick_ctx``
+comes straight from a register, and the registered ``o_sched_ready`` reaches
 ``i_pick_valid`` through one multiplexer and a few gates instead of the
 round-robin searches. In the load cycle the registered pick is checked against
 the current ready flags, the real-time turn and the credit of the turn site. A
 pick that has gone stale is dropped, and the fresh selection loads one cycle
 later. A background pick still loads when a real-time job has become ready in
 the meantime, and that job then takes the next slot by eviction, so real-time
-flags that change every cycle cannot hold background work off. A context that becomes ready, or a waiter that takes the real-time turn
-after an abandon, is therefore picked no earlier than the next cycle. Both
-abandon thresholds keep their values, because that cycle fits in the Q - 64
-margin, which covers the abandon, the dispatch, the 9 cycles to the first MAC
-and the switch. A context whose ready flag drops without a pick while another
-context of its site stays ready delays its site by one cycle.
+flags that change every cycle cannot hold background work off. A context that
+becomes ready, or a waiter that takes the real-time turn after an abandon, is
+therefore picked no earlier than the next cycle. Both abandon thresholds keep
+their values, because that cycle fits in the Q - 64 margin, which covers the
+abandon, the dispatch, the 9 cycles to the first MAC and the switch. The
+registered rewind strobe adds one cycle to every abandon, which both margins
+absorb. A context whose ready flag drops without a pick while another context
+of its site stays ready delays its site by one cycle.
 
 3.5 Correlator to Reference Presenter and Cache
 -----------------------------------------------
@@ -337,6 +351,10 @@ o_site_err_valid       logic        out     strobe, a site-level ring error
 o_site_err_site        site id      out     its site
 o_site_err_code        [1:0]        out     1 descriptor fetch, 2 completion write
 =====================  ===========  ======  ======================================
+
+The descriptor offer comes straight from the fetch buffer of saw_q, so it
+stays up in the first cycle of a site reset, and saw_ctx takes nothing from a
+site in reset. The buffer clears at the edge that ends that cycle.
 
 Every record consumes one reservation of its site. A site reserves one entry
 for the job record when a job is accepted and one for each pulse record when
@@ -477,18 +495,93 @@ causes are registered once, so ERR_CAUSE is set two cycles after the strobe of
 the reporting unit, and a ring error starts the abort one cycle after that.
 ``o_halt`` and ``o_restore`` are decided in CLEAN from the current reset
 request, which suppresses them for one cycle, so the registers change in the
-same cycle IN_RESET falls. The path is left unregistered because it is
-short. From the SITE_CTRL write decode in saw_regs through saw_fault to the
-site registers it takes about 1.7 ns at the slow corner after synthesis
-(0.95 ns to ``o_reset_req`` from the port budget of its inputs, 0.17 ns in
-saw_fault and at most 0.53 ns to the registers). The unit budgets of the
-constraint file do not cover it, so it is checked by hand when either unit
-changes. A site reset with pulses in the datapath takes
-about 100 cycles, set by the 72-cycle drain of saw_ctx (97 cycles in
-``make test-top-default-site_reset``).
+same cycle IN_RESET falls. The path is left unregistered because it is short.
+saw_regs decodes a SITE_CTRL write without its error checks, because that
+register is never refused, so ``o_reset_req`` comes from its own registers,
+and the path from them through saw_fault to the site registers is within the
+port budgets of both units (section 3.12). A site reset with pulses in the
+datapath takes about 100 cycles, set by the 72-cycle drain of saw_ctx (97
+cycles in ``make test-top-default-site_reset``).
 
 Device faults (a refused allocation, a full claim FIFO) are taken only to
 check that they never move a sequencer. Every action on a site follows from
 that site's own state, and saw_fault, saw_seg, saw_tc, saw_q and saw_ctx each
 assert that an abort of one site never frees, invalidates, completes or drops
 anything of another.
+
+3.12 Combinational Paths
+------------------------
+
+A path from an input to an output of one unit, without a register between
+them, leaves a neighbour's register at one end of the unit and reaches another
+neighbour's register at the other end. The port budgets of the implementation
+document (section 2) leave such a path 1,618 ps, the clock period less the
+setup uncertainty and both port delays. It is allowed only where it is listed
+below, and no listed output drives a listed input of another unit, except
+within the chains of ``saw_xcor`` and ``saw_frac``, whose two budgets share
+the 1,618 ps. The paths that are allowed are listed in the following table,
+where every input of a row may reach every output of the row.
+``make comb-paths`` lists the combinational input-to-output paths of every
+unit of the default build with Yosys and fails on any path that the table does
+not allow and on any allowed path that is gone.
+
+=========  ========================  ========================  ======  ==========================================
+Unit       Outputs                   Inputs                    Budget  Reason
+=========  ========================  ========================  ======  ==========================================
+saw_cap    o_tready                  i_rst_n                   1,618   held low in reset
+saw_ctx    o_desc_ready              i_desc, i_desc_valid,     1,618   the take of a descriptor is decided in the
+                                     i_site_down, i_site_rst           cycle of the offer, from its check and the
+                                                                       slot of its context
+saw_ctx    o_site_inval_grant        i_site_inval_req,         1,618   reports the maintenance handshake of the
+                                     i_maint_ready                     cycle to saw_fault, which registers it
+saw_ctx    o_site_inval_done         i_maint_ready             1,618   as above
+saw_fault  o_halt, o_restore         i_reset_req               1,618   taken at the edge that ends CLEAN and
+                                                                       suppressed by a reset request in that
+                                                                       cycle, which comes from registers of
+                                                                       saw_regs only (section 3.11)
+saw_frac   o_rd_valid                i_rst_n                   1,618   held low in reset
+saw_frac   o_switch_ready            i_target_phase,           618     chain with saw_xcor o_frac_switch_*
+                                     i_target_slot,
+                                     i_target_valid
+saw_frac   o_beat, o_beat_full       i_beat_index              618     chain with saw_xcor o_frac_stop
+saw_norm   o_res_valid, o_lc_valid   i_rst_n                   1,618   held low from the first reset cycle
+saw_q      o_mq_awvalid,             i_rst_n                   1,618   held low in reset
+           o_mq_wvalid, o_mq_bready,
+           o_mq_arvalid, o_mq_rready
+saw_regs   o_restart_req             i_site_abort              1,618   an ENABLE write restarts a site only
+                                                                       outside a reset, and saw_fault
+                                                                       registers the request
+saw_regs   o_axil_awready,           i_rst_n                   1,618   held low in reset
+           o_axil_wready,
+           o_axil_bvalid,
+           o_axil_arready,
+           o_axil_rvalid
+saw_sched  o_pick_valid              i_ready, i_rt, i_pulse,   1,618   the registered pick is checked against
+                                     i_disp_ready, i_site_rst,         the offers of the load cycle
+                                     i_global_enable
+saw_seg    o_wr_ready                i_wr_valid                1,618   round-robin grant over the requests
+saw_tc     o_arvalid, o_rready       i_rst_n                   1,618   held low in reset
+saw_xcor   o_frac_advance,           i_frac_switch_ready,      1,000   chains through saw_frac (implementation,
+           o_frac_stop,              i_frac_beat_full,                 section 5.2)
+           o_frac_switch_phase,      i_abandon_ctx,
+           o_frac_switch_slot,       i_abandon_valid
+           o_frac_slot_release
+saw_xcor   o_frac_switch_valid       i_frac_switch_ready,      1,000   as above, and held low in reset
+                                     i_frac_beat_full,
+                                     i_abandon_ctx,
+                                     i_abandon_valid, i_rst_n
+saw_xcor   o_frac_issue_valid        i_frac_beat_full,         1,000   as above
+                                     i_abandon_ctx,
+                                     i_abandon_valid, i_rst_n
+saw_xcor   o_frac_target_valid,      i_rst_n                   1,618   held low in reset
+           o_norm_abandon_valid,
+           o_group_valid,
+           o_ref_valid, o_win_valid,
+           o_begin_valid,
+           o_ld_valid,
+           o_ref_err_valid,
+           o_abandoned_valid,
+           o_boundary, o_end_valid,
+           o_start_valid,
+           o_occ_valid
+=========  ========================  ========================  ======  ==========================================
