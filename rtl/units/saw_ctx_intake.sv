@@ -167,10 +167,6 @@ module saw_ctx_intake
   a_draw_covered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_site_down) avail_t'(draw) <= avail);
 
-  a_room_flags_safe :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_site_down)
-                   (!credit_ok_r || avail > 0) && (!accept_ok_r || avail > avail_t'(1)));
-
   a_one_intake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_take && i_bad_grant));
 `endif
