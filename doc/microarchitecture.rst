@@ -500,7 +500,7 @@ saw_regs decodes a SITE_CTRL write without its error checks, because that
 register is never refused, so ``o_reset_req`` comes from its own registers,
 and the path from them through saw_fault to the site registers is within the
 port budgets of both units (section 3.12). A site reset with pulses in the
-datapath takes about 100 cycles, set by the 72-cycle drain of saw_ctx (97
+datapath takes about 100 cycles, set by the 72-cycle drain of saw_ctx (99
 cycles in ``make test-top-default-site_reset``).
 
 Device faults (a refused allocation, a full claim FIFO) are taken only to
