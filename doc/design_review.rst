@@ -341,17 +341,19 @@ failing case from a proof or a test.
        2,500 cycles without a MAC, these cycles counted as its occupancy, and
        the job was demoted with RT_OVERRUN.
      - high
-     - Open. An abandon must cancel the queued template reads of its slot in
-       saw_frac and saw_tc. Listed in the README.
-     - ``make test-top-default-cold_neighbour_slow`` (fails).
+     - Every template read carries its pulse slot and the slot's epoch. A
+       released slot flips its epoch and cancels its reads in saw_tc, which
+       empties the slot's order queue, and saw_frac drops beats of an old
+       epoch (row C3).
+     - ``make test-top-default-cold_neighbour_slow`` (passes) and
+       ``make test-unit-tc`` (cancel with a fill on the bus).
 
 5. Review of the Template-Path Change
 =====================================
 
 The change to context-private lines, precedence of the running pulse and
 cancel on abandon was reviewed against the requirements and the
-specification. The findings on the line tags are listed in the following
-table.
+specification. The findings are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -373,6 +375,44 @@ table.
        gives, twelve contexts on two templates with victims and LRU order per
        set, two contexts of one site each missing once and then hitting its
        own copy).
+   * - C2
+     - The next slot's pulse shared the running pulse's in-order read stream.
+       Its misses took all four miss registers, and the running pulse's hits
+       returned behind them, about one fill latency late.
+     - high
+     - Each pulse slot has its own return order in saw_tc and its own routing
+       queue in saw_frac, and a pulse keeps its slot from dispatch to its end.
+       A prefetch miss takes a miss register only while the running slot
+       waits for no fill, and prefetches hold at most two registers.
+     - ``make test-unit-tc`` (prefetch holding its share while the running
+       slot hits and misses, and across a change of the running slot).
+       ``make test-top-default-site_abort`` and ``site_capture`` (see row
+       P12).
+   * - C3
+     - A cancel without a shared identity: a beat already in the cache's
+       output stage after saw_frac dropped its read was taken as the running
+       pulse's next beat, or a dropped read stayed unanswered and stopped
+       the correlator.
+     - high
+     - Reads and responses carry slot and epoch. saw_tc withdraws every read
+       of a cancelled slot before its decision stage and answers the others
+       under their old epoch, and saw_frac drops beats whose epoch is not
+       live. Assertions in both units check that every taken beat answers a
+       live read and that a withdrawn read is answered at most once, under
+       its own tag, in the cycle after the cancel.
+     - ``make test-unit-tc`` (cancel in the decision stage, in the data
+       stage, in the cycle the fill completes, and random reads with
+       cancels), ``make test-unit-xcor`` and ``make test-unit-xnorm``.
+   * - C4
+     - A rewind that cancelled the miss threw away a fill already on the bus,
+       so the replay missed again, and with slow fills the phase never
+       landed.
+     - medium
+     - A cancel withdraws reads only. The fill is installed for its context,
+       and fills are discarded only on a job abort, a site reset or a swap
+       drop mark.
+     - ``make test-unit-tc`` (cancel with a fill on the bus, then the
+       replay hits) and ``make test-top-default-cold_neighbour_slow``.
    * - C5
      - A template swap of one context purged its sibling's private copy of
        the same template.

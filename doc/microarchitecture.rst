@@ -239,21 +239,54 @@ Signal (saw_tc side)   Type         Dir     Meaning
 =====================  ===========  ======  ======================================
 i_rd_valid             logic        in      read one 32-byte beat
 o_rd_ready             logic        out     request taken
-i_rd                   tc_req_t     in      stream, context, beat address
+i_rd                   tc_req_t     in      slot, epoch, context, beat address
 o_rsp_valid            logic        out     strobe, one beat
-o_rsp                  tc_rsp_t     out     stream, error, 256-bit data
+o_rsp                  tc_rsp_t     out     slot, epoch, error, 256-bit data
+i_run_valid            logic        in      a pulse runs
+i_run_slot             slot_t       in      its slot
+i_cancel[3]            logic        in      strobe, withdraw the reads of a slot
 i_slot_base_valid[3]   logic        in      slot holds a latched template base
 i_slot_base[3]         line_addr_t  in      that base
 =====================  ===========  ======  ======================================
 
-Beats of one stream return in request order. Beats of different streams may
-return in any order, so a hit on one stream never waits behind a miss on
-another. saw_frac sends the running and next pulses on one stream and the first
-phase of a pending switch target on the other, and the two streams exchange
-roles at every switch, so a new running pulse never waits behind reads still
-queued for the pulse it displaced. Stream 2 is reserved. saw_frac
-takes every response in the cycle it is offered, because it issues a request
-only when the phase buffer that will hold its beat has room.
+Every read carries the slot of its pulse and the epoch of that slot, and its
+response carries both back. Beats of one slot return in request order, and
+beats of different slots may return in any order. A pulse keeps its slot from
+dispatch to its end, so its reads stay in order when it moves from the next
+slot to the running one, and a hit of the running pulse never waits behind a
+miss of a prefetch. saw_frac takes every response in the cycle it is offered,
+because it issues a request only when the phase buffer that will hold its beat
+has room.
+
+Reads of a slot other than the running one are prefetches. A prefetch miss
+takes a miss register only while the running slot holds no register and has
+no read queued, and only while prefetches hold fewer than two registers. A
+prefetch miss that is held back waits in its slot's queue and is retried when
+a register retires, when the running slot changes or when the running slot
+stops waiting. The two-register share follows section 9.3 of the
+specification. The wait for the running slot is stricter, because a register
+taken by a prefetch cannot be given back when the running pulse misses next.
+A register counts as the prefetch's by the slot that took it, so it becomes
+the running pulse's when that slot starts to run.
+
+When saw_xcor releases a slot, at the end of a pulse, an abandon or a
+displacement, saw_frac flips the slot's epoch, empties its routing queue for
+the slot and raises ``i_cancel`` for that slot in the next cycle. saw_tc then
+withdraws every read of the slot that has not passed its decision stage. The
+slot's order queue is emptied, reads in the tag and decision stages do nothing,
+and reads held in the input buffer or offered at the port in that cycle are
+dropped without a lookup, because saw_frac issues no read of a released slot
+before the cancel. A read that has passed the decision stage is still
+answered, in the cycle after the cancel, with its old epoch, and saw_frac
+drops every beat whose epoch is not the current one of its slot. A cancel
+withdraws reads only. A fill already requested stays on the bus and is
+installed for its context, so the replay of an abandoned pulse hits. A fill is
+discarded only on a job abort, a site reset or a swap drop mark (section 3.9).
+
+Assertions check both sides: saw_frac takes a live beat only against a read
+still routed for its slot and sees stale beats only in the two cycles after
+the release, and saw_tc answers every read at most once under the tag it was
+issued with and answers a withdrawn read only in the cycle after its cancel.
 
 3.6 Correlator to Normalizer
 ----------------------------

@@ -337,15 +337,17 @@ package saw_pkg;
 
   // Template cache read
   typedef struct packed {
-    logic [TC_STREAM_W-1:0] stream;
-    logic [CTX_W-1:0]       ctx;
-    beat_addr_t             addr;
+    slot_t            slot;
+    logic             epoch;
+    logic [CTX_W-1:0] ctx;
+    beat_addr_t       addr;
   } tc_req_t;
 
   typedef struct packed {
-    logic [TC_STREAM_W-1:0] stream;
-    logic                   err;
-    row_t                   data;
+    slot_t slot;
+    logic  epoch;
+    logic  err;
+    row_t  data;
   } tc_rsp_t;
 
   // Template cache maintenance

@@ -203,6 +203,9 @@ module saw_top
   gen_t                          frac_slot_gen      [NUM_SLOTS];
   logic                          frac_err_valid;
   slot_t                         frac_err_slot;
+  logic                          frac_run_valid;
+  slot_t                         frac_run_slot;
+  logic        [  NUM_SLOTS-1:0] frac_cancel;
 
   // Normalizer
   logic                          begin_valid;
@@ -419,6 +422,9 @@ module saw_top
       .o_slot_gen       (frac_slot_gen),
       .o_err_valid      (frac_err_valid),
       .o_err_slot       (frac_err_slot),
+      .o_run_valid      (frac_run_valid),
+      .o_run_slot       (frac_run_slot),
+      .o_cancel         (frac_cancel),
       .o_rd_valid       (tc_rd_valid),
       .i_rd_ready       (tc_rd_ready),
       .o_rd             (tc_rd),
@@ -477,6 +483,9 @@ module saw_top
       .i_rd             (tc_rd),
       .o_rsp_valid      (tc_rsp_valid),
       .o_rsp            (tc_rsp),
+      .i_run_valid      (frac_run_valid),
+      .i_run_slot       (frac_run_slot),
+      .i_cancel         (frac_cancel),
       .i_slot_base_valid(frac_slot_latched),
       .i_slot_base      (frac_slot_base),
       .i_ctx_cfg        (ctx_cfg),

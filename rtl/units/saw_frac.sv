@@ -35,6 +35,9 @@ module saw_frac
     output gen_t                       o_slot_gen       [NUM_SLOTS],
     output logic                       o_err_valid,
     output slot_t                      o_err_slot,
+    output logic                       o_run_valid,
+    output slot_t                      o_run_slot,
+    output logic       [NUM_SLOTS-1:0] o_cancel,
 
     // Template cache read channel
     output logic    o_rd_valid,
@@ -49,7 +52,6 @@ module saw_frac
   localparam int unsigned BEATS = WIN_ROWS;
   localparam int unsigned PTR_W = WROW_W + 1;
   localparam int unsigned ROUTE_DEPTH = 16;
-  localparam int unsigned NUM_ROUTES = 2;
   localparam int unsigned OFFSET_W = PHASE_W + WROW_W + 1;
 
   typedef logic [BUF_W-1:0] buf_idx_t;
@@ -79,75 +81,76 @@ module saw_frac
   // of that phase. During the last replay of the current buffer, beats
   // already read are refetched for the phase two ahead, which the ahead
   // pointer tracks.
-  buf_idx_t                    cur_buf_r;
-  buf_idx_t                    cur_buf_nxt;
-  buf_idx_t                    next_buf_r;
-  buf_idx_t                    next_buf_nxt;
-  buf_idx_t                    switch_buf_r;
-  buf_idx_t                    switch_buf_nxt;
+  buf_idx_t                   cur_buf_r;
+  buf_idx_t                   cur_buf_nxt;
+  buf_idx_t                   next_buf_r;
+  buf_idx_t                   next_buf_nxt;
+  buf_idx_t                   switch_buf_r;
+  buf_idx_t                   switch_buf_nxt;
 
-  logic       [  NUM_BUFS-1:0] buf_valid_r;
-  logic       [  NUM_BUFS-1:0] buf_valid_nxt;
-  slot_t                       buf_slot_r     [  NUM_BUFS];
-  slot_t                       buf_slot_nxt   [  NUM_BUFS];
-  logic       [   PHASE_W-1:0] buf_phase_r    [  NUM_BUFS];
-  logic       [   PHASE_W-1:0] buf_phase_nxt  [  NUM_BUFS];
-  ptr_t                        req_ptr_r      [  NUM_BUFS];
-  ptr_t                        req_ptr_nxt    [  NUM_BUFS];
-  ptr_t                        read_ptr_r     [  NUM_BUFS];
-  ptr_t                        read_ptr_nxt   [  NUM_BUFS];
-  ptr_t                        ahead_ptr_r    [  NUM_BUFS];
-  ptr_t                        ahead_ptr_nxt  [  NUM_BUFS];
-  logic       [     BEATS-1:0] full_r         [  NUM_BUFS];
-  logic       [     BEATS-1:0] full_nxt       [  NUM_BUFS];
-  buf_data_t                   data_r;
+  logic       [ NUM_BUFS-1:0] buf_valid_r;
+  logic       [ NUM_BUFS-1:0] buf_valid_nxt;
+  slot_t                      buf_slot_r     [ NUM_BUFS];
+  slot_t                      buf_slot_nxt   [ NUM_BUFS];
+  logic       [  PHASE_W-1:0] buf_phase_r    [ NUM_BUFS];
+  logic       [  PHASE_W-1:0] buf_phase_nxt  [ NUM_BUFS];
+  ptr_t                       req_ptr_r      [ NUM_BUFS];
+  ptr_t                       req_ptr_nxt    [ NUM_BUFS];
+  ptr_t                       read_ptr_r     [ NUM_BUFS];
+  ptr_t                       read_ptr_nxt   [ NUM_BUFS];
+  ptr_t                       ahead_ptr_r    [ NUM_BUFS];
+  ptr_t                       ahead_ptr_nxt  [ NUM_BUFS];
+  logic       [    BEATS-1:0] full_r         [ NUM_BUFS];
+  logic       [    BEATS-1:0] full_nxt       [ NUM_BUFS];
+  buf_data_t                  data_r;
 
-  logic       [ NUM_SLOTS-1:0] base_valid_r;
-  line_addr_t                  base_r         [ NUM_SLOTS];
-  gen_t                        gen_r          [ NUM_SLOTS];
+  logic       [NUM_SLOTS-1:0] epoch_r;
+  logic       [NUM_SLOTS-1:0] cancel_r;
+  logic       [NUM_SLOTS-1:0] base_valid_r;
+  line_addr_t                 base_r         [NUM_SLOTS];
+  gen_t                       gen_r          [NUM_SLOTS];
 
-  logic                        req_valid_r;
-  tc_req_t                     req_r;
-  logic                        run_stream_r;
-  logic                        err_valid_r;
-  slot_t                       err_slot_r;
+  logic                       req_valid_r;
+  tc_req_t                    req_r;
+  logic                       err_valid_r;
+  slot_t                      err_slot_r;
 
   // Control of this cycle
-  logic       [  NUM_BUFS-1:0] reassign;
-  logic       [  NUM_BUFS-1:0] new_valid;
-  slot_t                       new_slot       [  NUM_BUFS];
-  logic       [   PHASE_W-1:0] new_phase      [  NUM_BUFS];
-  logic       [  NUM_BUFS-1:0] advance_buf;
-  logic       [  NUM_BUFS-1:0] kill;
-  logic                        switch_match;
-  logic                        target_match;
+  logic       [ NUM_BUFS-1:0] reassign;
+  logic       [ NUM_BUFS-1:0] new_valid;
+  slot_t                      new_slot       [ NUM_BUFS];
+  logic       [  PHASE_W-1:0] new_phase      [ NUM_BUFS];
+  logic       [ NUM_BUFS-1:0] advance_buf;
+  logic       [ NUM_BUFS-1:0] kill;
+  logic                       switch_match;
+  logic                       target_match;
 
   // Request choice
-  logic       [  NUM_BUFS-1:0] own_want;
-  logic       [  NUM_BUFS-1:0] ahead_want;
-  logic       [NUM_ROUTES-1:0] route_full;
-  logic                        pick_valid;
-  buf_idx_t                    pick_buf;
-  logic                        pick_own;
-  logic                        pick_stream;
-  slot_t                       pick_slot;
-  logic       [   PHASE_W-1:0] pick_phase;
-  logic       [    WROW_W-1:0] pick_beat;
-  logic                        req_load;
-  line_addr_t                  pick_base;
-  logic       [  OFFSET_W-1:0] pick_offset;
+  logic       [ NUM_BUFS-1:0] own_want;
+  logic       [ NUM_BUFS-1:0] ahead_want;
+  logic       [NUM_SLOTS-1:0] route_full;
+  logic       [ NUM_BUFS-1:0] buf_room;
+  logic                       pick_valid;
+  buf_idx_t                   pick_buf;
+  logic                       pick_own;
+  slot_t                      pick_slot;
+  logic       [  PHASE_W-1:0] pick_phase;
+  logic       [   WROW_W-1:0] pick_beat;
+  logic                       req_load;
+  line_addr_t                 pick_base;
+  logic       [ OFFSET_W-1:0] pick_offset;
 
   // Responses
-  logic       [NUM_ROUTES-1:0] route_pop;
-  logic       [NUM_ROUTES-1:0] route_push;
-  logic       [NUM_ROUTES-1:0] head_live;
-  buf_idx_t                    head_buf       [NUM_ROUTES];
-  logic       [    WROW_W-1:0] head_beat      [NUM_ROUTES];
-  logic       [NUM_ROUTES-1:0] route_empty;
-  logic                        rsp_stream;
-  logic                        rsp_write;
-  buf_idx_t                    rsp_buf;
-  logic       [    WROW_W-1:0] rsp_beat;
+  logic       [NUM_SLOTS-1:0] route_pop;
+  logic       [NUM_SLOTS-1:0] route_push;
+  logic       [NUM_SLOTS-1:0] head_live;
+  buf_idx_t                   head_buf       [NUM_SLOTS];
+  logic       [   WROW_W-1:0] head_beat      [NUM_SLOTS];
+  logic       [NUM_SLOTS-1:0] route_empty;
+  logic                       rsp_live;
+  logic                       rsp_write;
+  buf_idx_t                   rsp_buf;
+  logic       [   WROW_W-1:0] rsp_beat;
 
   // ---------------------------------------------------------------------------
   // Role changes
@@ -334,26 +337,24 @@ module saw_frac
       own_want[b] = buf_valid_r[b] && req_ptr_r[b] < PTR_W'(BEATS);
       ahead_want[b] = buf_valid_r[b] && ahead_possible(buf_phase_r[b]) &&
           ahead_ptr_r[b] < read_ptr_r[b];
+      buf_room[b] = !route_full[buf_slot_r[b]];
     end
 
-    pick_valid  = 1'b0;
-    pick_buf    = cur_buf_r;
-    pick_own    = 1'b1;
-    pick_stream = run_stream_r;
-    if (own_want[cur_buf_r] && !route_full[run_stream_r]) begin
+    pick_valid = 1'b0;
+    pick_buf   = cur_buf_r;
+    pick_own   = 1'b1;
+    if (own_want[cur_buf_r] && buf_room[cur_buf_r]) begin
       pick_valid = 1'b1;
-    end else if (i_target_urgent && own_want[switch_buf_r] && !route_full[!run_stream_r]) begin
-      pick_valid  = 1'b1;
-      pick_buf    = switch_buf_r;
-      pick_stream = !run_stream_r;
-    end else if (own_want[next_buf_r] && !route_full[run_stream_r]) begin
+    end else if (i_target_urgent && own_want[switch_buf_r] && buf_room[switch_buf_r]) begin
+      pick_valid = 1'b1;
+      pick_buf   = switch_buf_r;
+    end else if (own_want[next_buf_r] && buf_room[next_buf_r]) begin
       pick_valid = 1'b1;
       pick_buf   = next_buf_r;
-    end else if (own_want[switch_buf_r] && !route_full[!run_stream_r]) begin
-      pick_valid  = 1'b1;
-      pick_buf    = switch_buf_r;
-      pick_stream = !run_stream_r;
-    end else if (ahead_want[cur_buf_r] && !route_full[run_stream_r]) begin
+    end else if (own_want[switch_buf_r] && buf_room[switch_buf_r]) begin
+      pick_valid = 1'b1;
+      pick_buf   = switch_buf_r;
+    end else if (ahead_want[cur_buf_r] && buf_room[cur_buf_r]) begin
       pick_valid = 1'b1;
       pick_own   = 1'b0;
     end
@@ -376,16 +377,6 @@ module saw_frac
       : i_ctx_cfg[i_slot_ctx[pick_slot]].tmpl_base;
   assign pick_offset = OFFSET_W'(pick_phase) * OFFSET_W'(BEATS) + OFFSET_W'(pick_beat);
 
-  // The switch target's stream becomes the running stream at a switch, so the
-  // new pulse never waits behind reads still queued for the pulse it displaced.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      run_stream_r <= 1'b0;
-    end else if (i_switch_valid) begin
-      run_stream_r <= !run_stream_r;
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_valid_r <= 1'b0;
@@ -398,9 +389,10 @@ module saw_frac
 
   always_ff @(posedge i_clk) begin
     if (req_load) begin
-      req_r.stream <= TC_STREAM_W'(pick_stream);
-      req_r.ctx    <= i_slot_ctx[pick_slot];
-      req_r.addr   <= {pick_base, 1'b0} + beat_addr_t'(pick_offset);
+      req_r.slot  <= pick_slot;
+      req_r.epoch <= epoch_r[pick_slot];
+      req_r.ctx   <= i_slot_ctx[pick_slot];
+      req_r.addr  <= {pick_base, 1'b0} + beat_addr_t'(pick_offset);
     end
   end
 
@@ -440,15 +432,34 @@ module saw_frac
   assign o_slot_gen        = gen_r;
 
   // ---------------------------------------------------------------------------
+  // Read tags and cancel
+  // ---------------------------------------------------------------------------
+  // A released slot, whether its pulse ended or was abandoned, flips its
+  // epoch and cancels its reads in the cache. The cache may still answer
+  // reads that were past its decision stage, and those beats carry the old
+  // epoch and are dropped here.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_r  <= '0;
+      cancel_r <= '0;
+    end else begin
+      epoch_r  <= epoch_r ^ i_slot_release;
+      cancel_r <= i_slot_release;
+    end
+  end
+
+  assign o_cancel = cancel_r;
+  assign rsp_live = i_rsp_valid && (i_rsp.epoch == epoch_r[i_rsp.slot]);
+
+  // ---------------------------------------------------------------------------
   // Response routing
   // ---------------------------------------------------------------------------
-  // Stream 0 carries the running pulse and stream 1 the switch target. Each
-  // stream answers in order, so one queue per stream names the buffer beat.
-  assign rsp_stream        = i_rsp.stream[0];
-
-  for (genvar r = 0; r < NUM_ROUTES; r++) begin : g_route
-    assign route_push[r] = req_load && pick_stream == 1'(r);
-    assign route_pop[r]  = i_rsp_valid && rsp_stream == 1'(r);
+  // The cache answers the reads of one slot in order, so one queue per slot
+  // names the buffer beat. A pulse keeps its slot when it moves from next to
+  // running, so its reads stay in order across the switch.
+  for (genvar r = 0; r < NUM_SLOTS; r++) begin : g_route
+    assign route_push[r] = req_load && pick_slot == slot_t'(r);
+    assign route_pop[r]  = rsp_live && i_rsp.slot == slot_t'(r);
 
     saw_frac_route #(
         .DEPTH   (ROUTE_DEPTH),
@@ -460,6 +471,7 @@ module saw_frac
         .i_push_buf (pick_buf),
         .i_push_beat(pick_beat),
         .i_pop      (route_pop[r]),
+        .i_flush    (i_slot_release[r]),
         .o_head_live(head_live[r]),
         .o_head_buf (head_buf[r]),
         .o_head_beat(head_beat[r]),
@@ -469,9 +481,9 @@ module saw_frac
     );
   end
 
-  assign rsp_buf   = head_buf[rsp_stream];
-  assign rsp_beat  = head_beat[rsp_stream];
-  assign rsp_write = i_rsp_valid && head_live[rsp_stream] && !kill[rsp_buf];
+  assign rsp_buf   = head_buf[i_rsp.slot];
+  assign rsp_beat  = head_beat[i_rsp.slot];
+  assign rsp_write = rsp_live && head_live[i_rsp.slot] && !kill[rsp_buf];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -487,6 +499,12 @@ module saw_frac
 
   assign o_err_valid    = err_valid_r;
   assign o_err_slot     = err_slot_r;
+
+  // ---------------------------------------------------------------------------
+  // Running slot
+  // ---------------------------------------------------------------------------
+  assign o_run_valid    = buf_valid_r[cur_buf_r];
+  assign o_run_slot     = buf_slot_r[cur_buf_r];
 
   // ---------------------------------------------------------------------------
   // Correlator reads
@@ -516,10 +534,28 @@ module saw_frac
       o_rd
   ));
 
-  a_rsp_expected :
+  a_rsp_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rsp_valid |-> i_rsp.stream < TC_STREAM_W'(NUM_ROUTES)
-                   && !route_empty[rsp_stream]);
+                   i_rsp_valid |-> i_rsp.slot < slot_t'(NUM_SLOTS));
+
+  // Every beat taken as live answers a read still routed for its slot
+  a_rsp_live_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_live |-> !route_empty[i_rsp.slot]);
+
+  // Stale beats come only in the two cycles after their slot was released
+  logic [NUM_SLOTS-1:0] released_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      released_r <= '0;
+    end else begin
+      released_r <= cancel_r;
+    end
+  end
+
+  a_rsp_stale_recent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rsp_valid && !rsp_live |-> cancel_r[i_rsp.slot] || released_r[i_rsp.slot]);
 
   a_switch_slot_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -16,6 +16,7 @@ module saw_frac_route
     input  logic [   BUF_W-1:0] i_push_buf,
     input  logic [  WROW_W-1:0] i_push_beat,
     input  logic                i_pop,
+    input  logic                i_flush,
     output logic                o_head_live,
     output logic [   BUF_W-1:0] o_head_buf,
     output logic [  WROW_W-1:0] o_head_beat,
@@ -47,13 +48,18 @@ module saw_frac_route
       rd_ptr_r <= '0;
       count_r  <= '0;
     end else begin
-      if (push_ok) begin
-        wr_ptr_r <= (wr_ptr_r == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr_r + 1'b1;
+      if (i_flush) begin
+        rd_ptr_r <= wr_ptr_r;
+        count_r  <= '0;
+      end else begin
+        if (push_ok) begin
+          wr_ptr_r <= (wr_ptr_r == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr_r + 1'b1;
+        end
+        if (pop_ok) begin
+          rd_ptr_r <= (rd_ptr_r == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr_r + 1'b1;
+        end
+        count_r <= count_r + CNT_W'(push_ok) - CNT_W'(pop_ok);
       end
-      if (pop_ok) begin
-        rd_ptr_r <= (rd_ptr_r == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr_r + 1'b1;
-      end
-      count_r <= count_r + CNT_W'(push_ok) - CNT_W'(pop_ok);
     end
   end
 
@@ -101,6 +107,9 @@ module saw_frac_route
 
   a_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty);
+
+  a_no_push_at_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !i_push);
 
   a_push_not_killed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !i_kill[i_push_buf]);

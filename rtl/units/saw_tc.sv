@@ -13,6 +13,9 @@ module saw_tc
     input  tc_req_t                     i_rd,
     output logic                        o_rsp_valid,
     output tc_rsp_t                     o_rsp,
+    input  logic                        i_run_valid,
+    input  slot_t                       i_run_slot,
+    input  logic       [     SLOTS-1:0] i_cancel,
     input  logic       [     SLOTS-1:0] i_slot_base_valid,
     input  line_addr_t                  i_slot_base      [  SLOTS],
     input  ctx_cfg_t                    i_ctx_cfg        [NUM_CTX],
@@ -54,7 +57,12 @@ module saw_tc
   tc_req_t                                                req;
   logic                                                   req_credit;
   logic                                                   read_ok;
+  logic                                                   read_issue;
   logic                                                   read_take;
+  logic                                                   rd_accept;
+  logic                                                   stale_take;
+  logic           [             SLOTS-1:0][          1:0] held_r;
+  logic           [             SLOTS-1:0][          1:0] stale_r;
 
   // Issue stage
   tc_op_t                                                 op;
@@ -70,6 +78,8 @@ module saw_tc
   logic           [        TC_STREAMS-1:0][ORDER_IDX_W:0] order_count;
   logic           [        TC_STREAMS-1:0]                order_epoch;
   logic           [        TC_STREAMS-1:0]                issue_valid;
+  logic           [        TC_STREAMS-1:0]                issue_epoch;
+  logic           [        TC_STREAMS-1:0]                replay_valid;
   logic           [        TC_STREAMS-1:0]                issue_error;
   ctx_id_t                                                issue_ctx        [TC_STREAMS];
   beat_addr_t                                             issue_addr       [TC_STREAMS];
@@ -82,6 +92,7 @@ module saw_tc
 
   // Decision stage
   logic                                                   push;
+  logic                                                   push_epoch;
   stream_id_t                                             push_stream;
   ctx_id_t                                                push_ctx;
   beat_addr_t                                             push_addr;
@@ -108,6 +119,15 @@ module saw_tc
   mshr_idx_t                                              free_idx;
   logic           [        MSHR_CNT_W-1:0]                free_count;
   logic                                                   alloc;
+  logic                                                   alloc_read;
+  logic           [        MSHR_CNT_W-1:0]                prefetch_held;
+  logic           [        TC_STREAMS-1:0]                alloc_hold;
+  logic                                                   run_valid_r;
+  slot_t                                                  run_slot_r;
+  logic                                                   run_moved_r;
+  logic                                                   run_held;
+  logic                                                   run_waits;
+  logic                                                   run_waits_r;
   logic                                                   merge;
   mshr_idx_t                                              merge_idx;
   logic                                                   resolve_valid;
@@ -177,9 +197,39 @@ module saw_tc
 
   // A read may leave the buffer only when its stream queue has room for it
   // and for every read of that stream still ahead of the decision stage.
-  assign req_credit = order_count[req.stream] +
-      (ORDER_IDX_W + 1)'(read_flight[req.stream]) < (ORDER_IDX_W + 1)'(ORDER_DEPTH);
-  assign read_ok = req_valid && req_credit;
+  assign req_credit = order_count[req.slot] +
+      (ORDER_IDX_W + 1)'(read_flight[req.slot]) < (ORDER_IDX_W + 1)'(ORDER_DEPTH);
+  assign read_ok = req_valid && req_credit && !stale_take && !i_cancel[req.slot];
+
+  // ---------------------------------------------------------------------------
+  // Cancelled reads in the input buffer
+  // ---------------------------------------------------------------------------
+  // A cancel of a slot writes off every read of that slot held in the buffer
+  // or offered at the port, because the presenter issues no read of a
+  // released slot before the cancel arrives. They leave the buffer first and
+  // are dropped without a lookup.
+  assign rd_accept = i_rd_valid && o_rd_ready;
+  assign stale_take = req_valid && (stale_r[req.slot] != '0) && !i_cancel[req.slot];
+  assign read_take = read_issue || stale_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r  <= '0;
+      stale_r <= '0;
+    end else begin
+      for (int k = 0; k < SLOTS; k++) begin
+        logic [1:0] held_nxt;
+        held_nxt = held_r[k] + 2'(rd_accept && (i_rd.slot == slot_t'(k))) -
+            2'(read_take && (req.slot == slot_t'(k)));
+        held_r[k] <= held_nxt;
+        if (i_cancel[k]) begin
+          stale_r[k] <= held_nxt + 2'(i_rd_valid && !o_rd_ready && (i_rd.slot == slot_t'(k)));
+        end else if (stale_take && (req.slot == slot_t'(k))) begin
+          stale_r[k] <= stale_r[k] - 1'b1;
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Order queues
@@ -191,6 +241,7 @@ module saw_tc
         .i_push         (push && (push_stream == stream_id_t'(k))),
         .i_push_ctx     (push_ctx),
         .i_push_addr    (push_addr),
+        .i_push_epoch   (push_epoch),
         .i_push_state   (push_state),
         .i_push_mshr    (push_mshr),
         .o_empty        (order_empty[k]),
@@ -201,6 +252,7 @@ module saw_tc
         .o_issue_addr   (issue_addr[k]),
         .o_issue_entry  (issue_entry[k]),
         .o_epoch        (order_epoch[k]),
+        .o_issue_epoch  (issue_epoch[k]),
         .i_issue_take   (issue_take[k]),
         .i_pop          (pop && (pop_stream == stream_id_t'(k))),
         .i_pop_entry    (pop_entry),
@@ -211,18 +263,21 @@ module saw_tc
         .i_resolve      (resolve),
         .i_resolve_mshr (resolve_mshr),
         .i_resolve_error(resolve_error),
-        .i_freed        (retire),
+        .i_freed        (retire || run_moved_r),
         .i_flash        (flash),
-        .i_flash_mask   (flash_mask)
+        .i_flash_mask   (flash_mask),
+        .i_cancel       (i_cancel[k])
     );
   end
+
+  assign replay_valid = issue_valid & ~i_cancel;
 
   saw_rr_arb #(
       .N(TC_STREAMS)
   ) u_replay_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (issue_valid),
+      .i_req      (replay_valid),
       .i_advance  (|issue_take),
       .o_grant    (replay_grant),
       .o_grant_idx(replay_idx),
@@ -241,7 +296,7 @@ module saw_tc
     op.kind      = OP_NONE;
     resolve_take = 1'b0;
     issue_take   = '0;
-    read_take    = 1'b0;
+    read_issue   = 1'b0;
     maint_take   = 1'b0;
 
     if (install_phase_r == INSTALL_UPPER) begin
@@ -265,17 +320,19 @@ module saw_tc
       op.half   = issue_addr[replay_idx][0];
       op.entry  = issue_entry[replay_idx];
       op.epoch  = order_epoch[replay_idx];
+      op.pulse_epoch = issue_epoch[replay_idx];
       issue_take = replay_grant;
     end else if (pick_maint) begin
       op         = maint_op;
       maint_take = 1'b1;
     end else if (read_ok) begin
       op.kind   = OP_READ;
-      op.stream = req.stream;
+      op.stream = stream_id_t'(req.slot);
       op.ctx    = req.ctx;
       op.line   = tc_line_t'(req.addr[$bits(beat_addr_t)-1:1]);
       op.half   = req.addr[0];
-      read_take = 1'b1;
+      op.pulse_epoch = req.epoch;
+      read_issue = 1'b1;
     end
   end
 
@@ -298,7 +355,7 @@ module saw_tc
         install_ctx_r  <= resolve_ctx;
         install_mshr_r <= resolve_idx;
       end
-      if (read_take) begin
+      if (read_issue) begin
         prefer_maint_r <= 1'b1;
       end else if (maint_take) begin
         prefer_maint_r <= 1'b0;
@@ -321,10 +378,12 @@ module saw_tc
       .i_flash_mask      (flash_mask),
       .i_order_empty     (order_empty),
       .i_order_epoch     (order_epoch),
+      .i_cancel          (i_cancel),
       .o_push            (push),
       .o_push_stream     (push_stream),
       .o_push_ctx        (push_ctx),
       .o_push_addr       (push_addr),
+      .o_push_epoch      (push_epoch),
       .o_push_state      (push_state),
       .o_push_mshr       (push_mshr),
       .o_rewind          (rewind),
@@ -345,6 +404,7 @@ module saw_tc
       .i_free_valid      (free_valid),
       .i_free_idx        (free_idx),
       .i_free_count      (free_count),
+      .i_alloc_hold      (alloc_hold),
       .o_alloc           (alloc),
       .o_merge           (merge),
       .o_merge_idx       (merge_idx),
@@ -381,6 +441,12 @@ module saw_tc
       .o_free_idx     (free_idx),
       .o_free_count   (free_count),
       .i_alloc        (alloc),
+      .i_alloc_read   (alloc_read),
+      .i_alloc_stream (push_stream),
+      .i_run_valid    (i_run_valid),
+      .i_run_stream   (stream_id_t'(i_run_slot)),
+      .o_prefetch_held(prefetch_held),
+      .o_run_held     (run_held),
       .i_merge        (merge),
       .i_merge_idx    (merge_idx),
       .o_resolve_valid(resolve_valid),
@@ -414,6 +480,40 @@ module saw_tc
       .i_rresp        (i_rresp),
       .i_rlast        (i_rlast)
   );
+
+  // ---------------------------------------------------------------------------
+  // Miss register share of prefetches
+  // ---------------------------------------------------------------------------
+  // Every slot but the running one reads ahead. A prefetch miss takes a
+  // register only while no read of the running slot waits for a fill or a
+  // register, and never more than its share, because a fill taken by a
+  // prefetch cannot be given back when the running pulse misses next.
+  assign alloc_read = alloc && !touch_mshr;
+  assign run_waits  = i_run_valid && (run_held || !order_empty[i_run_slot]);
+
+  always_comb begin
+    for (int k = 0; k < TC_STREAMS; k++) begin
+      alloc_hold[k] = i_run_valid && (stream_id_t'(k) != stream_id_t'(i_run_slot)) &&
+          (run_waits || (prefetch_held >= MSHR_CNT_W'(PREFETCH_MSHRS)));
+    end
+  end
+
+  // Reads that found no register try again when the running slot changes or
+  // stops waiting, because the hold may no longer apply to them.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_valid_r <= 1'b0;
+      run_slot_r  <= '0;
+      run_waits_r <= 1'b0;
+      run_moved_r <= 1'b0;
+    end else begin
+      run_valid_r <= i_run_valid;
+      run_slot_r <= i_run_slot;
+      run_waits_r <= run_waits;
+      run_moved_r <= (i_run_valid != run_valid_r) || (i_run_valid && (i_run_slot != run_slot_r))
+          || (run_waits_r && !run_waits);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Maintenance, touches and purges
@@ -499,9 +599,54 @@ module saw_tc
     end
   end
 
-  a_req_stream :
+  // Reads owed per slot and epoch. A cancel writes off what its slot still
+  // owes. Only a beat already past the decision stage may answer a
+  // written-off read, in the cycle after the cancel, and every read is
+  // answered at most once under the tag it was issued with.
+  int unsigned owed_r      [SLOTS][2];
+  int unsigned written_r   [SLOTS][2];
+  logic        rsp_owed;
+  logic        rsp_written;
+
+  assign rsp_owed    = o_rsp_valid && (owed_r[o_rsp.slot][o_rsp.epoch] != 0);
+  assign rsp_written = o_rsp_valid && (written_r[o_rsp.slot][o_rsp.epoch] != 0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < SLOTS; k++) begin
+        owed_r[k]    <= '{0, 0};
+        written_r[k] <= '{0, 0};
+      end
+    end else begin
+      for (int k = 0; k < SLOTS; k++) begin
+        for (int e = 0; e < 2; e++) begin
+          int unsigned owed;
+          owed = owed_r[k][e];
+          if (rd_accept && (i_rd.slot == slot_t'(k)) && (i_rd.epoch == 1'(e))) begin
+            owed++;
+          end
+          if (o_rsp_valid && (o_rsp.slot == slot_t'(k)) && (o_rsp.epoch == 1'(e)) &&
+              (written_r[k][e] == 0) && (owed != 0)) begin
+            owed--;
+          end
+          owed_r[k][e]    <= i_cancel[k] ? 0 : owed;
+          written_r[k][e] <= i_cancel[k] ? owed : 0;
+        end
+      end
+    end
+  end
+
+  a_rsp_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid |-> rsp_written || rsp_owed);
+
+  a_req_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rd_valid |-> i_rd.stream < stream_id_t'(TC_STREAMS));
+                   i_rd_valid |-> i_rd.slot < slot_t'(TC_STREAMS));
+
+  a_prefetch_share :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   alloc && alloc_read && i_run_valid && push_stream != stream_id_t'(i_run_slot)
+                   |-> prefetch_held < MSHR_CNT_W'(PREFETCH_MSHRS) && !run_waits);
 
   a_rd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid && !o_rd_ready |=> $stable(

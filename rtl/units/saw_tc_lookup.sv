@@ -17,10 +17,12 @@ module saw_tc_lookup
     input  ctx_mask_t                          i_flash_mask,
     input  logic         [TC_STREAMS-1:0]      i_order_empty,
     input  logic         [TC_STREAMS-1:0]      i_order_epoch,
+    input  logic         [TC_STREAMS-1:0]      i_cancel,
     output logic                               o_push,
     output stream_id_t                         o_push_stream,
     output ctx_id_t                            o_push_ctx,
     output beat_addr_t                         o_push_addr,
+    output logic                               o_push_epoch,
     output entry_state_e                       o_push_state,
     output mshr_idx_t                          o_push_mshr,
     output logic                               o_rewind,
@@ -41,6 +43,7 @@ module saw_tc_lookup
     input  logic                               i_free_valid,
     input  mshr_idx_t                          i_free_idx,
     input  logic         [MSHR_CNT_W-1:0]      i_free_count,
+    input  logic         [TC_STREAMS-1:0]      i_alloc_hold,
     output logic                               o_alloc,
     output logic                               o_merge,
     output mshr_idx_t                          o_merge_idx,
@@ -67,6 +70,7 @@ module saw_tc_lookup
   typedef struct packed {
     logic       valid;
     stream_id_t stream;
+    logic       pulse_epoch;
     logic       err;
     tc_way_t    way;
   } resp_t;
@@ -108,6 +112,8 @@ module saw_tc_lookup
   tc_way_t                     hit_way;
   tc_way_t                     victim;
   logic                        abort2;
+  logic                        cancel1_r;
+  logic                        cancel2;
   logic                        epoch_ok;
   logic                        order_empty;
   logic                        touch_may_alloc;
@@ -121,6 +127,10 @@ module saw_tc_lookup
 
   function automatic logic flashed(input op_e kind, input ctx_id_t ctx);
     return has_ctx(kind) && i_flash_mask[ctx];
+  endfunction
+
+  function automatic logic cancel_hit(input op_e kind, input stream_id_t stream);
+    return has_stream(kind) && i_cancel[stream];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -188,6 +198,15 @@ module saw_tc_lookup
     end
   end
 
+  // A cancel reaches reads between the tag and decision stages
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cancel1_r <= 1'b0;
+    end else begin
+      cancel1_r <= cancel_hit(s1_r.kind, s1_r.stream);
+    end
+  end
+
   always_comb begin
     for (int k = 0; k < TC_STREAMS; k++) begin
       o_read_flight[k] = 2'((s1_r.kind == OP_READ) && (s1_r.stream == stream_id_t'(k))) +
@@ -202,6 +221,7 @@ module saw_tc_lookup
   assign hit_vec = s2_match_r & valid_row;
   assign hit = |hit_vec;
   assign abort2 = s2_r.aborted || flashed(s2_r.kind, s2_r.ctx);
+  assign cancel2 = cancel1_r || cancel_hit(s2_r.kind, s2_r.stream);
   assign epoch_ok = (i_order_epoch[s2_r.stream] == s2_r.epoch);
   assign order_empty = i_order_empty[s2_r.stream];
   assign touch_may_alloc = i_free_count >= MSHR_CNT_W'(2);
@@ -264,9 +284,11 @@ module saw_tc_lookup
     s3_nxt.stream    = s2_r.stream;
     s3_nxt.way       = hit_way;
 
+    // A cancelled read leaves no trace, but a fill it already started stays
     unique case (s2_r.kind)
       OP_READ: begin
-        if (abort2) begin
+        if (cancel2) begin
+        end else if (abort2) begin
           s3_nxt.valid = order_empty;
           s3_nxt.err   = 1'b1;
           o_push       = !order_empty;
@@ -283,7 +305,7 @@ module saw_tc_lookup
             o_merge      = 1'b1;
             o_push_state = ENT_WAIT;
             o_push_mshr  = i_match_idx;
-          end else if (i_free_valid) begin
+          end else if (i_free_valid && !i_alloc_hold[s2_r.stream]) begin
             o_alloc      = 1'b1;
             o_push_state = ENT_WAIT;
             o_push_mshr  = i_free_idx;
@@ -294,7 +316,7 @@ module saw_tc_lookup
       end
 
       OP_REPLAY: begin
-        if (!epoch_ok) begin
+        if (!epoch_ok || cancel2) begin
           s3_nxt.valid = 1'b0;
         end else if (abort2) begin
           s3_nxt.valid = 1'b1;
@@ -308,7 +330,7 @@ module saw_tc_lookup
             o_merge        = 1'b1;
             o_rewind_state = ENT_WAIT;
             o_rewind_mshr  = i_match_idx;
-          end else if (i_free_valid) begin
+          end else if (i_free_valid && !i_alloc_hold[s2_r.stream]) begin
             o_alloc        = 1'b1;
             o_rewind_state = ENT_WAIT;
             o_rewind_mshr  = i_free_idx;
@@ -317,7 +339,7 @@ module saw_tc_lookup
       end
 
       OP_ERROR: begin
-        s3_nxt.valid = epoch_ok;
+        s3_nxt.valid = epoch_ok && !cancel2;
         s3_nxt.err   = 1'b1;
       end
 
@@ -362,12 +384,15 @@ module saw_tc_lookup
       OP_NONE, OP_INSTALL_HI: begin
       end
     endcase
+
+    s3_nxt.pulse_epoch = s2_r.pulse_epoch;
   end
 
   assign o_merge_idx        = i_match_idx;
   assign o_push_stream      = s2_r.stream;
   assign o_push_ctx         = s2_r.ctx;
   assign o_push_addr        = {s2_r.line, s2_r.half};
+  assign o_push_epoch       = s2_r.pulse_epoch;
   assign o_rewind_stream    = s2_r.stream;
   assign o_rewind_entry     = s2_r.entry;
   assign o_resolve_mshr     = s2_r.mshr;
@@ -454,9 +479,10 @@ module saw_tc_lookup
 
   always_ff @(posedge i_clk) begin
     if (s3_r.valid) begin
-      rsp_r.stream <= s3_r.stream;
-      rsp_r.err    <= s3_r.err;
-      rsp_r.data   <= s3_r.err ? '0 : rsp_data;
+      rsp_r.slot  <= slot_t'(s3_r.stream);
+      rsp_r.epoch <= s3_r.pulse_epoch;
+      rsp_r.err   <= s3_r.err;
+      rsp_r.data  <= s3_r.err ? '0 : rsp_data;
     end
   end
 

@@ -16,6 +16,12 @@ module saw_tc_mshr
     output mshr_idx_t                   o_free_idx,
     output logic       [MSHR_CNT_W-1:0] o_free_count,
     input  logic                        i_alloc,
+    input  logic                        i_alloc_read,
+    input  stream_id_t                  i_alloc_stream,
+    input  logic                        i_run_valid,
+    input  stream_id_t                  i_run_stream,
+    output logic       [MSHR_CNT_W-1:0] o_prefetch_held,
+    output logic                        o_run_held,
     input  logic                        i_merge,
     input  mshr_idx_t                   i_merge_idx,
     output logic                        o_resolve_valid,
@@ -64,6 +70,8 @@ module saw_tc_mshr
   logic                                         err_r        [TC_MSHRS];
   logic                                         drop_r       [TC_MSHRS];
   logic        [LINE_BEATS-1:0][AXI_DATA_W-1:0] data_r       [TC_MSHRS];
+  logic        [  TC_MSHRS-1:0]                 read_r;
+  stream_id_t                                   stream_r     [TC_MSHRS];
 
   logic        [  TC_MSHRS-1:0]                 live;
   logic        [  TC_MSHRS-1:0]                 match_vec;
@@ -131,7 +139,34 @@ module saw_tc_mshr
   end
 
   assign o_resolve_line = line_r[o_resolve_idx];
-  assign o_resolve_ctx = ctx_r[o_resolve_idx];
+  assign o_resolve_ctx  = ctx_r[o_resolve_idx];
+
+  // Registers taken by reads of a slot that is not running
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_r <= '0;
+      for (int m = 0; m < TC_MSHRS; m++) begin
+        stream_r[m] <= '0;
+      end
+    end else if (i_alloc) begin
+      read_r[o_free_idx]   <= i_alloc_read;
+      stream_r[o_free_idx] <= i_alloc_stream;
+    end
+  end
+
+  always_comb begin
+    o_prefetch_held = '0;
+    o_run_held      = 1'b0;
+    for (int m = 0; m < TC_MSHRS; m++) begin
+      if ((state_r[m] != MSHR_FREE) && read_r[m] && i_run_valid) begin
+        if (stream_r[m] == i_run_stream) begin
+          o_run_held = 1'b1;
+        end else begin
+          o_prefetch_held = o_prefetch_held + 1'b1;
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Retiring register

@@ -11,6 +11,7 @@ module saw_tc_order
     input  logic                         i_push,
     input  ctx_id_t                      i_push_ctx,
     input  beat_addr_t                   i_push_addr,
+    input  logic                         i_push_epoch,
     input  entry_state_e                 i_push_state,
     input  mshr_idx_t                    i_push_mshr,
     output logic                         o_empty,
@@ -21,6 +22,7 @@ module saw_tc_order
     output beat_addr_t                   o_issue_addr,
     output order_idx_t                   o_issue_entry,
     output logic                         o_epoch,
+    output logic                         o_issue_epoch,
     input  logic                         i_issue_take,
     input  logic                         i_pop,
     input  order_idx_t                   i_pop_entry,
@@ -33,7 +35,8 @@ module saw_tc_order
     input  logic                         i_resolve_error,
     input  logic                         i_freed,
     input  logic                         i_flash,
-    input  ctx_mask_t                    i_flash_mask
+    input  ctx_mask_t                    i_flash_mask,
+    input  logic                         i_cancel
 );
 
   // Pointers carry one wrap bit above the entry index
@@ -44,6 +47,7 @@ module saw_tc_order
   ctx_id_t      ctx_r         [ORDER_DEPTH];
   mshr_idx_t    mshr_r        [ORDER_DEPTH];
   beat_addr_t   addr_r        [ORDER_DEPTH];
+  logic         pulse_epoch_r [ORDER_DEPTH];
 
   ptr_t         head_r;
   ptr_t         issue_r;
@@ -70,6 +74,7 @@ module saw_tc_order
   assign o_issue_addr = addr_r[issue_idx];
   assign o_issue_entry = issue_idx;
   assign o_epoch = epoch_r;
+  assign o_issue_epoch = pulse_epoch_r[issue_idx];
 
   // A replay that misses again sends the issue pointer back to its own entry.
   // Younger replays already in the pipeline carry the old epoch and are
@@ -79,7 +84,9 @@ module saw_tc_order
 
   always_comb begin
     issue_nxt = issue_r;
-    if (i_rewind) begin
+    if (i_cancel) begin
+      issue_nxt = tail_r;
+    end else if (i_rewind) begin
       issue_nxt = rewind_ptr;
     end else if (i_issue_take) begin
       issue_nxt = issue_r + 1'b1;
@@ -133,7 +140,9 @@ module saw_tc_order
         ctx_r[tail_r[ORDER_IDX_W-1:0]]  <= i_push_ctx;
         mshr_r[tail_r[ORDER_IDX_W-1:0]] <= i_push_mshr;
       end
-      if (i_pop) begin
+      if (i_cancel) begin
+        head_r <= tail_r;
+      end else if (i_pop) begin
         head_r <= head_r + 1'b1;
       end
     end
@@ -141,7 +150,8 @@ module saw_tc_order
 
   always_ff @(posedge i_clk) begin
     if (i_push) begin
-      addr_r[tail_r[ORDER_IDX_W-1:0]] <= i_push_addr;
+      addr_r[tail_r[ORDER_IDX_W-1:0]]        <= i_push_addr;
+      pulse_epoch_r[tail_r[ORDER_IDX_W-1:0]] <= i_push_epoch;
     end
   end
 
@@ -171,6 +181,10 @@ module saw_tc_order
 
   a_take_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_take |-> o_issue_valid);
+
+  // A cancel empties the queue, and nothing of its slot is pushed with it
+  a_cancel_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cancel |-> !i_push && !i_rewind);
 
   a_rewind_issued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

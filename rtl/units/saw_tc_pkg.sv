@@ -19,6 +19,7 @@ package saw_tc_pkg;
   localparam int unsigned ORDER_DEPTH = 1 << $clog2(2 * WIN_ROWS);
   localparam int unsigned ORDER_IDX_W = $clog2(ORDER_DEPTH);
   localparam int unsigned RETRY_DEPTH = 4;
+  localparam int unsigned PREFETCH_MSHRS = 2;
   localparam int unsigned SLOTS = 3;
   localparam int unsigned TOUCH_CNT_W = TMPL_LINE_W + 1;
 
@@ -68,6 +69,7 @@ package saw_tc_pkg;
     logic       epoch;
     mshr_idx_t  mshr;
     logic       aborted;
+    logic       pulse_epoch;
   } tc_op_t;
 
   // ---------------------------------------------------------------------------
@@ -106,6 +108,10 @@ package saw_tc_pkg;
       skew[TC_SET_W-1-b] = ctx[b];
     end
     return index ^ skew;
+  endfunction
+
+  function automatic logic has_stream(input op_e kind);
+    return (kind == OP_READ) || (kind == OP_REPLAY) || (kind == OP_ERROR);
   endfunction
 
   function automatic logic has_ctx(input op_e kind);

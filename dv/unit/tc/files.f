@@ -4,6 +4,7 @@
 +define+SAW_NUM_CTX=16
 +define+SAW_WIN_LEN=64
 +define+SAW_NUM_PHASES=16
++incdir+dv/unit/tc
 rtl/saw_pkg.sv
 rtl/common/saw_ram_sp.sv
 rtl/common/saw_fifo.sv

@@ -32,6 +32,8 @@ module tb_tc;
   typedef struct {
     ctx_id_t         ctx;
     stream_id_t      stream;
+    bit              epoch;
+    int unsigned     cancels;
     beat_addr_t      addr;
     bit              trace;
     bit              must_err;
@@ -50,6 +52,10 @@ module tb_tc;
   tc_req_t                          rd;
   logic                             rsp_valid;
   tc_rsp_t                          rsp;
+  logic                             run_valid;
+  slot_t                            run_slot;
+  logic            [     SLOTS-1:0] cancel;
+  logic            [     SLOTS-1:0] epoch;
   logic            [     SLOTS-1:0] slot_valid;
   line_addr_t                       slot_base       [  SLOTS];
   ctx_cfg_t                         ctx_cfg         [NUM_CTX];
@@ -91,6 +97,9 @@ module tb_tc;
       .i_rd             (rd),
       .o_rsp_valid      (rsp_valid),
       .o_rsp            (rsp),
+      .i_run_valid      (run_valid),
+      .i_run_slot       (run_slot),
+      .i_cancel         (cancel),
       .i_slot_base_valid(slot_valid),
       .i_slot_base      (slot_base),
       .i_ctx_cfg        (ctx_cfg),
@@ -169,6 +178,9 @@ module tb_tc;
   // open, so the accesses of one set never overlap.
   read_t           issue_q       [         $];
   read_t           expect_q      [TC_STREAMS] [$];
+  read_t           stale_q       [TC_STREAMS] [$];
+  int unsigned     cancel_count  [TC_STREAMS];
+  int unsigned     stale_answers;
   read_t           current;
   read_t           preload;
   bit              preload_valid;
@@ -194,6 +206,8 @@ module tb_tc;
     read_t r;
     r.ctx      = ctx;
     r.stream   = stream_id_t'(stream);
+    r.epoch    = 1'b0;
+    r.cancels  = 0;
     r.addr     = {line, half};
     r.trace    = 1'b0;
     r.must_err = must_err;
@@ -208,7 +222,8 @@ module tb_tc;
     if (!rst_n) begin
       rd_valid <= preload_valid;
       current  <= preload;
-      rd       <= '{stream: preload.stream, ctx: preload.ctx, addr: preload.addr};
+      rd       <= '{slot: slot_t'(preload.stream), epoch: epoch[preload.stream], ctx: preload.ctx,
+                    addr: preload.addr};
       if (preload_valid && preload.trace) begin
         set_open[set_of(preload)]++;
       end
@@ -223,7 +238,11 @@ module tb_tc;
         read_t taken;
         taken          = current;
         taken.accepted = cycle;
-        expect_q[current.stream].push_back(taken);
+        if (current.cancels == cancel_count[current.stream]) begin
+          expect_q[current.stream].push_back(taken);
+        end else begin
+          stale_q[current.stream].push_back(taken);
+        end
         rd_valid <= 1'b0;
         free = 1'b1;
       end
@@ -235,9 +254,12 @@ module tb_tc;
           if (next.trace) begin
             set_open[set_of(next)]++;
           end
+          next.epoch   = epoch[next.stream];
+          next.cancels = cancel_count[next.stream];
           current  <= next;
           rd_valid <= 1'b1;
-          rd       <= '{stream: next.stream, ctx: next.ctx, addr: next.addr};
+          rd       <= '{slot: slot_t'(next.stream), epoch: epoch[next.stream], ctx: next.ctx,
+                        addr: next.addr};
         end
       end
     end
@@ -249,10 +271,17 @@ module tb_tc;
   always @(posedge clk) begin
     if (rst_n && rsp_valid) begin
       read_t want;
-      check(rsp.stream < stream_id_t'(TC_STREAMS), "response on an unknown stream");
-      check(expect_q[rsp.stream].size() != 0, $sformatf(
-            "unexpected response on stream %0d", rsp.stream));
-      want = expect_q[rsp.stream].pop_front();
+      check(rsp.slot < slot_t'(TC_STREAMS), "response on an unknown stream");
+      if (rsp.epoch != epoch[rsp.slot]) begin
+        check(stale_q[rsp.slot].size() != 0, $sformatf(
+              "response to a cancelled read that was not outstanding, stream %0d", rsp.slot));
+        want = stale_q[rsp.slot].pop_front();
+        stale_answers++;
+      end else begin
+        check(expect_q[rsp.slot].size() != 0, $sformatf(
+              "unexpected response on stream %0d", rsp.slot));
+        want = expect_q[rsp.slot].pop_front();
+      end
       if (rsp.err) begin
         check(want.must_err || (last_abort[want.ctx] + 4 >= want.accepted), $sformatf(
               "error response for ctx %0d beat %h", want.ctx, want.addr));
@@ -266,7 +295,7 @@ module tb_tc;
       if (want.trace) begin
         set_open[set_of(want)]--;
       end
-      responses[rsp.stream]++;
+      responses[rsp.slot]++;
     end
   end
 
@@ -441,6 +470,8 @@ module tb_tc;
     issue_q.delete();
     for (int k = 0; k < TC_STREAMS; k++) begin
       expect_q[k].delete();
+      stale_q[k].delete();
+      cancel_count[k] = 0;
       responses[k] = 0;
     end
     for (int s = 0; s < TC_SETS; s++) begin
@@ -454,6 +485,8 @@ module tb_tc;
     error_line.delete();
     hold_all       = 1'b0;
     poison_allowed = '0;
+    epoch          = '0;
+    cancel         = '0;
     preload_valid  = with_preload;
     clear_events();
     @(posedge clk);
@@ -1165,6 +1198,7 @@ module tb_tc;
   endtask
 
   `include "tb_tc_tags.svh"
+  `include "tb_tc_slots.svh"
 
   // ---------------------------------------------------------------------------
   // Test sequence
@@ -1182,10 +1216,15 @@ module tb_tc;
     swap_ctx      = '0;
     swap_old_base = '0;
     slot_valid    = '0;
+    run_valid     = 1'b0;
+    run_slot      = '0;
+    cancel        = '0;
+    epoch         = '0;
     preload_valid = 1'b0;
     preload       = make_read(0, 0, '0, 1'b0, 1'b0);
     issue_pct     = 60;
     err_responses = 0;
+    stale_answers = 0;
     for (int k = 0; k < SLOTS; k++) begin
       slot_base[k] = '0;
     end
@@ -1207,6 +1246,11 @@ module tb_tc;
     case_site_flush();
     case_touch_own();
     case_reset_in_traffic();
+    case_prefetch_share();
+    case_cancel_stages();
+    case_cancel_at_fill();
+    case_cancel_fill_on_bus();
+    case_cancel_stress(3000);
     case_stress(6000);
 
     check(hits_seen != 0 && misses_seen != 0, "no hit or no miss observed");

@@ -210,18 +210,10 @@ module xcor_bench
   logic                        rsp_valid;
   tc_rsp_t                     rsp;
 
-  // The presenter sends a switch target's first phase on the stream that the
-  // running pulse does not use, and the two streams exchange roles at every
-  // switch, so the target stream is followed here.
-  logic target_stream;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      target_stream <= 1'b1;
-    end else if (frac_switch_valid) begin
-      target_stream <= !target_stream;
-    end
-  end
+  // Reads of every slot but the running one are prefetches
+  logic                 frac_run_valid;
+  slot_t                frac_run_slot;
+  logic [NUM_SLOTS-1:0] frac_cancel;
 
   saw_xcor dut (
       .i_clk               (clk),
@@ -309,6 +301,9 @@ module xcor_bench
       .o_slot_gen       (frac_slot_gen),
       .o_err_valid      (frac_err_valid),
       .o_err_slot       (frac_err_slot),
+      .o_run_valid      (frac_run_valid),
+      .o_run_slot       (frac_run_slot),
+      .o_cancel         (frac_cancel),
       .o_rd_valid       (rd_valid),
       .i_rd_ready       (rd_ready),
       .o_rd             (rd),
@@ -352,9 +347,10 @@ module xcor_bench
     longint       due;
     logic [255:0] data;
     logic         err;
+    logic         epoch;
   } cache_rsp_t;
 
-  cache_rsp_t             stream_q             [2][$];
+  cache_rsp_t             stream_q             [NUM_SLOTS][$];
   int                     ready_pct = 100;
   int                     lat_min = 4;
   int                     lat_max = 4;
@@ -365,16 +361,31 @@ module xcor_bench
   int                     requests = 0;
   int                     stream1_requests = 0;
   logic       [CTX_W-1:0] last_stream1_ctx;
+  bit                     stale_port           [NUM_SLOTS];
 
+  // A cancel withdraws every read of its slot, queued, taken in the same
+  // cycle or still offered at the port. Beats already picked still leave.
   always @(posedge clk) begin
     if (!rst_n) begin
-      stream_q[0].delete();
-      stream_q[1].delete();
+      for (int k = 0; k < NUM_SLOTS; k++) begin
+        stream_q[k].delete();
+        stale_port[k] = 1'b0;
+      end
       rsp_valid <= 1'b0;
       rd_ready  <= 1'b0;
     end else begin
       if (rd_valid && rd_ready) begin
         cache_accept(rd);
+        if (frac_cancel[rd.slot] || stale_port[rd.slot]) begin
+          void'(stream_q[rd.slot].pop_back());
+          stale_port[rd.slot] = 1'b0;
+        end
+      end
+      for (int k = 0; k < NUM_SLOTS; k++) begin
+        if (frac_cancel[k]) begin
+          stream_q[k].delete();
+          stale_port[k] = rd_valid && !rd_ready && rd.slot == slot_t'(k);
+        end
       end
       rd_ready <= ($urandom_range(0, 99) < ready_pct);
       cache_respond();
@@ -389,17 +400,16 @@ module xcor_bench
     int         latency;
 
     requests++;
-    if (req.stream == TC_STREAM_W'(target_stream)) begin
+    if (!frac_run_valid || req.slot != frac_run_slot) begin
       stream1_requests++;
       last_stream1_ctx = req.ctx;
     end
     offset = longint'(req.addr) - 2 * longint'(TBASE);
     t = tmpl_of_ctx(req.ctx);
     tmpl = int'(offset / TMPL_BEATS);
-    if (req.stream > 2'd1 || t < 0 || offset < 0 || offset >= 2 * NT * TMPL_BEATS
+    if (req.slot >= slot_t'(NUM_SLOTS) || t < 0 || offset < 0 || offset >= 2 * NT * TMPL_BEATS
         || (tmpl % NT) != t) begin
-      fail($sformatf("bad template read: stream %0d ctx %0d addr %h", req.stream, req.ctx, req.addr
-           ));
+      fail($sformatf("bad template read: slot %0d ctx %0d addr %h", req.slot, req.ctx, req.addr));
       entry.data = '0;
     end else begin
       entry.data = tmem[offset];
@@ -408,8 +418,9 @@ module xcor_bench
     if ($urandom_range(0, 99) < miss_pct) begin
       latency += miss_lat + $urandom_range(0, miss_lat);
     end
-    entry.due = cycle + latency;
-    entry.err = 1'b0;
+    entry.due   = cycle + latency;
+    entry.err   = 1'b0;
+    entry.epoch = req.epoch;
     if (err_countdown > 0 && req.ctx == err_ctx) begin
       err_countdown--;
       if (err_countdown == 0) begin
@@ -417,22 +428,25 @@ module xcor_bench
         entry.data = {8{$urandom()}};
       end
     end
-    stream_q[req.stream[0]].push_back(entry);
+    stream_q[req.slot].push_back(entry);
   endtask
 
   task automatic cache_respond();
-    bit ready0;
-    bit ready1;
+    int due[$];
     int pick;
 
-    ready0 = stream_q[0].size() > 0 && stream_q[0][0].due <= cycle;
-    ready1 = stream_q[1].size() > 0 && stream_q[1][0].due <= cycle;
+    for (int k = 0; k < NUM_SLOTS; k++) begin
+      if (stream_q[k].size() > 0 && stream_q[k][0].due <= cycle) begin
+        due.push_back(k);
+      end
+    end
     rsp_valid <= 1'b0;
-    if (ready0 || ready1) begin
-      pick = (ready0 && ready1) ? int'($urandom_range(0, 1)) : (ready1 ? 1 : 0);
+    if (due.size() != 0) begin
+      pick = due[$urandom_range(0, due.size() - 1)];
       rsp_valid  <= 1'b1;
-      rsp.stream <= TC_STREAM_W'(pick);
+      rsp.slot   <= slot_t'(pick);
       rsp.err    <= stream_q[pick][0].err;
+      rsp.epoch  <= stream_q[pick][0].epoch;
       rsp.data   <= stream_q[pick][0].data;
       void'(stream_q[pick].pop_front());
     end

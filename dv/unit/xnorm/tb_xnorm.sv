@@ -163,6 +163,9 @@ module tb_xnorm #(
   gen_t frac_slot_gen[3];
   logic frac_err_valid;
   slot_t frac_err_slot;
+  logic frac_run_valid;
+  slot_t frac_run_slot;
+  logic [2:0] frac_cancel;
 
   // ---------------------------------------------------------------------------
   // Units under test
@@ -251,6 +254,9 @@ module tb_xnorm #(
       .o_slot_gen       (frac_slot_gen),
       .o_err_valid      (frac_err_valid),
       .o_err_slot       (frac_err_slot),
+      .o_run_valid      (frac_run_valid),
+      .o_run_slot       (frac_run_slot),
+      .o_cancel         (frac_cancel),
       .o_rd_valid       (rd_valid),
       .i_rd_ready       (rd_ready),
       .o_rd             (rd),
@@ -452,10 +458,14 @@ module tb_xnorm #(
   typedef struct {
     int unsigned due;
     int row;
+    logic epoch;
   } cache_req_t;
 
   cache_req_t cache_q[TC_STREAMS][$];
+  bit stale_port[TC_STREAMS];
 
+  // A cancel withdraws every read of its slot, queued, taken in the same
+  // cycle or still offered at the port. A beat already picked still leaves.
   always @(posedge clk) begin
     cache_req_t entry;
     longint offset;
@@ -464,13 +474,16 @@ module tb_xnorm #(
     int pick;
     int due_streams[$];
     if (!rst_n) begin
-      for (int s = 0; s < TC_STREAMS; s++) cache_q[s].delete();
+      for (int s = 0; s < TC_STREAMS; s++) begin
+        cache_q[s].delete();
+        stale_port[s] = 1'b0;
+      end
       rd_ready  <= 1'b0;
       rsp_valid <= 1'b0;
     end else begin
       if (rd_valid && rd_ready) begin
         offset = longint'(rd.addr) - longint'({ctx_base[rd.ctx], 1'b0});
-        if (rd.stream >= 2) fail($sformatf("read on reserved stream %0d", rd.stream));
+        if (rd.slot >= 3) fail($sformatf("read of unknown slot %0d", rd.slot));
         if (offset < 0 || offset >= TMPL_BEATS)
           fail($sformatf("read of beat %h outside the template of context %0d", rd.addr, rd.ctx));
 
@@ -480,7 +493,15 @@ module tb_xnorm #(
         lat = lat_min + $urandom_range(lat_max - lat_min);
         entry.due = cycle + lat;
         entry.row = int'(area);
-        cache_q[rd.stream].push_back(entry);
+        entry.epoch = rd.epoch;
+        if (frac_cancel[rd.slot] || stale_port[rd.slot]) stale_port[rd.slot] = 1'b0;
+        else cache_q[rd.slot].push_back(entry);
+      end
+      for (int s = 0; s < TC_STREAMS; s++) begin
+        if (frac_cancel[s]) begin
+          cache_q[s].delete();
+          stale_port[s] = rd_valid && !rd_ready && rd.slot == slot_t'(s);
+        end
       end
       rd_ready <= ($urandom_range(99) < ready_pct);
 
@@ -489,14 +510,15 @@ module tb_xnorm #(
         if (cache_q[s].size() != 0 && cache_q[s][0].due <= cycle) due_streams.push_back(s);
       end
       rsp_valid <= 1'b0;
-      rsp.stream <= TC_STREAM_W'($urandom());
+      rsp.slot <= slot_t'($urandom());
       rsp.err <= 1'($urandom());
       rsp.data <= {8{$urandom()}};
       if (due_streams.size() != 0) begin
         pick  = due_streams[$urandom_range(due_streams.size()-1)];
         entry = cache_q[pick].pop_front();
         rsp_valid <= 1'b1;
-        rsp.stream <= TC_STREAM_W'(pick);
+        rsp.slot <= slot_t'(pick);
+        rsp.epoch <= entry.epoch;
         rsp.err <= 1'b0;
         rsp.data <= tmpl_mem[entry.row];
       end
@@ -905,7 +927,7 @@ module tb_xnorm #(
       end
 
       if (slot_busy[2] && !suspended_q) suspensions++;
-      if (rd_valid && rd_ready && rd.stream == 1) switch_reads++;
+      if (rd_valid && rd_ready && (!frac_run_valid || rd.slot != frac_run_slot)) switch_reads++;
 
       if (end_valid) begin
         end_pending[end_ctx]++;
