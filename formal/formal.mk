@@ -15,7 +15,7 @@ FORMAL_PROOFS := seg_refs.bmc \
                  sched_wait.steady4 \
                  sched_wait.borrow2 \
                  tc_lru.prove \
-                 tc_preempt.bmc \
+                 tc_preempt.prove \
                  tc_owner.prove \
                  tc_exclusive.bmc \
                  tc_exclusive.cover

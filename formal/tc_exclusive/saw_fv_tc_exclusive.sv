@@ -376,19 +376,23 @@ module saw_fv_tc_exclusive
     site_ok   = 1'b1;
     gone_ok   = 1'b1;
     bits_ok   = 1'b1;
+    // Only the modelled sets hold lines
     for (int s = 0; s < TC_SETS; s++) begin
+      if (!set_used(tc_set_t'(s)) && (u_tc.u_lookup.u_repl.valid_r[s] != '0)) begin
+        site_ok = 1'b0;
+      end
+    end
+
+    for (int t = 0; t < TAG_SETS; t++) begin
       for (int w = 0; w < TC_WAYS; w++) begin
+        tc_set_t    set;
         logic       line_valid;
         ctx_id_t    line_owner;
         tag_entry_t line_tag;
-        line_valid = u_tc.u_lookup.u_repl.valid_r[s][w];
-        line_owner = u_tc.u_lookup.u_repl.owner_r[s][w];
-        line_tag   = tag_mem_r[w][tag_set(tc_set_t'(s))];
-
-        // Only the modelled sets hold lines
-        if (line_valid && !set_used(tc_set_t'(s))) begin
-          site_ok = 1'b0;
-        end
+        set = tc_set_t'({t[SET_W+:SKEW_W], {(TC_SET_W - SKEW_W - SET_W) {1'b0}}, t[SET_W-1:0]});
+        line_valid = u_tc.u_lookup.u_repl.valid_r[set][w];
+        line_owner = u_tc.u_lookup.u_repl.owner_r[set][w];
+        line_tag = tag_mem_r[w][t];
 
         // One owner, the context in the line's tag
         if (line_valid && (line_owner != line_tag.ctx)) begin
@@ -402,9 +406,8 @@ module saw_fv_tc_exclusive
 
         // One valid way per tag and owner
         for (int v = w + 1; v < TC_WAYS; v++) begin
-          if (line_valid && u_tc.u_lookup.u_repl.valid_r[s][v] && (tag_mem_r[v][tag_set(
-                  tc_set_t'(s)
-              )] == line_tag)) begin
+          if (line_valid && u_tc.u_lookup.u_repl.valid_r[set][v] && (tag_mem_r[v][t] == line_tag))
+              begin
             unique_ok = 1'b0;
           end
         end

@@ -48,7 +48,9 @@ module saw_fv_tc_lru
   logic                    flash;
   logic    [NUM_SITES-1:0] site_used;
 
-  saw_tc_repl u_repl (
+  saw_tc_repl #(
+      .SETS(1)
+  ) u_repl (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_set            (SET),

@@ -81,7 +81,9 @@ module saw_fv_tc_owner
   assign inval      = i_rst_n && i_inval && !i_access && hit;
   assign flash      = i_rst_n && i_flash;
 
-  saw_tc_repl u_repl (
+  saw_tc_repl #(
+      .SETS(SETS)
+  ) u_repl (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_set            (set),

@@ -21,7 +21,7 @@ module saw_fv_tc_preempt
   localparam ctx_id_t VICTIM_CTX = ctx_id_t'(0);
   localparam ctx_id_t PREEMPT_CTX = ctx_id_t'(1);
   localparam int unsigned LINES = 1 << LINE_W;
-  localparam int unsigned COUNT_W = LINE_W + 2;
+  localparam int unsigned COUNT_W = LINE_W + 3;
 
   typedef logic [LINE_W-1:0] line_t;
   typedef logic signed [COUNT_W-1:0] count_t;
@@ -122,7 +122,9 @@ module saw_fv_tc_preempt
       end
     end
 
-    saw_tc_repl u_repl (
+    saw_tc_repl #(
+        .SETS(1)
+    ) u_repl (
         .i_clk            (i_clk),
         .i_rst_n          (i_rst_n),
         .i_set            (SET),
@@ -220,14 +222,124 @@ module saw_fv_tc_preempt
   end
 
   // ---------------------------------------------------------------------------
+  // Invariants for induction
+  // ---------------------------------------------------------------------------
+  // The preempted context's lines are evicted oldest first and reordered only
+  // by its own accesses, so in the copy with the preemption they are always
+  // the youngest of its lines in the other copy, in the same order. Their
+  // rank is the number of its lines younger than them. Each line the
+  // preempting context brings in removes at most one of them, and a touched
+  // line can itself be evicted only once none of them is left. After the
+  // resumption every extra miss shrinks the gap between the two copies.
+  localparam int unsigned RANK_W = $clog2(TC_WAYS + 1);
+
+  typedef logic [RANK_W-1:0] rank_t;
+
+  logic  [TC_WAYS-1:0] own_way    [2];
+  rank_t               own_rank   [2] [TC_WAYS];
+  rank_t               own_count  [2];
+  logic                copy_ok    [2];
+  logic                same_ok;
+  logic                prefix_ok;
+  logic                touched_ok;
+
+  for (genvar k = 0; k < 2; k++) begin : g_check
+    always_comb begin
+      copy_ok[k]   = 1'b1;
+      own_count[k] = '0;
+      for (int w = 0; w < TC_WAYS; w++) begin
+        own_way[k][w] = copy_valid[k][w] && (tag_r[k][w].ctx == VICTIM_CTX);
+        own_count[k]  = own_count[k] + rank_t'(own_way[k][w]);
+        if (copy_valid[k][w] && (g_copy[k].u_repl.owner_r[SET][w] != tag_r[k][w].ctx)) begin
+          copy_ok[k] = 1'b0;
+        end
+      end
+      for (int w = 0; w < TC_WAYS; w++) begin
+        own_rank[k][w] = '0;
+        for (int v = 0; v < TC_WAYS; v++) begin
+          if (own_way[k][v] && (g_copy[k].u_repl.age_r[SET][v] < g_copy[k].u_repl.age_r[SET][w]))
+              begin
+            own_rank[k][w] = own_rank[k][w] + 1'b1;
+          end
+          if ((v > w) && (g_copy[k].u_repl.age_r[SET][v] == g_copy[k].u_repl.age_r[SET][w])) begin
+            copy_ok[k] = 1'b0;
+          end
+          if ((v > w) && copy_valid[k][v] && copy_valid[k][w] && (tag_r[k][v] == tag_r[k][w])) begin
+            copy_ok[k] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    same_ok = 1'b1;
+    for (int w = 0; w < TC_WAYS; w++) begin
+      if ((copy_valid[0][w] != copy_valid[1][w]) ||
+          (g_copy[0].u_repl.owner_r[SET][w] != g_copy[1].u_repl.owner_r[SET][w]) ||
+          (g_copy[0].u_repl.age_r[SET][w] != g_copy[1].u_repl.age_r[SET][w]) ||
+          (tag_r[0][w] != tag_r[1][w])) begin
+        same_ok = 1'b0;
+      end
+    end
+
+    // Each own line of the preempted copy has a partner of equal rank
+    prefix_ok = own_count[0] <= own_count[1];
+    for (int w = 0; w < TC_WAYS; w++) begin
+      logic partner;
+      partner = 1'b0;
+      for (int v = 0; v < TC_WAYS; v++) begin
+        if (own_way[1][v] && (tag_r[1][v] == tag_r[0][w]) && (own_rank[1][v] == own_rank[0][w]))
+            begin
+          partner = 1'b1;
+        end
+      end
+      if (own_way[0][w] && !partner) begin
+        prefix_ok = 1'b0;
+      end
+    end
+
+    // A touched line missing from the preempted copy leaves no own line there
+    touched_ok = 1'b1;
+    for (int n = 0; n < LINES; n++) begin
+      logic present;
+      present = 1'b0;
+      for (int w = 0; w < TC_WAYS; w++) begin
+        if (copy_valid[0][w] && (tag_r[0][w] == line_tag_t
+'{ctx: PREEMPT_CTX, line: line_t'(n)}
+            )) begin
+          present = 1'b1;
+        end
+      end
+      if (touched_r[n] && !present && (own_count[0] != '0)) begin
+        touched_ok = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
   always_comb begin
     if (i_rst_n) begin
       a_extra_bounded : assert (extra_r <= touched_count);
-      if (phase_r == PHASE_BEFORE) begin
-        a_same_before : assert (copy_valid[0] == copy_valid[1]);
-      end
+      a_copy_consistent : assert (copy_ok[0] && copy_ok[1]);
+      case (phase_r)
+        PHASE_BEFORE: begin
+          a_same_before : assert (same_ok && (touched_r == '0) && (extra_r == '0));
+        end
+        PHASE_PREEMPT: begin
+          a_prefix_preempt : assert (prefix_ok && touched_ok && (extra_r == '0));
+          a_gap_preempt : assert (count_t'(own_count[1] - own_count[0]) <= touched_count);
+        end
+        PHASE_AFTER: begin
+          a_prefix_after : assert (prefix_ok && (extra_r >= '0));
+          a_gap_after : assert (extra_r + count_t'(own_count[1] - own_count[0]) <= touched_count);
+        end
+        default: begin
+          a_phase_known : assert (1'b0);
+        end
+      endcase
     end
   end
 

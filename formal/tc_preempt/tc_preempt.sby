@@ -1,14 +1,18 @@
 [tasks]
 prove
+pdr
 bmc
 
 [options]
 prove: mode prove
+prove: depth 2
+pdr: mode prove
 bmc: mode bmc
 bmc: depth 10
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
+pdr: abc pdr
 bmc: abc bmc3
 
 [script]

@@ -5,7 +5,9 @@
 module saw_tc_repl
   import saw_pkg::*;
   import saw_tc_pkg::*;
-(
+#(
+    parameter int unsigned SETS = TC_SETS
+) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     input  tc_set_t                  i_set,
@@ -31,10 +33,10 @@ module saw_tc_repl
 
   typedef logic [KEY_W-1:0] key_t;
 
-  logic    [TC_WAYS-1:0] valid_r     [TC_SETS];
-  ctx_id_t [TC_WAYS-1:0] owner_r     [TC_SETS];
-  tc_age_t [TC_WAYS-1:0] age_r       [TC_SETS];
-  logic    [TC_WAYS-1:0] valid_nxt   [TC_SETS];
+  logic    [TC_WAYS-1:0] valid_r     [   SETS];
+  ctx_id_t [TC_WAYS-1:0] owner_r     [   SETS];
+  tc_age_t [TC_WAYS-1:0] age_r       [   SETS];
+  logic    [TC_WAYS-1:0] valid_nxt   [   SETS];
 
   ctx_id_t [TC_WAYS-1:0] owner_row;
   tc_age_t [TC_WAYS-1:0] age_row;
@@ -106,7 +108,7 @@ module saw_tc_repl
   // A flash invalidate in the same cycle as an install sees the new owner, so
   // the install is ordered first.
   always_comb begin
-    for (int s = 0; s < TC_SETS; s++) begin
+    for (int s = 0; s < SETS; s++) begin
       for (int w = 0; w < TC_WAYS; w++) begin
         logic    line_valid;
         ctx_id_t line_owner;
@@ -128,7 +130,7 @@ module saw_tc_repl
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int s = 0; s < TC_SETS; s++) begin
+      for (int s = 0; s < SETS; s++) begin
         valid_r[s] <= '0;
         owner_r[s] <= '0;
         for (int w = 0; w < TC_WAYS; w++) begin
@@ -136,7 +138,7 @@ module saw_tc_repl
         end
       end
     end else begin
-      for (int s = 0; s < TC_SETS; s++) begin
+      for (int s = 0; s < SETS; s++) begin
         valid_r[s] <= valid_nxt[s];
       end
       if (i_access) begin
@@ -153,7 +155,7 @@ module saw_tc_repl
   // ---------------------------------------------------------------------------
   always_comb begin
     o_site_used = '0;
-    for (int s = 0; s < TC_SETS; s++) begin
+    for (int s = 0; s < SETS; s++) begin
       for (int w = 0; w < TC_WAYS; w++) begin
         if (valid_r[s][w]) begin
           o_site_used[ctx_site(owner_r[s][w])] = 1'b1;
@@ -176,7 +178,7 @@ module saw_tc_repl
 
   always_comb begin
     ages_ok = 1'b1;
-    for (int s = 0; s < TC_SETS; s++) begin
+    for (int s = 0; s < SETS; s++) begin
       logic [TC_WAYS-1:0] seen;
       seen = '0;
       for (int w = 0; w < TC_WAYS; w++) begin
@@ -220,7 +222,7 @@ module saw_tc_repl
 
   always_comb begin
     flash_left = 1'b0;
-    for (int s = 0; s < TC_SETS; s++) begin
+    for (int s = 0; s < SETS; s++) begin
       for (int w = 0; w < TC_WAYS; w++) begin
         if (valid_r[s][w] && (flash_mode_r ? (ctx_site(
                 owner_r[s][w]

@@ -20,4 +20,5 @@ rtl/units/saw_tc.sv
 dv/unit/tc/tb_tc_pkg.sv
 dv/unit/tc/tb_tc_mem.sv
 dv/unit/tc/tb_tc_props.sv
+dv/unit/tc/tb_tc_preempt.sv
 dv/unit/tc/tb_tc.sv

@@ -40,6 +40,7 @@ CMD_TOUCH = 0x03
 CMD_DRAIN = 0x04
 CMD_RESUME = 0x05
 CMD_CHECK = 0x06
+CMD_PREEMPT = 0x07
 CMD_END = 0xFF
 
 EV_HIT = 1
@@ -225,6 +226,7 @@ def preemption(trace, section, victim_ctx, intruder_ctx, shared):
         alone.access(victim_ctx, line)
         trace.read(victim_ctx, line)
     touched = {s: set() for s in range(SETS)}
+    trace.command(CMD_PREEMPT, ctx=intruder_ctx)
     for line in middle:
         full.access(intruder_ctx, line)
         touched[line_set(intruder_ctx, line)].add(line)
@@ -272,6 +274,7 @@ def preemption_rehit(trace, section, set_index):
         trace.read(victim_ctx, line)
 
     middle = [old, new_line, old]
+    trace.command(CMD_PREEMPT, ctx=intruder_ctx)
     for line in middle:
         full.access(intruder_ctx, line)
         trace.read(intruder_ctx, line)

@@ -23,6 +23,7 @@ module tb_tc;
   localparam logic [7:0] CMD_DRAIN = 8'h04;
   localparam logic [7:0] CMD_RESUME = 8'h05;
   localparam logic [7:0] CMD_CHECK = 8'h06;
+  localparam logic [7:0] CMD_PREEMPT = 8'h07;
   localparam logic [7:0] CMD_END = 8'hFF;
 
   localparam logic [3:0] EV_HIT = 4'h1;
@@ -276,6 +277,8 @@ module tb_tc;
   // Lookups of reads and touches and every install, recorded per set. Replays
   // of queued reads are not accesses and are not recorded.
   logic        [15:0] events      [TC_SETS] [$];
+  bit                 preempt_on;
+  ctx_id_t            preempt_ctx;
   bit                 resume_on;
   ctx_id_t            resume_ctx;
   int unsigned        resume_miss [TC_SETS];
@@ -315,7 +318,8 @@ module tb_tc;
       resume_miss[s] = 0;
     end
     line_miss.delete();
-    resume_on = 1'b0;
+    preempt_on = 1'b0;
+    resume_on  = 1'b0;
   endfunction
 
   // Poison record
@@ -676,8 +680,14 @@ module tb_tc;
         CMD_DRAIN: begin
           wait_quiet("trace drain");
         end
+        CMD_PREEMPT: begin
+          wait_quiet("trace drain before the preemption");
+          preempt_on  = 1'b1;
+          preempt_ctx = ctx;
+        end
         CMD_RESUME: begin
           wait_quiet("trace drain before resumption");
+          preempt_on = 1'b0;
           resume_on  = 1'b1;
           resume_ctx = ctx;
         end
@@ -1210,6 +1220,10 @@ module tb_tc;
     case_stress(6000);
 
     check(hits_seen != 0 && misses_seen != 0, "no hit or no miss observed");
+    check(dut.u_preempt.extra_checks != 0, "preemption bound never checked on an extra miss");
+    check(dut.u_props.gone_checks != 0, "invalidated contexts never checked against held lines");
+    $display("tb_tc: preemption bound checked %0d times, %0d with extra misses",
+             dut.u_preempt.checks, dut.u_preempt.extra_checks);
     $display("tb_tc: %0d hits and %0d misses observed", hits_seen, misses_seen);
     $display("tb_tc: %0d passed, %0d failed", passed, failed);
     $finish;

@@ -126,8 +126,15 @@ module tb_tc_props
   a_gone_requests :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (requests_held & gone_r) == '0);
 
-  c_gone_checked :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) gone_r != '0 && lines_held != '0);
+  // Cycles in which a gone context was checked against held lines, read by
+  // the bench at the end
+  int unsigned gone_checks = 0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && (gone_r != '0) && (lines_held != '0)) begin
+      gone_checks++;
+    end
+  end
 
 endmodule
 
