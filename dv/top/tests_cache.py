@@ -323,17 +323,19 @@ def test_throughput_shared(sc, warm=2, burst=30, load=1.14):
     contexts = build.ctx_per_site
     work = len(ports) * contexts * build.w_exh
     spacing = int(work / load)
+    burst_beat = 64 + (warm + 6) * spacing
     sc.note("setup")
     sc.cmd("MEMCFG", 30, 90, 0, 1)
     g.global_setup(sc)
     all_windows = {}
+    bases = []
     for site in ports:
         shape = g.SHAPES[site % len(g.SHAPES)]
         threshold = sc.threshold_for(shape)
         offset = spacing // len(ports) * site
         centres = g.pulse_centres(warm, spacing, offset_beats=offset)
         centres += g.pulse_centres(burst, spacing,
-                                   first_beat=64 + (warm + 2) * spacing,
+                                   first_beat=burst_beat,
                                    offset_beats=offset)
         stream = sm.SampleStream((centres[-1] // 8 + 400) * 8)
         for centre in centres:
@@ -342,12 +344,15 @@ def test_throughput_shared(sc, warm=2, burst=30, load=1.14):
                             build.win // 2, centres)
         all_windows[site] = windows
         sc.stream_file(site, stream)
-        sc.cycles = max(sc.cycles, stream.length // 8 + 40000)
+        # The correlator ends the burst behind the streams
+        sc.cycles = max(sc.cycles, stream.length // 8 + 40000,
+                        burst_beat + burst * work + 40000)
 
         sc.setup_site(site, threshold, build.win, build.win // 2,
                       dq_entries=16, cq_entries=256)
         template = g.template_for(build, 30, shape)
         base = g.TMPL_REGION + site * g.TMPL_STRIDE
+        bases.append(base)
         for ctx in range(contexts):
             sc.setup_context(site, ctx, template, base=base)
             sc.add_job(site, ctx, warm,
@@ -358,14 +363,28 @@ def test_throughput_shared(sc, warm=2, burst=30, load=1.14):
     for site in ports:
         sc.wait_accepted(site)
 
-    sc.note("continuous streams, no gaps")
+    # Expected fills of the burst under the model
+    cache = c.new_cache(sc)
+    passes = [c.trace_of(sc, site, ctx, base) for site, base in
+              zip(ports, bases) for ctx in range(contexts)]
+    for trace in passes * warm:
+        cache.run(trace)
+    burst_fills = [cache.fills(trace) for trace in passes * burst]
+    burst_fills = sum(burst_fills, [])
+
+    sc.note("continuous streams, no gaps, fills counted from the burst")
     g.start_streams(sc, ports)
+    sc.cmd("WAIT", burst_beat - spacing)
+    sc.cmd("FILLMARK")
     sc.cmd("WAITREC", sc.cycles)
     for site in ports:
         sc.resolve(site, all_windows[site])
 
     sc.note("measurements")
     sc.cmd("UTIL", "ff000000", "%x" % BURST_TAG, 850)
+    for base in bases:
+        c.expect_fills(sc, base, addresses(burst_fills, base,
+                                           build.tmpl_bytes))
     for site in ports:
         total = warm + burst
         sc.check_capture(site, total, total)
