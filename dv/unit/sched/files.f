@@ -4,4 +4,5 @@
 +define+SAW_NUM_PHASES=16
 rtl/saw_pkg.sv
 rtl/units/saw_sched.sv
+dv/unit/sched/saw_sched_wait_sva.sv
 dv/unit/sched/tb_sched.sv
