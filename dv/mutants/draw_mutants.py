@@ -291,6 +291,17 @@ def shuf(items, count, label):
     return picked
 
 
+def weighted_shuf(pool, count, weight, label):
+    """Control lines go into shuf weight times, so the first distinct lines of
+    its permutation are a draw weighted to control."""
+    items = [f"{c[0]}:{c[1]}" for c in pool for _ in range(weight if c[3] == "control" else 1)]
+    picked = []
+    for key in shuf(items, len(items), label):
+        if key not in picked:
+            picked.append(key)
+    return picked[:count]
+
+
 def read_table():
     if not TABLE.exists():
         return []
@@ -346,15 +357,21 @@ def cmd_draw(args):
     wanted = {"control": control, "data": args.count - control}
     target = args.target or default_target(args.unit)
     next_id = 1 + max((int(row["id"][1:]) for row in table), default=0)
-    added = []
-    for kind in ("control", "data"):
+    seed = f":{args.seed}" if args.seed else ""
+    draws = []
+    if args.control_weight:
+        label = f"{args.unit}:weighted:{len(table)}{seed}"
+        draws.append((label, weighted_shuf(pool, args.count, args.control_weight, label)))
+    for kind in () if args.control_weight else ("control", "data"):
         keys = [f"{c[0]}:{c[1]}" for c in pool if c[3] == kind]
         if len(keys) < wanted[kind]:
             sys.exit(f"draw_mutants: {args.unit} has only {len(keys)} {kind} lines")
-        if not wanted[kind]:
-            continue
-        label = f"{args.unit}:{kind}:{len(table)}"
-        for key in shuf(keys, wanted[kind], label):
+        if wanted[kind]:
+            label = f"{args.unit}:{kind}:{len(table)}{seed}"
+            draws.append((label, shuf(keys, wanted[kind], label)))
+    added = []
+    for label, keys in draws:
+        for key in keys:
             path, number = key.rsplit(":", 1)
             entry = next(c for c in pool if c[0] == path and c[1] == int(number))
             faults = entry[4]
@@ -366,7 +383,7 @@ def cmd_draw(args):
                     "unit": args.unit,
                     "file": path,
                     "line": number,
-                    "class": kind,
+                    "class": entry[3],
                     "old": entry[2].strip(),
                     "new": new.strip(),
                     "target": target,
@@ -393,6 +410,8 @@ def main():
     draw.add_argument("unit")
     draw.add_argument("--count", type=int, required=True)
     draw.add_argument("--control", type=int)
+    draw.add_argument("--control-weight", type=int, help="draw control and data lines together, control lines this many times as likely")
+    draw.add_argument("--seed", help="text mixed into the random source")
     draw.add_argument("--target")
     draw.add_argument("--files", help="file glob from the repository top, by default rtl/units/<unit>*.sv")
     draw.add_argument("--dry-run", action="store_true")
