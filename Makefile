@@ -16,6 +16,19 @@ VFLAGS     := --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM \
               -Wno-DECLFILENAME -Wno-PINCONNECTEMPTY \
               --x-assign unique --x-initial unique -O2 -j $(JOBS)
 
+# COVERAGE=1 instruments the unit benches as dv/top/top.mk does the models,
+# with toggle coverage as well, into obj-cov and a runtime of its own
+COVERAGE   ?= 0
+ifeq ($(COVERAGE),1)
+VFLAGS     += --coverage-line --coverage-expr --coverage-toggle --coverage-user \
+              dv/cover/saw_cov.vlt
+COV_FILES  := $(wildcard dv/cover/saw_cov_*.sv)
+UNIT_OBJ   := obj-cov
+RT_NAMES   := verilated_cov verilated_covergroup
+else
+UNIT_OBJ   := obj
+endif
+
 # A compiler cache, where one is installed, lets each mutant build reuse the
 # objects of the files that its one-line change leaves alone
 ifneq ($(shell command -v ccache),)
@@ -24,7 +37,7 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_MAXSIZE ?= 2G
 endif
 
-.PHONY: all ci lint elab test test-unit test-top top-models $(addprefix top-model-,$(BUILDS)) runtime mutants clean $(addprefix test-unit-,$(UNIT_TESTS))
+.PHONY: all ci lint elab test coverage coverage-report test-unit test-top top-models $(addprefix top-model-,$(BUILDS)) runtime mutants clean $(addprefix test-unit-,$(UNIT_TESTS))
 
 all: lint elab test
 
@@ -102,37 +115,63 @@ test-unit: $(addprefix test-unit-,$(UNIT_TESTS))
 # The Verilator runtime is built once (dv/top/top.mk) and linked into every
 # bench, then linked into the bench's folder as well, where the mutant runs
 # look for it. A mutant run brings its own runtime in LOADLIBES.
-RUNTIME := $(abspath $(BUILD))/runtime
+RUNTIME := $(abspath $(BUILD))/runtime$(if $(RT_NAMES),-cov)
 ifeq ($(LOADLIBES),)
 UNIT_RUNTIME := runtime
 UNIT_LINK    := -MAKEFLAGS "VM_GLOBAL_FAST= VM_GLOBAL_SLOW=" \
-                -LDFLAGS "$(addprefix $(RUNTIME)/,verilated_timing.o verilated_threads.o verilated.o)"
+                -LDFLAGS "$(addprefix $(RUNTIME)/,$(addsuffix .o,$(RT_NAMES) verilated_timing verilated_threads verilated))"
 endif
 
 runtime:
-	@$(MAKE) -s --no-print-directory -f dv/top/top.mk BUILD=$(BUILD) runtime
+	@$(MAKE) -s --no-print-directory -f dv/top/top.mk BUILD=$(BUILD) COVERAGE=$(COVERAGE) runtime
 
 $(addprefix test-unit-,$(UNIT_TESTS)): test-unit-%: $(UNIT_RUNTIME)
 	@mkdir -p $(BUILD)/unit/$*
 	@if [ -f dv/unit/$*/gen.py ]; then $(PYTHON) dv/unit/$*/gen.py $(BUILD)/unit/$* || exit 1; fi
-	@$(VERILATOR) $(VFLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
-	  --Mdir $(BUILD)/unit/$*/obj -o Vtb $(UNIT_LINK) > $(BUILD)/unit/$*/build.log 2>&1 \
+	@$(VERILATOR) $(VFLAGS) -f dv/unit/$*/files.f $(COV_FILES) --top-module tb_$* \
+	  --Mdir $(BUILD)/unit/$*/$(UNIT_OBJ) -o Vtb $(UNIT_LINK) > $(BUILD)/unit/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
-	@[ -z "$(UNIT_RUNTIME)" ] || cp -p $(RUNTIME)/verilated*.o $(BUILD)/unit/$*/obj/
-	@cd $(BUILD)/unit/$* && ./obj/Vtb +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet > run.log 2>&1; rc=$$?; \
+	@[ -z "$(UNIT_RUNTIME)" ] || cp -p $(RUNTIME)/verilated*.o $(BUILD)/unit/$*/$(UNIT_OBJ)/
+	@cd $(BUILD)/unit/$* && rm -f coverage.dat && \
+	  ./$(UNIT_OBJ)/Vtb +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet > run.log 2>&1; rc=$$?; \
 	  tail -3 run.log; exit $$rc
 
 test-top:
-	@$(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(BUILD)
+	@$(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(BUILD) COVERAGE=$(COVERAGE)
 
 top-models:
-	@$(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(BUILD) models
+	@$(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(BUILD) COVERAGE=$(COVERAGE) models
 
 $(addprefix top-model-,$(BUILDS)): top-model-%:
-	@$(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(BUILD) model-$*
+	@$(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(BUILD) COVERAGE=$(COVERAGE) model-$*
 
 test-top-%:
-	@$(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(BUILD) $(subst -,/,$*)
+	@$(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(BUILD) COVERAGE=$(COVERAGE) $(subst -,/,$*)
+
+# -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+# The runs of the CI set, built with COVERAGE=1, each leave a coverage.dat.
+# coverage-report merges them and checks the figures of every unit, the
+# exclusions and the cover items of the test plan.
+COV_RUNS  := $(filter-out %_total,$(TOP_RUNS))
+COV_STEPS := $(addprefix test-top-,$(subst /,-,$(COV_RUNS))) $(addprefix test-unit-,$(UNIT_TESTS))
+COV_DATA  := $(foreach r,$(COV_RUNS),test-top-$(subst /,-,$(r))=$(BUILD)/top/$(r)/coverage.dat) \
+             $(foreach u,$(UNIT_TESTS),test-unit-$(u)=$(BUILD)/unit/$(u)/coverage.dat)
+
+coverage:
+	@rm -rf $(RESULTS) && mkdir -p $(RESULTS)
+	@$(MAKE) --no-print-directory -k -j$(CI_JOBS) COVERAGE=1 JOBS=2 $(addprefix ci-step-,$(COV_STEPS)) || true
+	@$(MAKE) --no-print-directory coverage-report
+
+coverage-report:
+	@mkdir -p $(BUILD)/coverage && rm -f $(BUILD)/coverage/merged.dat
+	@files=$$(for d in $(foreach p,$(COV_DATA),$(lastword $(subst =, ,$(p)))); do \
+	  [ -f $$d ] && echo $$d; done); \
+	  [ -z "$$files" ] || verilator_coverage --write $(BUILD)/coverage/merged.dat $$files
+	@$(PYTHON) dv/cover/cov_report.py --merged $(BUILD)/coverage/merged.dat --results $(RESULTS) \
+	  --exclusions dv/cover/exclusions.txt --plan doc/verification.rst \
+	  --known dv/known_failures.txt --uncovered $(BUILD)/coverage/uncovered.txt $(COV_DATA)
 
 # -----------------------------------------------------------------------------
 # Mutants

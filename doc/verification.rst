@@ -342,6 +342,51 @@ real-time job behind a pulse stalled on slow fills   cold_single_slow     covere
 real-time pulse behind an abandoned slot's misses    cold_neighbour_slow  failing
 ===================================================  ===================  =======
 
+6.1 Cover Items
+---------------
+
+The cover items of the following table are covergroups and cover properties
+in bind modules under ``dv/cover``, bound to the units when the benches and
+models are built with ``COVERAGE=1``. Each bin is an item of the test plan,
+and ``make coverage-report`` fails when a bin is never hit, when an item of
+the table is missing from the coverage data, or when the data holds an item
+that the table does not list.
+
+======================  ==================  ==================================  ============================
+Item                    Unit                Bins                                Runs expected to hit it
+======================  ==================  ==================================  ============================
+``xcor_mode``           saw_xcor            exhaustive and coarse-fine pulses   one_port of every build,
+                                            crossed with the small, mid,        the xcor unit benches
+                                            default and large builds
+``err_cause``           saw_fault           each ERR_CAUSE bit set              errors, site_desc_error,
+                                                                                site_cpl_error, unit fault
+``cpl_status``          saw_q               job records of status OK,           one_port, errors,
+                                            BAD_DESCRIPTOR, TIMEOUT and         site_abort
+                                            POISONED
+``fault_state``         saw_fault           every state, the eight              unit fault, site runs
+                                            transitions, and a site reset
+                                            request in each state
+``tc_mshr``             saw_tc_mshr         zero to four busy miss registers,   unit tc, cold_neighbour,
+                                            a merge, a poisoned fill and a      errors, swap_prefetch
+                                            fill dropped after a swap
+``rt_preempt``          saw_xcor_seq        a real-time preemption in each      preempt runs, isolation,
+                                            lag group of the main pass and in   unit xcor
+                                            the fine pass
+``rt_abandon``          saw_xcor_seq        a suspended pulse abandoned         rt_sites, cold_neighbour
+``site_reset``          saw_ctx             a site reset of each of sites 0     site runs, site_reset
+                                            to 3 while each other of them
+                                            runs a job
+``claim_fifo_full``     saw_ctx             a window refused by a full claim    cap_faults, isolation
+                                            FIFO
+``seg_quota_refusal``   saw_seg             an allocation refused at the        cap_faults, isolation,
+                                            site's quota                        unit seg
+``seg_reserve_use``     saw_seg             an allocation that only the         unit seg
+                                            site's unused reserve allowed
+``rings``               saw_q               descriptor and completion rings     ring_full, four_ports,
+                                            full, and each consumer or          unit q
+                                            producer index wrapping to 0
+======================  ==================  ==================================  ============================
+
 7. Running
 ==========
 

@@ -19,6 +19,18 @@ VFLAGS   := --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM \
             --x-assign unique --x-initial unique -O2 -j $(JOBS)
 RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+1
 
+# COVERAGE=1 builds instrumented models into obj-cov, with the cover items of
+# dv/cover bound in, and each run leaves its coverage.dat in its folder
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+VFLAGS   += --coverage-line --coverage-expr --coverage-user dv/cover/saw_cov.vlt
+COV_FILES := $(wildcard dv/cover/saw_cov_*.sv)
+OBJ      := obj-cov
+RT_NAMES := verilated_cov verilated_covergroup
+else
+OBJ      := obj
+endif
+
 .DEFAULT_GOAL := all
 
 # -----------------------------------------------------------------------------
@@ -26,8 +38,8 @@ RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+1
 # -----------------------------------------------------------------------------
 # The runtime is compiled once and linked into every model, unit benches
 # included, which saves about 13 s of CPU time per model.
-RUNTIME      := $(abspath $(BUILD))/runtime
-RUNTIME_OBJS := $(addprefix $(RUNTIME)/,verilated_timing.o verilated_threads.o verilated.o)
+RUNTIME      := $(abspath $(BUILD))/runtime$(if $(RT_NAMES),-cov)
+RUNTIME_OBJS := $(addprefix $(RUNTIME)/,$(addsuffix .o,$(RT_NAMES) verilated_timing verilated_threads verilated))
 RUNTIME_ARGS := -MAKEFLAGS "VM_GLOBAL_FAST= VM_GLOBAL_SLOW=" -LDFLAGS "$(RUNTIME_OBJS)"
 RUNTIME_SRC  := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/verilated.cpp
 
@@ -41,7 +53,7 @@ $(RUNTIME)/verilated.o: $(RUNTIME_SRC)
 	@$(VERILATOR) $(VFLAGS) $(RUNTIME)/tb_runtime.sv --top-module tb_runtime \
 	  --Mdir $(RUNTIME)/obj -o Vtb > $(RUNTIME)/build.log 2>&1 \
 	  || { tail -40 $(RUNTIME)/build.log; exit 1; }
-	@cp $(RUNTIME)/obj/verilated_timing.o $(RUNTIME)/obj/verilated_threads.o $(RUNTIME)/ \
+	@cp $(addprefix $(RUNTIME)/obj/,$(addsuffix .o,$(RT_NAMES) verilated_timing verilated_threads)) $(RUNTIME)/ \
 	  && cp $(RUNTIME)/obj/verilated.o $(RUNTIME)/
 
 # -----------------------------------------------------------------------------
@@ -69,7 +81,8 @@ CI_RUNS    := large/four_ports $(call ACCURACY_PARTS,large) large/site_reset \
 EXTRA_RUNS := large/accuracy default/accuracy mid/accuracy \
               $(addprefix default/fair,3_equal_long 3_skewed_long 4_equal_long 4_skewed_long)
 
-# Isolation and fairness, cache and scheduling corner cases, site containment
+# Isolation and fairness, cache and scheduling corner cases, site containment,
+# and runs written for cover items
 ISOLATION_RUNS := default/isolation default/fair3_equal default/fair3_skewed \
                   default/fair4_equal default/fair4_skewed default/rt_sites
 CORNER_RUNS    := default/swap_prefetch default/cold_neighbour_slow \
@@ -81,9 +94,11 @@ CORNER_RUNS    := default/swap_prefetch default/cold_neighbour_slow \
 SITE_RUNS      := default/site_lines default/site_pair default/site_enable \
                   default/site_abort default/site_desc_error \
                   default/site_cpl_error default/site_capture
-CI_RUNS        := $(ISOLATION_RUNS) $(CI_RUNS) $(CORNER_RUNS) $(SITE_RUNS)
+COVER_RUNS     := default/site_each
+CI_RUNS        := $(ISOLATION_RUNS) $(CI_RUNS) $(CORNER_RUNS) $(SITE_RUNS) $(COVER_RUNS)
 
-SOURCES := $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv dv/top/*.sv dv/top/*.svh dv/top/files.f)
+SOURCES := $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv dv/top/*.sv dv/top/*.svh dv/top/files.f) \
+           $(if $(RT_NAMES),$(wildcard dv/cover/saw_cov*))
 
 .PHONY: all extra $(CI_RUNS) $(EXTRA_RUNS) $(addsuffix /accuracy_total,$(PARTED))
 
@@ -92,17 +107,17 @@ all: $(CI_RUNS)
 extra: $(EXTRA_RUNS)
 
 define BUILD_RULE
-$(TOP)/$(1)/obj/Vtb: $(SOURCES) $(RUNTIME)/verilated.o
+$(TOP)/$(1)/$(OBJ)/Vtb: $(SOURCES) $(RUNTIME)/verilated.o
 	@mkdir -p $(TOP)/$(1)
 	@echo "top: building $(1)"
-	@$(VERILATOR) $(VFLAGS) -f rtl/saw_$(1).f -f dv/top/files.f --top-module tb_top \
-	  --Mdir $(TOP)/$(1)/obj -o Vtb $(RUNTIME_ARGS) > $(TOP)/$(1)/build.log 2>&1 \
+	@$(VERILATOR) $(VFLAGS) -f rtl/saw_$(1).f -f dv/top/files.f $(COV_FILES) --top-module tb_top \
+	  --Mdir $(TOP)/$(1)/$(OBJ) -o Vtb $(RUNTIME_ARGS) > $(TOP)/$(1)/build.log 2>&1 \
 	  || { tail -40 $(TOP)/$(1)/build.log; exit 1; }
 endef
 
 # Generate, simulate, then check the dumped records against float64
 define RUN_RULE
-$(1): $(TOP)/$(word 1,$(subst /, ,$(1)))/obj/Vtb
+$(1): $(TOP)/$(word 1,$(subst /, ,$(1)))/$(OBJ)/Vtb
 	@rm -rf $(TOP)/$(1) && mkdir -p $(TOP)/$(1)
 	@$(PYTHON) dv/top/gen_top.py --build rtl/saw_$(word 1,$(subst /, ,$(1))).f \
 	  --test $(word 2,$(subst /, ,$(1))) --out $(TOP)/$(1) \
@@ -110,7 +125,7 @@ $(1): $(TOP)/$(word 1,$(subst /, ,$(1)))/obj/Vtb
 	  > $(TOP)/$(1)/gen.log 2>&1 \
 	  || { cat $(TOP)/$(1)/gen.log; exit 1; }
 	@cd $(TOP)/$(1) && start=$$$$SECONDS; \
-	  ../obj/Vtb +test=$(word 2,$(subst /, ,$(1))) $(RUNFLAGS) > run.log 2>&1; rc=$$$$?; \
+	  ../$(OBJ)/Vtb +test=$(word 2,$(subst /, ,$(1))) $(RUNFLAGS) > run.log 2>&1; rc=$$$$?; \
 	  grep -E 'FAIL|%Error|%Fatal' run.log | head -20; \
 	  grep -E '^tb_top ' run.log | sed 's|^|$(word 1,$(subst /, ,$(1))) |'; \
 	  echo "top: $(1) ran in $$$$((SECONDS - start)) s"; exit $$$$rc
@@ -143,4 +158,4 @@ list-ci:
 
 models: $(addprefix model-,$(BUILDS))
 
-$(addprefix model-,$(BUILDS)): model-%: $(TOP)/%/obj/Vtb
+$(addprefix model-,$(BUILDS)): model-%: $(TOP)/%/$(OBJ)/Vtb
