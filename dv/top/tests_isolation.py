@@ -2,12 +2,13 @@
 # tests_isolation.py : isolation, fairness and real-time top-level tests
 # =============================================================================
 
+import math
+
 import numpy as np
 
 import gen_top as g
 import saw_model as sm
 
-FLOODER = 3
 BURST_GAP = 40
 RT_TAG = 0x60000000
 RT_MASK = 0xF0000000
@@ -26,6 +27,11 @@ BACKGROUND_PULSES = 400
 # =============================================================================
 # Helpers
 # =============================================================================
+
+def flooder(sc):
+    """The last port floods, so the sites below it keep their numbers."""
+    return sc.build.ports - 1
+
 
 def spread_base(index):
     """Template bases that alternate between the two halves of the sets."""
@@ -53,7 +59,8 @@ def flood_pattern(sc, shape):
         assert np.array_equal(capture.x_re, first.x_re)
         assert np.array_equal(capture.x_im, first.x_im)
     assert len(windows) >= repeats - 1
-    name = sc.stream_file(FLOODER, stream, "_flood", 0, period // sm.LANES)
+    name = sc.stream_file(flooder(sc), stream, "_flood", 0,
+                          period // sm.LANES)
     return name, threshold, first
 
 
@@ -65,46 +72,55 @@ def expect_flood(sc, ctx, job, window, state):
     for index in range(FLOOD_LISTED):
         words = sm.encode_pulse_record(ctx, state.gen, result, job.tag,
                                        window.timestamp, index, 0)
-        sc.expect(FLOODER, words, masks, g.OPTIONAL)
-        sc.post.append((FLOODER, ctx, job.tag, index, window.x_re,
+        sc.expect(flooder(sc), words, masks, g.OPTIONAL)
+        sc.post.append((flooder(sc), ctx, job.tag, index, window.x_re,
                         window.x_im, state.template_id, state.mode, 0))
 
 
 def setup_flooder(sc, contexts, template_index, shape, quota):
     build = sc.build
     name, threshold, window = flood_pattern(sc, shape)
-    sc.write(sm.reg_global("RESERVE", FLOODER), 0)
-    sc.write(sm.reg_global("QUOTA", FLOODER), quota)
-    sc.setup_site(FLOODER, threshold, build.win, build.win // 2,
+    site = flooder(sc)
+    sc.write(sm.reg_global("RESERVE", site), 0)
+    sc.write(sm.reg_global("QUOTA", site), quota)
+    sc.setup_site(site, threshold, build.win, build.win // 2,
                   dq_entries=8, cq_entries=256)
     for ctx in range(contexts):
         template = g.template_for(build, 30 + 3 * ctx, shape)
-        state = sc.setup_context(FLOODER, ctx, template, sm.MODE_EXHAUSTIVE,
+        state = sc.setup_context(site, ctx, template, sm.MODE_EXHAUSTIVE,
                                  4, base=spread_base(template_index + ctx))
-        job = sc.add_job(FLOODER, ctx, FLOOD_JOB,
+        job = sc.add_job(site, ctx, FLOOD_JOB,
                          tag=FLOOD_TAG | (ctx << 16))
         job.job_expect = g.OPTIONAL
         expect_flood(sc, ctx, job, window, state)
     if contexts:
-        sc.kick(FLOODER)
+        sc.kick(site)
     return name
 
 
 def start_all(sc, sites, flood_name):
-    for site in sites + [FLOODER]:
+    for site in sites + [flooder(sc)]:
         sc.write(sm.reg_site(site, "CAP_CTRL"), 1)
     for site in sites:
         sc.cmd("SRC", site, "stream%d.txt" % site, 0)
-    sc.cmd("SRCLOOP", FLOODER, flood_name, sc.build.win // sm.LANES)
+    sc.cmd("SRCLOOP", flooder(sc), flood_name, sc.build.win // sm.LANES)
     sc.cmd("WAIT", 8)
-    for site in sites + [FLOODER]:
+    for site in sites + [flooder(sc)]:
         sc.cmd("SRCCHK", site)
 
 
-def segment_watch(sc, quota, reserve):
-    values = [reserve] * sc.build.ports
-    values[FLOODER] = 0
-    sc.cmd("SEGMON", FLOODER, 2000, quota, *values)
+def segment_watch(sc, quota, reserve, sites):
+    values = [reserve if site in sites else 0
+              for site in range(sc.build.ports)]
+    sc.cmd("SEGMON", flooder(sc), 2000, quota, *values)
+
+
+def reserve_sites(sc, sites, reserve):
+    """Reserves for the backlogged sites and none for the idle ones."""
+    for site in range(sc.build.ports):
+        if site != flooder(sc):
+            value = reserve if site in sites else 0
+            sc.write(sm.reg_global("RESERVE", site), value)
 
 
 def finish_sites(sc, sites, windows):
@@ -117,7 +133,7 @@ def finish_sites(sc, sites, windows):
                 sc.read(sm.reg_ctx(site, ctx, "CTX_OVERRUN"), 0)
         sc.read(sm.reg_site(site, "ERR_CAUSE"), 0)
         sc.read(sm.reg_global("SEG_USED", site), 0, 0x1FF)
-    sc.read(sm.reg_site(FLOODER, "ERR_CAUSE"), 0)
+    sc.read(sm.reg_site(flooder(sc), "ERR_CAUSE"), 0)
 
 
 def expect_unfinished(sc, site, ctx, windows):
@@ -164,27 +180,53 @@ def rt_schedule(count, fast, period, offset):
     return starts
 
 
-def test_isolation(sc, bursts=40, fast=3, period=8448):
+def rt_mode(build, site):
+    """Exhaustive real-time jobs, or coarse-then-fine on the odd sites where
+    an exhaustive job cannot hold three pulses."""
+    if site % 2 == 0 or sm.rt_limit(build, sm.MODE_EXHAUSTIVE) >= 3:
+        return sm.MODE_EXHAUSTIVE
+    return sm.MODE_COARSE_FINE
+
+
+def rt_sizes(build, site):
+    return min(3, sm.rt_limit(build, rt_mode(build, site)))
+
+
+def set_weights(sc, weights):
+    for site, weight in enumerate(weights):
+        sc.write(sm.reg_global("WEIGHT", site), weight)
+
+
+def test_isolation(sc, bursts=40, fast=3):
     """Real-time jobs of three backlogged sites beside a flooding port.
 
     A burst of one to three windows every period, two pulses a window,
     arrives about 3 % slower than a quarter of the correlator serves it, so
     that the debt a site may run up after real-time work does not overflow
-    the claim FIFO of its background context.
+    the claim FIFO of its background context. Ports beyond the four in use
+    stay idle with the least weight.
     """
     build = sc.build
-    assert build.ports == 4, "the isolation test needs four sites"
+    assert build.ports >= 4, "the isolation test needs four sites"
     sites = [0, 1, 2]
+    active = sites + [flooder(sc)]
     quota = sm.NUM_SEGMENTS - 3 * 32
+    modes = {site: rt_mode(build, site) for site in sites}
+    limits = {site: rt_sizes(build, site) for site in sites}
+    load = max((limits[site] + 1) / 2 *
+               (build.w_exh + build.w_pulse(modes[site])) for site in sites)
+    period = int(math.ceil(4 * load / 0.97 / 64)) * 64
     sc.note("setup")
     sc.cmd("MEMCFG", 10, 60, 5, 1)
     g.global_setup(sc)
+    if build.ports != 4:
+        set_weights(sc, [64 if site in active else 0
+                         for site in range(build.ports)])
     windows = {}
-    for site in sites:
-        sc.write(sm.reg_global("RESERVE", site), 32)
+    reserve_sites(sc, sites, 32)
     for site in sites:
         starts = rt_schedule(bursts, fast, period, site * period // 3)
-        sizes = [1 + (k + site) % 3 for k in range(bursts)]
+        sizes = [1 + (k + site) % limits[site] for k in range(bursts)]
         centres = []
         for start, size in zip(starts, sizes):
             centres += g.pulse_centres(size, BURST_GAP, first_beat=start)
@@ -196,8 +238,7 @@ def test_isolation(sc, bursts=40, fast=3, period=8448):
         sc.setup_context(site, 0, g.template_for(build, 28, shape),
                          sm.MODE_EXHAUSTIVE, 3, base=spread_base(2 * site))
         sc.setup_context(site, 2, g.template_for(build, 34, shape),
-                         sm.MODE_EXHAUSTIVE, 5,
-                         base=spread_base(2 * site + 1))
+                         modes[site], 5, base=spread_base(2 * site + 1))
         sc.add_job(site, 0, BACKGROUND_PULSES)
         for k, size in enumerate(sizes):
             sc.add_job(site, 2, size, rt=True,
@@ -209,8 +250,8 @@ def test_isolation(sc, bursts=40, fast=3, period=8448):
     sc.note("real-time templates resident before the first window")
     sc.cmd("WAIT", 8000)
 
-    sc.note("traffic, the fourth port flooding without end")
-    segment_watch(sc, quota, 32)
+    sc.note("traffic, the flooding port without end")
+    segment_watch(sc, quota, 32, sites)
     start_all(sc, sites, flood)
     sc.cmd("WAITREC", sc.cycles)
     sc.cmd("SEGEND")
@@ -222,32 +263,42 @@ def test_isolation(sc, bursts=40, fast=3, period=8448):
     for site in sites:
         sc.read(sm.reg_ctx(site, 0, "CTX_STATUS"), 2, 0x6)
         sc.read(sm.reg_ctx(site, 0, "CTX_OVERRUN"), 0)
-    sc.cmd("RTBOUND", "%x" % RT_MASK, "%x" % RT_TAG, build.w_exh,
-           sm.QUANTUM + sm.DRAIN_MAX, 100, 0)
+    if len(set(modes.values())) == 1:
+        sc.cmd("RTBOUND", "%x" % RT_MASK, "%x" % RT_TAG, build.w_exh,
+               sm.QUANTUM + sm.DRAIN_MAX, 100, 0)
+        return
+    for site in sites:
+        sc.cmd("RTBOUND", "%x" % (RT_MASK | 0xFF0000),
+               "%x" % (RT_TAG | site << 16), build.w_pulse(modes[site]),
+               sm.QUANTUM + sm.DRAIN_MAX, bursts, 0)
 
 
 # =============================================================================
 # Fairness
 # =============================================================================
 
-def test_fairness(sc, weights, flooder_jobs, span, warmup, contexts=4,
+def test_fairness(sc, weights, flooder_jobs, span, warmup, sites=(0, 1, 2),
                   margin=0.015, preload=6):
-    """Backlogged sites against their weights beside a flooding port."""
+    """Backlogged sites against their weights beside a flooding port.
+
+    A template larger than 4 KiB leaves room in the cache for one context a
+    site, so that no pulse stalls on a fill and the pulse count measures the
+    share. Sites that are neither listed nor flooding stay idle.
+    """
     build = sc.build
-    assert build.ports == 4, "the fairness test needs four sites"
+    assert len(weights) == build.ports
     assert sm.fairness_applies([w for w in weights])
-    sites = [0, 1, 2]
-    backlogged = sites + ([FLOODER] if flooder_jobs else [])
+    sites = list(sites)
+    contexts = 4 if build.tmpl_bytes <= 4096 else 1
+    backlogged = sites + ([flooder(sc)] if flooder_jobs else [])
     weight_sum = sum(weights[s] for s in backlogged)
-    quota = sm.NUM_SEGMENTS - 3 * 32
+    quota = sm.NUM_SEGMENTS - len(sites) * 32
     end_beat = warmup + span + 60000
     sc.note("setup")
     sc.cmd("MEMCFG", 10, 60, 5, 1)
     g.global_setup(sc)
-    for site in range(build.ports):
-        sc.write(sm.reg_global("WEIGHT", site), weights[site])
-    for site in sites:
-        sc.write(sm.reg_global("RESERVE", site), 32)
+    set_weights(sc, weights)
+    reserve_sites(sc, sites, 32)
     windows = {}
     for site in sites:
         # A window every spacing beats keeps each context slightly ahead of
@@ -272,13 +323,13 @@ def test_fairness(sc, weights, flooder_jobs, span, warmup, contexts=4,
                              base=spread_base(contexts * site + ctx))
             sc.add_job(site, ctx, len(centres))
         sc.kick(site)
-    flood = setup_flooder(sc, 2 if flooder_jobs else 0, contexts * 3,
-                          g.SHAPES[3], quota)
+    flood = setup_flooder(sc, min(2, contexts) if flooder_jobs else 0,
+                          contexts * flooder(sc), g.SHAPES[3], quota)
     for site in sites:
         sc.wait_accepted(site)
 
-    sc.note("traffic, the fourth port flooding without end")
-    segment_watch(sc, quota, 32)
+    sc.note("traffic, the flooding port without end")
+    segment_watch(sc, quota, 32, sites)
     start_all(sc, sites, flood)
     sc.cmd("WAIT", warmup)
     sc.cmd("MARK")
@@ -298,11 +349,16 @@ def test_fairness(sc, weights, flooder_jobs, span, warmup, contexts=4,
 # Real-time jobs on several sites at once
 # =============================================================================
 
-def test_rt_sites(sc, period=12000):
-    """Real-time jobs of two, three and four sites arriving together."""
+def test_rt_sites(sc, period=None):
+    """Real-time jobs of two, three and four sites arriving together.
+
+    Each site holds two templates and a cache set has eight ways, so four
+    sites take part in every build and the other ports stay idle with the
+    least weight. Every template then stays resident.
+    """
     build = sc.build
-    assert build.ports == 4, "the real-time site test needs four sites"
-    sites = list(range(build.ports))
+    assert build.ports >= 4, "the real-time site test needs four sites"
+    sites = [0, 1, 2, 3]
     groups = []
     pairs = [(0, 1), (2, 3), (0, 2), (1, 3), (0, 3), (1, 2)]
     for k in range(12):
@@ -311,16 +367,29 @@ def test_rt_sites(sc, period=12000):
         groups.append((2, tuple(s for s in sites if s != k % 4)))
     for k in range(8):
         groups.append((3, tuple(sites)))
+    sizes = {}
+    for index, (_, members) in enumerate(groups):
+        for site in members:
+            sizes[index, site] = 1 + (index + site) % rt_sizes(build, site)
+    if period is None:
+        # The largest group's work and 30 %
+        load = max(sum(sizes[index, site] * (build.w_exh + build.w_pulse(
+            rt_mode(build, site))) for site in members)
+            for index, (_, members) in enumerate(groups))
+        period = int(math.ceil(1.3 * load / 1000)) * 1000
 
     sc.note("setup")
     sc.cmd("MEMCFG", 10, 60, 5, 1)
     g.global_setup(sc)
+    if build.ports != 4:
+        set_weights(sc, [64 if site in sites else 0
+                         for site in range(build.ports)])
     windows = {}
     plans = {site: [] for site in sites}
     for index, (others, members) in enumerate(groups):
         for site in members:
-            size = 1 + (index + site) % 3
-            plans[site].append((64 + index * period, size, others, index))
+            plans[site].append((64 + index * period, sizes[index, site],
+                                others, index))
     for site in sites:
         centres = []
         for start, size, _, _ in plans[site]:
@@ -333,7 +402,7 @@ def test_rt_sites(sc, period=12000):
         sc.setup_context(site, 0, g.template_for(build, 28, shape),
                          sm.MODE_EXHAUSTIVE, 3, base=spread_base(2 * site))
         sc.setup_context(site, 2, g.template_for(build, 34, shape),
-                         sm.MODE_EXHAUSTIVE, 5,
+                         rt_mode(build, site), 5,
                          base=spread_base(2 * site + 1))
         sc.add_job(site, 0, len(centres))
         for _, size, others, index in plans[site]:
@@ -357,7 +426,7 @@ def test_rt_sites(sc, period=12000):
     for site in sites:
         sc.resolve(site, windows[site])
 
-    # Jobs behind two or three others may be abandoned, so RT_OVERRUN of
+    # Jobs behind two or more others may be abandoned, so RT_OVERRUN of
     # their records is left to the latency check
     for n, (site, required, words, masks) in enumerate(sc.expected):
         if words[0] & 0xFF == sm.REC_JOB and words[1] & RT_MASK == RT_TAG \
@@ -366,10 +435,18 @@ def test_rt_sites(sc, period=12000):
             masks[0] &= ~(1 << 24)
             sc.expected[n] = (site, required, words, masks)
     sc.note("k x Q plus own work plus D, by the number of other sites")
-    for others in (1, 2, 3):
-        sc.cmd("RTBOUND", "%x" % 0xFF000000, "%x" % (RT_TAG | others << 24),
-               build.w_exh, others * sm.QUANTUM + sm.DRAIN_MAX, 1,
-               int(others >= 2))
+    parities = sorted({(site % 2, rt_mode(build, site)) for site in sites})
+    for others in sorted({others for others, _ in groups}):
+        if len({mode for _, mode in parities}) == 1:
+            sc.cmd("RTBOUND", "%x" % 0xFF000000,
+                   "%x" % (RT_TAG | others << 24), build.w_exh,
+                   others * sm.QUANTUM + sm.DRAIN_MAX, 1, int(others >= 2))
+            continue
+        for parity, mode in parities:
+            sc.cmd("RTBOUND", "%x" % 0xFF010000,
+                   "%x" % (RT_TAG | others << 24 | parity << 16),
+                   build.w_pulse(mode), others * sm.QUANTUM + sm.DRAIN_MAX,
+                   1, int(others >= 2))
     for site in sites:
         sc.check_capture(site, len(windows[site]), len(windows[site]))
     sc.check_idle(sites)
@@ -390,7 +467,36 @@ def fairness_test(weights, flooder_jobs, span, warmup):
     return lambda sc: test_fairness(sc, weights, flooder_jobs, span, warmup)
 
 
+# Shares in the two-port and eight-port builds, with the flooding port
+# backlogged and the unlisted sites idle at the least weight. The short runs
+# keep one credit and one pulse below 2 % of every share over their span, and
+# the long ones reach the edge of the stated range.
+FLOODED = {
+    "fair_equal": {2: ([128, 128], [0]),
+                   8: ([72, 72, 8, 8, 8, 8, 8, 72], [0, 1])},
+    "fair_skewed": {2: ([200, 56], [0]),
+                    8: ([128, 8, 8, 8, 8, 8, 8, 80], [0])},
+    "fair_equal_long": {8: ([35, 35, 35, 35, 35, 35, 8, 35],
+                            [0, 1, 2, 3, 4, 5])},
+    "fair_skewed_long": {2: ([248, 8], [0]),
+                         8: ([8, 16, 32, 48, 64, 40, 8, 40],
+                             [0, 1, 2, 3, 4, 5])},
+}
+
+
+def flooded_test(name):
+    def run(sc):
+        weights, sites = FLOODED[name][sc.build.ports]
+        long_run = name.endswith("_long")
+        test_fairness(sc, weights, True, SHARE_SPAN if long_run else
+                      SHORT_SPAN, WARMUP if long_run else SHORT_WARMUP,
+                      sites)
+    return run
+
+
 TESTS = {"isolation": test_isolation, "rt_sites": test_rt_sites}
+for _name in FLOODED:
+    TESTS[_name] = flooded_test(_name)
 for _name, (_short, _long, _flooder_jobs) in FAIRNESS.items():
     TESTS[_name] = fairness_test(_short, _flooder_jobs, SHORT_SPAN,
                                  SHORT_WARMUP)

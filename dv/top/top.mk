@@ -67,11 +67,16 @@ CI_RUNS    := large/four_ports $(call ACCURACY_PARTS,large) large/site_reset \
               $(call ACCURACY_PARTS,mid) mid/four_ports mid/one_port \
               small/accuracy small/one_port
 EXTRA_RUNS := large/accuracy default/accuracy mid/accuracy \
-              $(addprefix default/fair,3_equal_long 3_skewed_long 4_equal_long 4_skewed_long)
+              $(addprefix default/fair,3_equal_long 3_skewed_long 4_equal_long) \
+              large/fair_equal_long large/fair_skewed_long mid/fair_skewed_long
 
-# Isolation and fairness, cache and scheduling corner cases, site containment
-ISOLATION_RUNS := default/isolation default/fair3_equal default/fair3_skewed \
-                  default/fair4_equal default/fair4_skewed default/rt_sites
+# Isolation and fairness, cache and scheduling corner cases, site containment.
+# One share run spans the 10^6 cycles of the requirement.
+ISOLATION_RUNS := default/fair4_skewed_long large/isolation large/rt_sites \
+                  large/fair_equal large/fair_skewed mid/fair_equal \
+                  mid/fair_skewed default/isolation default/fair3_equal \
+                  default/fair3_skewed default/fair4_equal default/fair4_skewed \
+                  default/rt_sites
 CORNER_RUNS    := default/swap_prefetch default/cold_neighbour_slow \
                   default/preempt_fill default/preempt_share \
                   default/preempt_repeat default/preempt_next default/swap_job \
