@@ -114,7 +114,7 @@ COMB_UNITS := cap seg xcor frac norm stat tc ctx sched q regs fault
 
 comb-paths:
 	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix comb-path-,$(COMB_UNITS))
-	@$(PYTHON) syn/comb_paths.py doc/microarchitecture.rst doc/implementation.rst \
+	@$(PYTHON) syn/comb_paths.py doc/microarchitecture.rst doc/implementation.rst rtl/saw_top.sv \
 	  $(foreach u,$(COMB_UNITS),$(BUILD)/comb/saw_$(u).txt)
 
 $(addprefix comb-path-,$(COMB_UNITS)): comb-path-%:

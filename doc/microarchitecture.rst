@@ -550,13 +550,12 @@ them, leaves a neighbour's register at one end of the unit and reaches another
 neighbour's register at the other end. The port budgets of the implementation
 document (section 2) leave such a path 1,618 ps, the clock period less the
 setup uncertainty and both port delays. It is allowed only where it is listed
-below, and no listed output drives a listed input of another unit, except
-within the chains of ``saw_xcor`` and ``saw_frac``, whose two budgets share
-the 1,618 ps. The paths that are allowed are listed in the following table,
-where every input of a row may reach every output of the row.
+below. The paths that are allowed are listed in the following table, where
+every input of a row may reach every output of the row.
 ``make comb-paths`` lists the combinational input-to-output paths of every
-unit of the default build with Yosys and fails on any path that the table does
-not allow and on any allowed path that is gone.
+unit of the default build with Yosys, through array reads as well, and fails
+on any path that the table does not allow and on any allowed path that is
+gone.
 
 =========  ========================  ========================  ======  ==========================================
 Unit       Outputs                   Inputs                    Budget  Reason
@@ -618,3 +617,27 @@ saw_xcor   o_frac_target_valid,      i_rst_n                   1,618   held low 
            o_start_valid,
            o_occ_valid
 =========  ========================  ========================  ======  ==========================================
+
+A chain is formed where ``saw_top`` connects the output of one allowed path
+to the input of an allowed path of another unit, so that one path crosses
+two unit boundaries. Chains are not covered by the synthesis of either unit,
+and the two budgets of a chain share the 1,618 ps. ``make comb-paths`` joins
+the paths of the units through the nets of ``saw_top`` and fails on a chain
+that is not listed in the following table and on a listed chain that is gone.
+The remaining chains are timed across the two netlists by ``make chain-timing``
+(implementation document, section 5.2).
+
+=========  ===================  =========  ===================  ====================================
+First      Output               Second     Input                Reason
+=========  ===================  =========  ===================  ====================================
+saw_frac   o_beat_full          saw_xcor   i_frac_beat_full     the array stalls in the cycle a beat
+                                                                is missing
+saw_frac   o_switch_ready       saw_xcor   i_frac_switch_ready  the switch is taken in the cycle the
+                                                                target phase is ready
+saw_xcor   o_frac_target_valid  saw_frac   i_target_valid       from ``i_rst_n`` only, and false,
+                                                                because the strobe stays low in the
+                                                                first cycle after reset, and every
+                                                                control register at the far end
+                                                                takes its reset value when the
+                                                                reset is asserted
+=========  ===================  =========  ===================  ====================================

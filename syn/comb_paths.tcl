@@ -13,6 +13,13 @@ yosys flatten
 yosys opt_clean
 yosys splitnets
 
+# The cone stops only at state. An array read with a signal index is an
+# asynchronous read port, and the cone must pass through it from the index,
+# so read ports are not stopped and a clocked one, which the front end does
+# not emit, stops the run.
+yosys select -assert-none t:\$memrd_v2 r:CLK_ENABLE!=0 %i
+set state {$ff,$dff,$dffe,$dffsr,$dffsre,$adff,$adffe,$aldff,$aldffe,$sdff,$sdffe,$sdffce,$sr,$memwr,$memwr_v2,$meminit,$meminit_v2,$mem,$mem_v2}
+
 # Output ports
 yosys tee -q -o $ports select -list o:*
 set fh [open $ports r]
@@ -24,7 +31,7 @@ set result [open $out w]
 puts $result "unit $unit"
 foreach port $outputs {
   set name [lindex [split $port /] end]
-  yosys tee -q -o $ports select -list o:$name %cie* i:* %i
+  yosys tee -q -o $ports select -list o:$name "%ci*:-$state" i:* %i
   set fh [open $ports r]
   foreach line [split [string trim [read $fh]] "\n"] {
     if {$line ne ""} {
