@@ -56,6 +56,33 @@ $(addprefix synth-flow-,$(SYN_UNITS)): synth-flow-%:
 	@echo "synth: saw_$* done $$(date -u +%H:%M)"
 
 # -----------------------------------------------------------------------------
+# Chains through several units
+# -----------------------------------------------------------------------------
+# The netlists of CHAIN_UNITS, taken from their synth-flow runs, are joined as
+# saw_top joins them, and OpenSTA times every path that passes through two of
+# them at the slow corner. A missing netlist, a chain not found or a negative
+# slack fails the target.
+CHAIN_UNITS ?= xcor frac
+CHAIN_WORK   = $(SYN_WORK)/chain
+CHAIN_NETS   = $(foreach u,$(CHAIN_UNITS),$(SYN_WORK)/results/asap7/saw_$(u)/$(SYN_BUILD)/1_2_yosys.v)
+
+.PHONY: chain-timing
+
+chain-timing:
+	@mkdir -p $(CHAIN_WORK)
+	@rm -f $(CHAIN_WORK)/chains.txt*
+	@$(PYTHON) syn/chain_top.py rtl/saw_top.sv saw_chain $(CHAIN_NETS) > $(CHAIN_WORK)/saw_chain.v
+	@libs=$$($(SYN_FLOW) SAW_TOP=saw_$(firstword $(CHAIN_UNITS)) print-WC_LIB_FILES \
+	  | sed -n 's/^WC_LIB_FILES: *//p'); [ -n "$$libs" ] || { echo "chain-timing: no Liberty files"; exit 1; }; \
+	  SAW_LIBS="$$libs" SAW_NETLISTS="$(CHAIN_NETS)" SAW_CHAIN_TOP=$(CHAIN_WORK)/saw_chain.v \
+	  SAW_INSTANCES="$(addprefix u_,$(CHAIN_UNITS))" SAW_SDC=syn/constraint.sdc \
+	  SAW_OUT=$(CHAIN_WORK)/chains.txt sta -no_init -no_splash -exit syn/chain_timing.tcl \
+	  > $(CHAIN_WORK)/sta.log 2>&1 || { tail -20 $(CHAIN_WORK)/sta.log; exit 1; }
+	@cat $(CHAIN_WORK)/chains.txt
+	@grep -q '^chains [1-9]' $(CHAIN_WORK)/chains.txt || { echo "chain-timing: FAIL: no chain"; exit 1; }
+	@! grep -q 'slack -' $(CHAIN_WORK)/chains.txt || { echo "chain-timing: FAIL: negative slack"; exit 1; }
+
+# -----------------------------------------------------------------------------
 # Layout
 # -----------------------------------------------------------------------------
 # The stock flow runs to the final, filled layout, one unit at a time, and the
