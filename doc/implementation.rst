@@ -217,50 +217,92 @@ more than 1,000 ps before wire load.
 Every unit is timed against the port budgets of section 2, so a path that
 passes combinationally through one unit, from a register of one neighbour to
 a register of another, is covered by the synthesis of that unit alone. Two
-such paths in a row are not, and the unit reports do not show them. The
-chains found in the unit reports and the RTL are listed in the following
-table with the change made to each. ``make comb-paths`` lists every path from
-an input to an output of a unit and compares it with the allowed paths of the
-microarchitecture document (section 3.12).
+such paths in a row form a chain, which the unit reports do not show.
+``make comb-paths`` lists every path from an input to an output of each unit
+with Yosys, joins the paths through the nets of ``saw_top``, and fails on a
+path or chain that the microarchitecture document (section 3.12) does not
+list. On the default build it reports 12 units, 80 paths and 3 chains, and
+takes about 45 s of CPU time.
 
-=====================================  ==============================================
-Chain                                  Change
-=====================================  ==============================================
-saw_q ``credit_r``, saw_ctx            removed: saw_ctx registers the ring-room flags
-``o_sched_ready``, saw_sched           and the site enables of its offers, so only
-``o_pick_valid``, saw_ctx job table    the pick check of saw_sched remains between
-                                       registers of saw_ctx
-saw_ctx ``o_sched_pulse``, saw_sched   removed: ``o_rewind_valid``, ``o_rewind_ctx``
-``o_rewind_ctx``, saw_ctx rewind       and the demote strobe are registered
-saw_xcor ``o_ld_valid``, saw_seg       removed: a skid register behind the write
-``o_wr_ready``, saw_cap write drain    register takes a write granted during a load,
-                                       so the grant no longer waits for the loader
-saw_fault ``o_site_abort``, saw_q      removed: the descriptor offer is the buffer
-``o_desc_valid``, saw_ctx              register, and saw_ctx refuses a site in reset
-``o_desc_ready``, saw_q
-saw_tc ``o_swap_pending`` or saw_fault removed: the SITE_CTRL write is decoded
-``o_site_abort``, saw_regs             without the error checks, which never refuse
-``o_reset_req``, saw_fault             it, so the path starts at registers of
-``o_halt``, saw_regs site registers    saw_regs
-saw_xcor ``o_frac_beat_index``,        kept, with 618 ps in saw_frac and 1,000 ps in
-saw_frac ``o_beat_full``, saw_xcor     saw_xcor, while saw_frac is reworked
+The chains found in the unit reports and the RTL are listed in the following
+table with the change made to each and the way it was measured. A removed
+chain was measured by ``make comb-paths``, which finds no path through the
+unit named in the third column, and by the tests in that column, which were
+run on the changed RTL and pass.
+
+=====================================  ==========================================  ==========================================
+Chain                                  Change                                      Measurement
+=====================================  ==========================================  ==========================================
+saw_q ``credit_r``, saw_ctx            removed: saw_ctx registers the ring-room    no path to ``o_sched_ready`` of saw_ctx,
+``o_sched_ready``, saw_sched           flags and the site enables of its offers,   ``make test-unit-ctx``, ``test-unit-q``,
+``o_pick_valid``, saw_ctx job table    so only the pick check of saw_sched         ``test-unit-sched``, and the top-level
+                                       remains between registers of saw_ctx        ``ring_full``, ``site_enable``,
+                                                                                   ``isolation`` and ``rt_sites``
+saw_ctx ``o_sched_pulse``, saw_sched   removed: ``o_rewind_valid``,                no path to the rewind and demote outputs
+``o_rewind_ctx``, saw_ctx rewind       ``o_rewind_ctx`` and the demote strobe are  of saw_sched, ``make test-unit-sched``
+                                       registered                                  and the top-level ``preempt_next``,
+                                                                                   ``isolation`` and ``rt_sites``
+saw_xcor ``o_ld_valid``, saw_seg       removed: a skid register behind the write   ``o_wr_ready`` of saw_seg depends on
+``o_wr_ready``, saw_cap write drain    register takes a write granted during a     ``i_wr_valid`` only,
+                                       load, so the grant no longer waits for the  ``make test-unit-seg`` and the top-level
+                                       loader                                      ``four_ports`` and ``throughput``
+saw_fault ``o_site_abort``, saw_q      removed: the descriptor offer is the        no path to ``o_desc_valid`` of saw_q,
+``o_desc_valid``, saw_ctx              buffer register, and saw_ctx refuses a      ``make test-unit-q``, ``test-unit-ctx``
+``o_desc_ready``, saw_q                site in reset                               and the top-level ``site_reset``
+saw_tc ``o_swap_pending`` or           removed: the SITE_CTRL write is decoded     no path to ``o_reset_req`` of saw_regs,
+saw_fault ``o_site_abort``, saw_regs   without the error checks, which never       ``make test-unit-regs``,
+``o_reset_req``, saw_fault             refuse it, so the path starts at registers  ``test-unit-fault`` and the top-level
+``o_halt``, saw_regs site registers    of saw_regs                                 ``site_reset`` and ``site_enable``
+saw_xcor ``o_frac_beat_index``,        kept                                        1,047 ps by ``make chain-timing``
+saw_frac ``o_beat_full``, saw_xcor
 ``o_frac_stop``, saw_frac ``data_r``
-saw_xcor ``o_frac_target_*``,          as above
+saw_xcor ``o_frac_target_*``,          kept                                        959 ps by ``make chain-timing``
 saw_frac ``o_switch_ready``,
-saw_xcor ``o_frac_switch_*``, saw_frac
-=====================================  ==============================================
+saw_xcor ``o_frac_switch_*``,
+saw_frac ``data_r``
+``i_rst_n``, saw_xcor                  kept as a false path, because the strobe    not timed, since the reset is not timed
+``o_frac_target_valid``, saw_frac      is low in the first cycle after reset and   before placement
+``o_switch_ready``, saw_xcor           the far end takes its reset values when
+``o_frac_switch_*``, saw_frac          the reset is asserted
+=====================================  ==========================================  ==========================================
 
-The descriptor chain and the reset-request chain (fourth and fifth rows) were
-found by ``make comb-paths``. The second of them is the site-control path of
-the microarchitecture document (section 3.11). The path from ``o_abandon_ctx`` of saw_ctx, a
-register, through saw_xcor to saw_frac passes through one unit and is allowed
-with 1,000 ps. The last two chains share one cycle between the two units and
-are not timed until the block is laid out as a whole.
+The descriptor chain and the reset-request chain were found by
+``make comb-paths``, and the reset chain of the last row by its chain check.
+The path from ``o_abandon_ctx`` of saw_ctx, a register, through saw_xcor to
+saw_frac passes through one unit and is allowed with 1,000 ps.
 
-The synthesis results of section 4 and the paths of section 5.1 were taken
-before these changes and have not been repeated. The worst path of
-``saw_sched`` then ran from ``i_pulse`` to ``o_rewind_ctx``, which now ends at
-a register.
+The registers added by these changes keep the cycle figures of the
+specification. The tests named in the table pass, and the figures were
+measured again on the same RTL, as listed in the following table.
+
+====================================  ==========  ==========  ======================================
+Figure                                Limit       Measured    Make target
+====================================  ==========  ==========  ======================================
+real-time latency over own work       2,112       467         ``make test-top-default-isolation``
+with 1, 2 and 3 real-time sites       k x 2,048   1,592,      ``make test-top-default-rt_sites``
+                                      + 64        2,616,
+                                                  3,128
+last MAC to result (D is 45 stages)   64          41          ``make test-unit-xnorm``
+exhaustive pulse                      512         512         ``make test-unit-xnorm``
+coarse-then-fine pulse                176         172         ``make test-unit-xnorm``
+preemption point to first MAC         16          1           ``make test-unit-xcor``
+correlator busy, warm cache           85 %        99.9 %      ``make test-top-default-throughput``
+====================================  ==========  ==========  ======================================
+
+``make chain-timing`` joins the synthesized netlists of ``saw_xcor`` and
+``saw_frac`` of the default build, taken from ``make synth-flow-xcor`` and
+``make synth-flow-frac``, in a top generated from the connections of
+``saw_top`` (``syn/chain_top.py``), and times them in one OpenSTA run at the
+slow corner with the clock of ``syn/constraint.sdc``. It reports the worst
+chain for every output of the first unit and fails on a missing netlist, on
+no chain and on negative slack. Both chains meet timing before placement and
+wire load. In the beat chain 303 ps are spent in saw_frac and 392 ps in
+saw_xcor, within their budgets of 618 ps and 1,000 ps. The switch chain
+spends 154 ps and 352 ps. Both end in the phase buffers of saw_frac, which
+take 863 ps from the last output of saw_xcor. The netlist of saw_xcor is
+mapped with the ABC area script and neither netlist is resized, so the figures
+are somewhat pessimistic. The run takes about 8 minutes of CPU time, mostly
+in the path searches of the 850,000 cells.
 
 6. Layout
 =========
@@ -304,9 +346,8 @@ The following were not run for this document.
 * No layout was made, so nothing after placement, clock tree synthesis or
   routing is known, and hold is not yet checked.
 * The small, mid and large builds were not synthesized.
-* The two chains of section 5.2 that remain were not timed across the units.
-* The units changed for section 5.2 (``saw_sched``, ``saw_ctx``, ``saw_seg``,
-  ``saw_q`` and ``saw_regs``) were not synthesized again.
+* The chains of section 5.2 were timed across the units before placement
+  only, and the reset chain was not timed.
 * The synthesized netlist was not simulated in Icarus. That run will use the
   platform's Verilog model of ``fakeram7_256x256``, whose read data turns
   unknown in a cycle without enable, while the model behind ``saw_ram_sp``

@@ -533,7 +533,7 @@ saw_regs decodes a SITE_CTRL write without its error checks, because that
 register is never refused, so ``o_reset_req`` comes from its own registers,
 and the path from them through saw_fault to the site registers is within the
 port budgets of both units (section 3.12). A site reset with pulses in the
-datapath takes about 100 cycles, set by the 72-cycle drain of saw_ctx (99
+datapath takes about 100 cycles, set by the 72-cycle drain of saw_ctx (96
 cycles in ``make test-top-default-site_reset``).
 
 Device faults (a refused allocation, a full claim FIFO) are taken only to
@@ -578,8 +578,10 @@ saw_frac   o_switch_ready            i_target_phase,           618     chain wit
 saw_frac   o_beat, o_beat_full       i_beat_index              618     chain with saw_xcor o_frac_stop
 saw_norm   o_res_valid, o_lc_valid   i_rst_n                   1,618   held low from the first reset cycle
 saw_q      o_mq_awvalid,             i_rst_n                   1,618   held low in reset
-           o_mq_wvalid, o_mq_bready,
-           o_mq_arvalid, o_mq_rready
+           o_mq_wvalid,
+           o_mq_bready,
+           o_mq_arvalid,
+           o_mq_rready
 saw_regs   o_restart_req             i_site_abort              1,618   an ENABLE write restarts a site only
                                                                        outside a reset, and saw_fault
                                                                        registers the request
@@ -589,7 +591,8 @@ saw_regs   o_axil_awready,           i_rst_n                   1,618   held low 
            o_axil_arready,
            o_axil_rvalid
 saw_sched  o_pick_valid              i_ready, i_rt, i_pulse,   1,618   the registered pick is checked against
-                                     i_disp_ready, i_site_rst,         the offers of the load cycle
+                                     i_disp_ready,                     the offers of the load cycle
+                                     i_site_rst,
                                      i_global_enable
 saw_seg    o_wr_ready                i_wr_valid                1,618   round-robin grant over the requests
 saw_tc     o_arvalid, o_rready       i_rst_n                   1,618   held low in reset
@@ -608,7 +611,8 @@ saw_xcor   o_frac_issue_valid        i_frac_beat_full,         1,000   as above
 saw_xcor   o_frac_target_valid,      i_rst_n                   1,618   held low in reset
            o_norm_abandon_valid,
            o_group_valid,
-           o_ref_valid, o_win_valid,
+           o_ref_valid,
+           o_win_valid,
            o_begin_valid,
            o_ld_valid,
            o_ref_err_valid,
