@@ -38,6 +38,25 @@ def spread_base(index):
     return g.TMPL_REGION + index * g.TMPL_STRIDE + (index % 2) * 0x1000
 
 
+def copy_base(sc, site, ctx, index):
+    """spread_base for the context's own copy of its template.
+
+    The set index is skewed by context, so the base moves by 4 KiB when most
+    of the copy would otherwise land in the other half of the sets.
+    """
+    build = sc.build
+    base = spread_base(index)
+    owner = site * build.ctx_per_site + ctx
+    upper = 0
+    for _, line in sm.template_trace(owner, base, build.tmpl_bytes):
+        upper += sm.cache_set(line, owner, build.contexts) >= \
+            sm.CACHE_SETS // 2
+    lower = build.tmpl_bytes // 64 - upper
+    if (upper > lower and index % 2 == 0) or (lower > upper and index % 2):
+        base ^= 0x1000
+    return base
+
+
 def flood_pattern(sc, shape):
     """One holdoff period of garbage that the looping source replays."""
     build = sc.build
@@ -327,7 +346,8 @@ def test_fairness(sc, weights, flooder_jobs, span, warmup, sites=(0, 1, 2),
             sc.setup_context(site, ctx, g.template_for(build, 26 + 2 * ctx,
                                                        shape),
                              sm.MODE_EXHAUSTIVE, 4,
-                             base=spread_base(contexts * site + ctx))
+                             base=copy_base(sc, site, ctx,
+                                            contexts * site + ctx))
             sc.add_job(site, ctx, len(centres))
         sc.kick(site)
     flood = setup_flooder(sc, min(2, contexts) if flooder_jobs else 0,
