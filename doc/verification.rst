@@ -244,7 +244,14 @@ isolation_shared      as isolation with the         as isolation                
 
 The specification does not give the order in which misses are issued, so
 the cache tests compare the fills of each step, between marks in the script,
-as a set against the model's misses of that step.
+as a set against the model's misses of that step. A fill carries no context,
+so the copies of one template are told apart by the step in which they are
+filled.
+
+A context holds at most one line of its template in a set, so the expected
+fills of these tests are the same under plain LRU, and the ownership bit of
+the victim key only matters while a context holds lines of two templates
+during a swap. The model self-test checks that bit on a hand-worked set.
 
 4.1 Builds
 ----------
@@ -311,7 +318,10 @@ own count holds no partial pulse. The share of a site is its pulse count in
 the span times W_pulse, divided by the sum of that product over the backlogged
 sites, and it must lie within 2 % of WEIGHT_s divided by the sum of their
 weights. A site with no jobs is not backlogged, so the flooding port of the
-fair3 runs does not count. Each context receives six windows at once and then
+fair3 runs does not count. The template of each backlogged context is placed
+so that its own copy falls in alternate halves of the sets under the
+context-skewed set index, so no set holds more than eight copied lines and
+no pulse stalls on a fill. Each context receives six windows at once and then
 windows about 1.5 % faster than its share serves them, so that its claim FIFO
 neither empties nor overflows, and a skipped window fails the record check.
 
@@ -378,6 +388,10 @@ isolation with a flooding port                       isolation            covere
 fairness over 10^6 cycles (outside CI)               fair*_long           covered
 real-time job behind a pulse stalled on slow fills   cold_single_slow     covered
 real-time pulse behind an abandoned slot's misses    cold_neighbour_slow  failing
+preemption on a shared template, ways full           cache_preempt        covered
+template swap beside a sibling's copy                cache_swap_sibling   covered
+sixteen copies of four templates resident            throughput_shared    covered
+real-time and background copies of one template      isolation_shared     covered
 ===================================================  ===================  =======
 
 6.1 Cover Items
@@ -490,7 +504,9 @@ default/isolation     pass     1,474 checks, 120 real-time jobs, worst 468 cycle
                                over own work against 2,112, none abandoned
 default/rt_sites      pass     693 checks, worst 1,592, 2,616 and 3,128 cycles
                                over own work with k of 1, 2 and 3
-default/fair*         pass     shares within 0.88 % over 250,000 cycles
+default/fair*         pass     shares within 1.64 % over 250,000 cycles, and
+                               within 0.06 % over 10^6 cycles in the four
+                               fair*_long runs
 preempt_*             pass     45 to 62 checks each
 swap_job              pass     69 checks
 swap_prefetch         pass     234 checks
@@ -513,10 +529,23 @@ site_desc_error       pass     486 checks
 site_cpl_error        pass     471 checks
 site_capture          fail     300 checks, 2 failed, another site's running
                                pulse delayed 62 cycles
+cache_preempt         pass     244 checks, each of the 64 evicted lines of the
+                               preempted copy refilled once, at most one fill
+                               per set, real-time job 577 cycles against 2,624
+cache_swap_sibling    pass     78 checks, no sibling refill, real-time jobs
+                               1,081 and 569 cycles against 3,136 and 2,624
+throughput_shared     pass     773 checks, busy 99.9 % over 480 burst pulses,
+                               no template fill in the burst, no dropped or
+                               skipped window
+isolation_shared      pass     1,475 checks, 120 real-time jobs, worst 467
+                               cycles over own work against 2,112, none
+                               abandoned
 ====================  =======  ===================================================
 
 The rows from default/isolation on are the default build and were measured
-in a clean-clone run of ``.ci/run``.
+in a clean-clone run of ``.ci/run``, except the fairness row and the four
+rows from cache_preempt on, which were measured run by run with the
+context-skewed set index (``make test-top-default-<test>``).
 
 The mid and large rows were measured run by run (``make -f dv/top/top.mk
 build/test``), and the accuracy figures of the parted builds come from
