@@ -87,7 +87,11 @@ def expect_flood(sc, ctx, job, window, state):
     """Records of identical windows, whichever of them the job claims."""
     result = sm.measure(window.x_re, window.x_im, *state.template, state.mode,
                         state.span, state.main_min, state.side_max)
-    masks = [g.MASK32, g.MASK32, 0x3F, 0, g.MASK32, g.MASK32, g.MASK32, 0]
+    # Identical windows lie a multiple of W apart, so only the timestamp bits
+    # below the lowest set bit of W match whichever window the job claims
+    win = sc.build.win
+    ts_mask = (win & -win) - 1
+    masks = [g.MASK32, g.MASK32, ts_mask, 0, g.MASK32, g.MASK32, g.MASK32, 0]
     for index in range(FLOOD_LISTED):
         words = sm.encode_pulse_record(ctx, state.gen, result, job.tag,
                                        window.timestamp, index, 0)
