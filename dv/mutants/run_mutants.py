@@ -235,6 +235,9 @@ def main():
     parser.add_argument(
         "--jobs", "--parallel", type=int, default=4, help="mutants run at once (default 4)"
     )
+    parser.add_argument(
+        "--threads", type=int, help="processor threads per mutant (default: the cores shared out)"
+    )
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per mutant")
     parser.add_argument("--keep", action="store_true", help="keep the copies")
     parser.add_argument(
@@ -259,7 +262,7 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
     runtime = build / "runtime"
     shutil.rmtree(runtime, ignore_errors=True)
-    threads = max(1, (os.cpu_count() or 4) // args.jobs)
+    threads = args.threads or max(1, (os.cpu_count() or 4) // args.jobs)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         targets = sorted(
