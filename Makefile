@@ -199,7 +199,7 @@ coverage-report:
 # Mutants
 # -----------------------------------------------------------------------------
 mutants:
-	@$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
+	@$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants $(MUTANT_FLAGS)
 
 -include formal/formal.mk
 -include syn/synth.mk

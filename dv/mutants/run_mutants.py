@@ -19,8 +19,10 @@ TOP = pathlib.Path(__file__).resolve().parents[2]
 TABLE = TOP / "dv" / "mutants" / "mutants.csv"
 EQY_DIR = TOP / "dv" / "mutants" / "eqy"
 SKIPPED = {"build", ".git"}
-MAX_WAIVERS = 2
+MAX_WAIVERS = 0
 PROOF_PREFIX = "eqy:"
+RESET_PREFIX = "reset:"
+PROOFS = (PROOF_PREFIX, RESET_PREFIX)
 
 # The Verilator runtime is the same for every unit test, so it is compiled by
 # the baselines and linked from one place into every mutant build.
@@ -28,6 +30,10 @@ RUNTIME = ["verilated.o", "verilated_timing.o", "verilated_threads.o"]
 
 
 class StaleRow(Exception):
+    pass
+
+
+class BadReduction(Exception):
     pass
 
 
@@ -154,6 +160,8 @@ def run_row(row, build, timeout, jobs, runtime):
         return row, "stale", str(error), 0.0
     if row["target"].startswith(PROOF_PREFIX):
         return prove_row(row, root, timeout, jobs, started)
+    if row["target"].startswith(RESET_PREFIX):
+        return prove_from_reset(row, root, timeout, started)
     try:
         code, tail = run_target(root, row["target"], timeout, jobs, runtime)
     except subprocess.TimeoutExpired:
@@ -171,7 +179,10 @@ def run_row(row, build, timeout, jobs, runtime):
 # -----------------------------------------------------------------------------
 # A row whose target is eqy:<module> names a mutant that cannot change what
 # the unit does. eqy compares that module in the copy with and without the
-# mutant, with the sources and defines of the unit test's file list.
+# mutant, with the sources and defines of the unit test's file list. A row
+# whose target is reset:<module> is compared the same way, but as one miter
+# started from the reset state, for a mutant that differs only in states that
+# cannot be reached from reset.
 def proof_sources(row, root):
     unit = row["unit"].removeprefix("saw_")
     listing = root / "dv" / "unit" / unit / "files.f"
@@ -180,16 +191,53 @@ def proof_sources(row, root):
     number = int(row["line"])
     lines[number - 1] = lines[number - 1].replace(row["new"], row["old"], 1)
     original.write_text("\n".join(lines))
-    defines = []
+    defines = {}
     gold = []
     gate = []
     for line in listing.read_text().split():
         if line.startswith("+define+"):
-            defines.append("-D " + line.removeprefix("+define+"))
+            name, _, value = line.removeprefix("+define+").partition("=")
+            defines[name] = value
         elif line.startswith("rtl/"):
             gold.append(str(original if line == row["file"] else root / line))
             gate.append(str(root / line))
-    return " ".join(defines), gold, gate
+    reduce(row, root, defines, gold, gate)
+    return " ".join(f"-D {k}={v}" for k, v in defines.items()), gold, gate
+
+
+def reduce(row, root, defines, gold, gate):
+    """Apply the row's reduced configuration, dv/mutants/eqy/<id>.reduce, to
+    both sides. Each line is either 'define NAME VALUE' or
+    'localparam FILE NAME VALUE', and a localparam must be found exactly once."""
+    spec = EQY_DIR / (row["id"] + ".reduce")
+    if not spec.exists():
+        return
+    for text in spec.read_text().splitlines():
+        words = text.split("#", 1)[0].split()
+        if not words:
+            continue
+        if words[0] == "define" and len(words) == 3:
+            defines[words[1]] = words[2]
+            continue
+        if words[0] != "localparam" or len(words) != 4:
+            raise BadReduction(f"{spec.name}: cannot read '{text}'")
+        file, name, value = words[1:]
+        pattern = re.compile(rf"(localparam\s+int\s+unsigned\s+{name}\s*=\s*)[^;]+;")
+        for side, listing in (("gold", gold), ("gate", gate)):
+            wanted = [str(root / file), str(root / "eqy" / side / pathlib.Path(file).name)]
+            if file == row["file"]:
+                wanted.append(str(root / "eqy" / pathlib.Path(file).name))
+            hits = [i for i, path in enumerate(listing) if path in wanted]
+            if len(hits) != 1:
+                raise BadReduction(f"{spec.name}: {file} is not read by the {side} design")
+            path = pathlib.Path(listing[hits[0]])
+            text_in = path.read_text()
+            if len(pattern.findall(text_in)) != 1:
+                raise BadReduction(f"{spec.name}: {name} is not declared once in {file}")
+            copy = root / "eqy" / side / path.name
+            copy.parent.mkdir(parents=True, exist_ok=True)
+            copy.write_text(pattern.sub(lambda m: m.group(1) + value + ";", text_in))
+            listing[hits[0]] = str(copy)
 
 
 def proof_config(row, root):
@@ -211,7 +259,10 @@ def proof_config(row, root):
 
 
 def prove_row(row, root, timeout, jobs, started):
-    config = proof_config(row, root)
+    try:
+        config = proof_config(row, root)
+    except BadReduction as error:
+        return row, "survived", str(error), time.monotonic() - started
     command = ["eqy", "-f", "-j", str(jobs), "-d", str(root / "eqy" / "work"), str(config)]
     try:
         code, output = run_group(command, timeout)
@@ -220,6 +271,49 @@ def prove_row(row, root, timeout, jobs, started):
     elapsed = time.monotonic() - started
     tail = output[-1].strip() if output else ""
     if code == 0 and any("Successfully proved designs equivalent" in x for x in output):
+        return row, "equivalent", tail, elapsed
+    return row, "survived", tail, elapsed
+
+
+# Both sides are flattened into one miter, simulated through two reset
+# cycles, and that state becomes the initial state of a PDR proof that every
+# output pair stays equal for any inputs, later resets included.
+def prove_from_reset(row, root, timeout, started):
+    module = row["target"].removeprefix(RESET_PREFIX)
+    work = root / "eqy"
+    work.mkdir(parents=True, exist_ok=True)
+    try:
+        defines, gold, gate = proof_sources(row, root)
+    except BadReduction as error:
+        return row, "survived", str(error), time.monotonic() - started
+    script = []
+    for side, files in (("gold", gold), ("gate", gate)):
+        script += [
+            f"read_slang -D SYNTHESIS {defines} {' '.join(files)} --top {module}",
+            f"prep -top {module}",
+            "flatten",
+            f"rename {module} {side}",
+            f"design -stash {side}",
+        ]
+    script += [
+        "design -copy-from gold -as gold gold",
+        "design -copy-from gate -as gate gate",
+        "miter -equiv -flatten -make_assert gold gate miter",
+        "hierarchy -top miter",
+        "sim -clock in_i_clk -resetn in_i_rst_n -rstlen 2 -n 2 -w miter",
+    ]
+    config = work / (row["id"] + ".sby")
+    config.write_text(
+        "[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n" + "\n".join(script) + "\n"
+    )
+    command = ["sby", "-f", "-d", str(work / "sby"), str(config)]
+    try:
+        code, output = run_group(command, timeout)
+    except subprocess.TimeoutExpired:
+        return row, "timeout", "sby wall-clock limit reached", time.monotonic() - started
+    elapsed = time.monotonic() - started
+    tail = output[-1].strip() if output else ""
+    if code == 0 and any("DONE (PASS" in x for x in output):
         return row, "equivalent", tail, elapsed
     return row, "survived", tail, elapsed
 
@@ -252,7 +346,7 @@ def main():
         return
     waived = [row for row in rows if row.get("waiver", "").strip()]
     if len(waived) > MAX_WAIVERS:
-        sys.exit(f"run_mutants: {len(waived)} waivers, at most {MAX_WAIVERS} allowed")
+        sys.exit(f"run_mutants: {len(waived)} rows carry a waiver, at most {MAX_WAIVERS} may")
     if args.units:
         rows = [row for row in rows if row["unit"] in args.units]
     if args.ids:
@@ -266,7 +360,7 @@ def main():
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         targets = sorted(
-            {row["target"] for row in rows if not row["target"].startswith(PROOF_PREFIX)}
+            {row["target"] for row in rows if not row["target"].startswith(PROOFS)}
         )
         broken = set()
         for target, passed, tail in pool.map(
