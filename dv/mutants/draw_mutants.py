@@ -104,10 +104,15 @@ def logic_lines(path):
         if re.search(r"if\s*\(\s*!\s*i_rst_n\s*\)", stripped):
             in_reset = 1
             continue
+        # A reset branch ends at the end that closes its own begin, not at the
+        # end of a loop inside it
         if in_reset:
-            if re.match(r"end\b", stripped):
+            opens = len(re.findall(r"\bbegin\b", stripped))
+            closes = len(re.findall(r"\bend\b", stripped))
+            if closes and in_reset - closes <= 0:
                 in_reset = 0
                 continue
+            in_reset += opens - closes
             yield number, code, True
             continue
         yield number, code, False
