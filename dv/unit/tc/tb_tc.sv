@@ -1209,6 +1209,7 @@ module tb_tc;
 
   `include "tb_tc_tags.svh"
   `include "tb_tc_slots.svh"
+  `include "tb_tc_mutant_checks.svh"
 
   // ---------------------------------------------------------------------------
   // Test sequence
@@ -1262,6 +1263,7 @@ module tb_tc;
     case_cancel_fill_on_bus();
     case_cancel_stress(3000);
     case_stress(6000);
+    run_mutant_checks();
 
     check(hits_seen != 0 && misses_seen != 0, "no hit or no miss observed");
     check(dut.u_preempt.extra_checks != 0, "preemption bound never checked on an extra miss");
