@@ -12,16 +12,18 @@ mutant. A mutant is killed when its test fails, and a failure through the
 testbench's cycle watchdog counts as a kill. A build error or a wall-clock
 time-out is not a kill.
 
-The table is sized for 30 mutants, shared across the twelve units in
-proportion to their logic, and half of them are in control logic (state,
-enables, valid and ready, next-state and counter updates). A unit's rows are
-drawn once, when its own unit test first passes. Each row names the unit's own
+The first 30 mutants were shared across the twelve units in proportion to
+their logic, and half of them are in control logic (state, enables, valid and
+ready, next-state and counter updates). A unit's rows are drawn once, when its
+own unit test first passes. Later draws add rows weighted to control logic in
+the units with the most control (section 6). Each row names the unit's own
 unit test, the unit test that exercises it (saw_frac is tested together with
 saw_xcor), or the top-level test when the unit has none.
 
 A mutant that no test can kill, because it does not change what the unit
-does at its ports, is shown equivalent with eqy instead (section 4). At most
-two rows may carry a waiver with its reason.
+does at its ports, is shown equivalent by a proof that finishes instead
+(section 4). No row may carry a waiver, and ``make mutants`` fails when one
+does.
 
 2. Drawing
 ==========
@@ -31,7 +33,10 @@ holds logic and an operator from the list below, and is not a comment, a
 declaration, a port list, a reset branch or an assertion. Lines are split into
 control and datapath lines, and ``shuf`` picks from each group with a fixed
 random source derived from the unit name and the number of rows already in
-the table. The fault of a picked line is chosen from the applicable operators
+the table. With ``--control-weight W`` the two groups are drawn together
+instead, and every control line enters the shuffle W times, so a control line
+is W times as likely to be picked. ``--seed`` mixes a text into the random
+source. The fault of a picked line is chosen from the applicable operators
 of the following table with the same source.
 
 ===========  ================================================================
@@ -51,8 +56,11 @@ reset        the right-hand side replaced by the register's reset value
 ===========  ================================================================
 
 Range selects and width casts are never changed, because a fault there
-usually fails to build. The table is kept in ``dv/mutants/mutants.csv`` and is
-committed before any run. A row leaves it only when its mutant does not build
+usually fails to build. A reset branch ends at the ``end`` that closes its own
+``begin``. Until the draw of M36 to M46 it ended at the first ``end``, so the
+reset values after a loop in a reset branch could be drawn, as M45 was. The
+table is kept in ``dv/mutants/mutants.csv`` and is committed before any run.
+A row leaves it only when its mutant does not build
 or its line is gone, and later draws only add rows. When edits move a line,
 ``run_mutants.py --relocate`` updates the line number of every row whose old
 text is still found exactly once in its file.
@@ -71,10 +79,12 @@ linked into every mutant build, because they do not depend on the design.
 The script prints one line per mutant and the summary
 ``mutants: N killed, M survived, K not built, E proven equivalent, W waived``,
 in which M counts only survivors without a waiver. It fails when a mutant
-survives without a waiver, does not build, or fails its proof, when a test
-fails on the unchanged design, or when a line no longer holds its old text.
-``--ids`` and ``--units`` select rows, and ``--keep`` keeps the copies for
-inspection.
+survives, does not build, or fails its proof, when a row carries a waiver,
+when a test fails on the unchanged design, or when a line no longer holds its
+old text. ``--ids`` and ``--units`` select rows, ``--threads`` sets the
+processor threads of each build, and ``--keep`` keeps the copies for
+inspection. ``make mutants MUTANT_FLAGS="..."`` passes options through, for
+example ``MUTANT_FLAGS="--jobs 2 --threads 1"`` on a shared machine.
 
 4. Equivalent Mutants
 =====================
@@ -85,42 +95,77 @@ and a gate design from the mutated copy, both read through ``read_slang``
 with ``SYNTHESIS`` defined and the defines and file list of the unit's test,
 with the named module as top. The file ``dv/mutants/eqy/<id>.eqy`` adds the
 match and strategy sections. eqy must prove every partition for the row to
-count as proven. The proofs run on every ``make mutants``, and one row alone
-is proven with, for example::
+count as proven.
+
+A row whose target is ``reset:<module>`` is proven from reset instead. Both
+designs are flattened into one Yosys miter that asserts every output pair
+equal, the miter is simulated through two reset cycles, and that state is the
+initial state of an SBY proof with ABC PDR, with every input free afterwards,
+reset included. Storage without a reset starts unconstrained and independent
+in the two designs, so such storage can only make the proof fail. This mode
+is for a mutant that differs from the design only in states that cannot be
+reached from reset.
+
+A proof may run on a reduced configuration of the same RTL, listed in
+``dv/mutants/eqy/<id>.reduce``. Each line there is either
+``define NAME VALUE``, which replaces a define of the unit's file list, or
+``localparam FILE NAME VALUE``, which sets one package constant in both
+designs. The constant must be declared exactly once in that file. The proofs
+run on every ``make mutants``, and one row alone is proven with, for example::
 
    python3 dv/mutants/run_mutants.py --ids M02
 
 The equivalent rows are listed in the following table.
 
 ====  ==================  ===============================================
-Row   Module              Reason the ports cannot see the change
+Row   Proof               Reason the ports cannot see the change
 ====  ==================  ===============================================
-M02   saw_norm_side       with ``a > b`` in place of ``a >= b``, equal
+M02   eqy, saw_norm_side  with ``a > b`` in place of ``a >= b``, equal
                           inputs a and b fall through to the choice between
                           b and c, which returns the same value, so the
                           three-way maximum is unchanged for every input
-M16   saw_tc_lookup       the hit way is read only when a way hits (the
-                          access, the invalidate, the data read and the
-                          response), so its default when no way hits is
+M16   eqy, saw_tc_lookup  the hit way is read only when a way hits (the
+      with 8 sets and     access, the invalidate, the data read and the
+      4 contexts          response), so its default when no way hits is
                           never used
+M43   eqy,                every field of the pulse is assigned after the
+      saw_ctx_context     default, so the default never reaches the port
+M45   reset, saw_fault    the invalidate wait flag only matters in FLUSH
+                          after the request has been granted, and a grant
+                          or a done sets it to the same value in both
+                          designs, so its reset value is never seen
 ====  ==================  ===============================================
 
 M02 is proven with every net paired by name and the SAT strategy, in about
-one processor-minute. M16 is waived instead, with the reason in its row. Its
-eqy run on saw_tc_lookup has to leave the hit way, the access way and the way
-field of the response register unpaired, because they carry the changed
-default in cycles in which nothing reads them, and it has to map the owner
-and age arrays to flops, because eqy compares a memory write port even when it
-does not write. The replacement state of 1,024 lines then splits into
-thousands of partitions, and the run was stopped after 15 minutes (14
-processor-minutes) with most of them still unproven.
+one processor-minute. The full-size proof of M16 did not finish, because the
+replacement state of 1,024 lines either splits into thousands of partitions
+or, grouped, gives SAT problems of close to a million variables that were
+still unsolved after 10 minutes. M16 is therefore proven on the same RTL with
+8 sets in place of 128 and 4 contexts in place of 16, so that the context skew
+still fits the set index. Nothing in the hit-way logic depends on the number
+of sets or contexts, and the eight ways are kept. The hit way, the access
+way, the way inputs and the age update of the replacement state, the data
+array controls and the response stage are left unpaired, because they carry
+the changed default in cycles in which nothing reads them, and the write data
+of every replacement-state write port is masked with its enable, because eqy
+compares a memory write port even when it does not write. The response
+register and the replacement state are proven by PDR and every other
+partition by SAT, in about two minutes.
+
+M43 is proven at full size. SAT proves the small partitions within a 10 s
+limit each, and PDR proves the job table partitions that SAT cannot. M45 is
+proven from reset in a few seconds. The same proof without the reset state
+fails, as do the proofs from reset of M30 and M31, which the fault bench
+kills, so the miter does see a change at the ports.
 
 5. Table
 ========
 
-The mutants drawn so far are listed in the following table. The class column
+The mutants drawn so far are listed in the following table. Every row is a
+deliberate test bug, applied only to a copy of the sources. The class column
 gives control or datapath, and the target column gives the make target that
-must kill the mutant or the module on which eqy proves it equivalent.
+must kill the mutant, or the proof and the module on which the mutant is
+proven equivalent.
 
 .. csv-table::
    :file: ../dv/mutants/mutants.csv
@@ -130,39 +175,62 @@ must kill the mutant or the module on which eqy proves it equivalent.
 6. Results
 ==========
 
-The shares follow the candidate line counts of the units when the first rows
-were drawn. saw_tc has 6 rows, saw_ctx 4, saw_norm 3, saw_cap, saw_xcor,
-saw_frac, saw_sched, saw_q, saw_regs, saw_stat and saw_fault 2 each, and
-saw_seg 1, which makes 30 rows, 15 of them in control logic. The rows of
-saw_stat and saw_fault were drawn and committed when their unit tests first
-passed, before their first run. Row M01 left the table because its line was
-removed from saw_seg, and M17 replaces it. After saw_seg was pipelined, the old
-text of M17 stood on three lines, and the row was set by hand to the one that
-carries the original update of the free-list read pointer.
+6.1 Draws
+---------
 
-The last full run, the ``mutants`` step of ``make ci``, gave the results of
+The shares of the first 30 rows follow the candidate line counts of the units
+when those rows were drawn, 15 of them in control logic. The rows of saw_stat
+and saw_fault were drawn and committed when their unit tests first passed,
+before their first run. Row M01 left the table because its line was removed
+from saw_seg, and M17 replaces it. After saw_seg was pipelined, the old text
+of M17 stood on three lines, and the row was set by hand to the one that
+carries the original update of the free-list read pointer. Row M15 left the
+table when the template lines of saw_tc became private to each context and
+its line was removed. Rows M32 to M35 were drawn in saw_tc with a control
+weight. Row M32 was set by hand to its line in the abort branch after later
+edits left its old text on two lines of saw_tc_lookup.
+
+Rows M36 to M45 were drawn in one commit, before their first run, in the five
+units with the most control logic, split by their candidate line counts. The
+commands were the following, in this order::
+
+   python3 dv/mutants/draw_mutants.py draw saw_tc    --count 4 --control-weight 3 --seed closure
+   python3 dv/mutants/draw_mutants.py draw saw_sched --count 2 --control-weight 3 --seed closure
+   python3 dv/mutants/draw_mutants.py draw saw_seg   --count 1 --control-weight 3 --seed closure
+   python3 dv/mutants/draw_mutants.py draw saw_ctx   --count 2 --control-weight 3 --seed closure
+   python3 dv/mutants/draw_mutants.py draw saw_fault --count 1 --control-weight 3 --seed closure
+
+Nine of the ten are in control logic. M39 gave ENT_READY the encoding of
+ENT_ERROR and did not build, so it left the table, and M46 was drawn in saw_tc
+in its place with the same command and a count of 1, and committed before its
+run.
+
+6.2 Outcome
+-----------
+
+The last full run, ``make mutants`` on the merged tree, gave the results of
 the following table.
 
 ==========  ====  ======  ======  ======  ========
 Unit        Rows  Killed  Proven  Waived  Survived
 ==========  ====  ======  ======  ======  ========
 saw_cap     2     2       0       0       0
-saw_seg     1     1       0       0       0
+saw_seg     2     2       0       0       0
 saw_xcor    2     2       0       0       0
 saw_frac    2     2       0       0       0
 saw_norm    3     2       1       0       0
-saw_tc      6     5       0       1       0
-saw_ctx     4     4       0       0       0
-saw_sched   2     2       0       0       0
+saw_tc      13    12      1       0       0
+saw_ctx     6     5       1       0       0
+saw_sched   4     4       0       0       0
 saw_q       2     2       0       0       0
 saw_regs    2     2       0       0       0
 saw_stat    2     2       0       0       0
-saw_fault   2     2       0       0       0
-total       30    28      1       1       0
+saw_fault   3     2       1       0       0
+total       43    39      4       0       0
 ==========  ====  ======  ======  ======  ========
 
 Every mutant built. The run printed
-``mutants: 28 killed, 0 survived, 0 not built, 1 proven equivalent, 1 waived``.
+``mutants: 39 killed, 0 survived, 0 not built, 4 proven equivalent, 0 waived``.
 The check that fails first for each killed row is listed in the following
 table.
 
@@ -182,7 +250,6 @@ M11   saw_tc_mshr assertion a_retire_resolving
 M12   tb_tc: a hit, miss or fill event missing from the LRU trace
 M13   tb_tc: a hit, miss or fill event missing from the LRU trace
 M14   tb_tc: a purge removes a line of the template above it
-M15   tb_tc: site clean reported with fills in flight
 M17   saw_seg assertion a_pop_from_list
 M18   saw_ctx_context assertion a_fifo_no_overflow
 M19   tb_ctx: the site is not drained, flushed and quiet after its reset
@@ -200,10 +267,26 @@ M29   saw_stat assertion a_outcomes
 M30   tb_fault: a flush or invalidate request in RUN
 M31   tb_fault: the invalidate request is not raised in the cycle the
       documented abort timing gives
+M32   tb_tc: reads around a context invalidate answered out of order (a
+      data mismatch on the invalidated context's stream)
+M33   tb_tc: the second touch of a context does not finish
+M34   tb_tc: a trace section does not finish
+M35   saw_tc_order assertion a_issue_order
+M36   tb_tc: a touch restarted after a swap misses a line of the new base
+M37   tb_tc: a touch sequence does not finish
+M38   tb_tc: a read returns the data of another line
+M40   saw_sched_wait_sva assertion a_next_turn
+M41   tb_sched: a blocking job is abandoned and demoted
+M42   saw_seg_refs_sva assertion a_site_used
+M44   tb_ctx: a record without a reservation
+M46   tb_tc: data for a read that must fail
 ====  =====================================================================
 
-The first runs left M02, M07, M14, M16, M21 and M31 alive, and each was
-closed as follows.
+6.3 Closed Survivors
+--------------------
+
+The first runs left M02, M07, M14, M16, M21 and M31 alive, and later runs
+M32, M36, M43 and M45. Each was closed as follows.
 
 * M07 delays the eviction of a background pulse from the next slot by one
   cycle when a real-time job becomes ready in the cycle after that pulse was
@@ -220,10 +303,30 @@ closed as follows.
   cycle, and the first fault bench did not check the abort timing. The bench
   now checks the cycle of the first FLUSH cycle on every entry into ABORT
   against the state timing of the microarchitecture document, section 3.11.
-* M02 is proven equivalent and M16 is waived (section 4).
+* M32 loses a read of an invalidated context that reaches the decision stage
+  behind a queued read of its stream, and answers twice one that reaches it
+  with the stream empty. No earlier case put a read in the three cycles
+  between the tag read and the decision when an invalidate landed. The cache
+  test now sweeps the invalidate over 16 offsets, with and without a held
+  older read, requires exactly one answer per read, and fails unless both
+  kinds of read were seen in that window.
+* M36 clears the restart of a touch stopped by a swap when the stop lasts more
+  than one cycle, which it does only while touch lookups are in the pipeline,
+  so the touch of the new template never runs. The cache test now swaps a
+  touched context at 12 offsets from the start of its touch, requires every
+  line of the new base to be fetched and none of the old one left, and fails
+  unless some swap landed with lookups in flight.
+* M02, M16, M43 and M45 are proven equivalent (section 4). M16 was waived
+  before, because its full-size proof did not finish.
 
-In ``make ci`` on eight cores, with 4 mutants at a time and a compiler cache,
-the mutants step took 344 seconds. Nearly all of it is the C++ compilation of
-the 29 mutant builds and the 11 unchanged builds, and the M02 proof takes
-about one minute of it. Without the compiler cache an earlier run of 26 rows
-took 2,210 processor-seconds.
+The new cache checks are kept in ``dv/unit/tc/tb_tc_mutant_checks.svh``.
+
+6.4 Run Time
+------------
+
+``make mutants MUTANT_FLAGS="--jobs 2 --threads 1"`` on the merged tree, with
+a compiler cache that started empty, took 1,500 processor-seconds (1,416 s
+user and 84 s system) and 15 minutes 45 seconds on an eight-core machine
+shared with other work. The 11 unchanged unit builds took the first 4
+minutes. The M16 proof took 184 s, M43 113 s, M02 47 s and M45 2 s, and each
+mutant bench between 3 s and 70 s, most of it C++ compilation.

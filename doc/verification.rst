@@ -540,17 +540,17 @@ top-level runs, default             19     310 s     throughput, 34 s
 top-level runs, mid                 11     140 s     each accuracy part, 17 s
 top-level runs, small               2      33 s      accuracy, 30 s
 unit benches                        23     920 s     xnorm and ctx, 70 s
-mutants, estimated                  1      1,000 s   28 rows, four at a time
+mutants                             1      1,500 s   43 rows, M16 proof, 184 s
 lint and elab                       2      110 s     elab, 80 s
 ==================================  =====  ========  ===========================
 
-The total is about 3,900 s, so the CI set needs at least 8 minutes on eight
-cores and 16 minutes on four. A whole clean-clone run of ``.ci/run`` with an
+The total is about 4,400 s, so the CI set needs at least 9 minutes on eight
+cores and 18 minutes on four. A whole clean-clone run of ``.ci/run`` with an
 empty HOME, the isolation, corner-case and site runs included, took 10 minutes
 41 seconds on eight cores while a synthesis and a proof ran beside it. The isolation, corner-case and site runs of the
-CI set are not included. The mutant figure is estimated from the unit bench
-times and from four saw_tc rows, which took 21 s each with the compiler cache
-against 48 s without it. Sharing the runtime saves about 13 s per model and
+CI set are not included. The mutant figure was measured with ``make mutants``
+on the 43 rows of the mutant table, two at a time and with an empty compiler
+cache, as section 6.4 of the mutant table document gives. Sharing the runtime saves about 13 s per model and
 bench, and the cache about half of each mutant build. Every accuracy pulse
 count of section 4.1 fits in CI. The accuracy stimulus already keeps the
 correlator about 85 % busy, so it was not packed tighter.

@@ -64,17 +64,14 @@ group o_*
 group s1_r*
 group s2_r*
 
-# The response register and the replacement state are proven by PDR, which
-# finds the invariant tying the response way to a hit, and every other
-# partition by SAT
-[strategy pdr]
-use sby
-engine abc pdr
-apply saw_tc_lookup.o_rsp
-apply saw_tc_lookup.u_repl.o_valid_row
-
+# SAT proves most partitions within its time limit. The response register and
+# the replacement state fall to PDR, which finds the invariant that ties the
+# response way to a hit.
 [strategy sat]
 use sat
 depth 5
-noapply saw_tc_lookup.o_rsp
-noapply saw_tc_lookup.u_repl.o_valid_row
+timeout 10
+
+[strategy pdr]
+use sby
+engine abc pdr
