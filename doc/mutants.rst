@@ -139,8 +139,8 @@ M45   reset, saw_fault    the invalidate wait flag only matters in FLUSH
 M02 is proven with every net paired by name and the SAT strategy, in about
 one processor-minute. The full-size proof of M16 did not finish, because the
 replacement state of 1,024 lines either splits into thousands of partitions
-or, grouped, gives SAT problems of close to a million variables that were
-still unsolved after 10 minutes. M16 is therefore proven on the same RTL with
+or, grouped, gives a SAT problem of close to a million variables that was
+still unsolved after 8 minutes. M16 is therefore proven on the same RTL with
 8 sets in place of 128 and 4 contexts in place of 16, so that the context skew
 still fits the set index. Nothing in the hit-way logic depends on the number
 of sets or contexts, and the eight ways are kept. The hit way, the access
@@ -148,9 +148,11 @@ way, the way inputs and the age update of the replacement state, the data
 array controls and the response stage are left unpaired, because they carry
 the changed default in cycles in which nothing reads them, and the write data
 of every replacement-state write port is masked with its enable, because eqy
-compares a memory write port even when it does not write. The response
-register and the replacement state are proven by PDR and every other
-partition by SAT, in about two minutes.
+compares a memory write port even when it does not write. SAT, with a limit
+of 10 s for each partition, proves most partitions, and PDR proves the rest,
+among them the response register and the replacement state. The proof takes
+about three minutes. The same configuration fails, as it must, when the
+response stage is given way 7 in place of the hit way.
 
 M43 is proven at full size. SAT proves the small partitions within a 10 s
 limit each, and PDR proves the job table partitions that SAT cannot. M45 is
