@@ -38,6 +38,25 @@ def spread_base(index):
     return g.TMPL_REGION + index * g.TMPL_STRIDE + (index % 2) * 0x1000
 
 
+def copy_base(sc, site, ctx, index):
+    """spread_base for the context's own copy of its template.
+
+    The set index is skewed by context, so the base moves by 4 KiB when most
+    of the copy would otherwise land in the other half of the sets.
+    """
+    build = sc.build
+    base = spread_base(index)
+    owner = site * build.ctx_per_site + ctx
+    upper = 0
+    for _, line in sm.template_trace(owner, base, build.tmpl_bytes):
+        upper += sm.cache_set(line, owner, build.contexts) >= \
+            sm.CACHE_SETS // 2
+    lower = build.tmpl_bytes // 64 - upper
+    if (upper > lower and index % 2 == 0) or (lower > upper and index % 2):
+        base ^= 0x1000
+    return base
+
+
 def flood_pattern(sc, shape):
     """One holdoff period of garbage that the looping source replays."""
     build = sc.build
@@ -68,7 +87,11 @@ def expect_flood(sc, ctx, job, window, state):
     """Records of identical windows, whichever of them the job claims."""
     result = sm.measure(window.x_re, window.x_im, *state.template, state.mode,
                         state.span, state.main_min, state.side_max)
-    masks = [g.MASK32, g.MASK32, 0x3F, 0, g.MASK32, g.MASK32, g.MASK32, 0]
+    # Identical windows lie a multiple of W apart, so only the timestamp bits
+    # below the lowest set bit of W match whichever window the job claims
+    win = sc.build.win
+    ts_mask = (win & -win) - 1
+    masks = [g.MASK32, g.MASK32, ts_mask, 0, g.MASK32, g.MASK32, g.MASK32, 0]
     for index in range(FLOOD_LISTED):
         words = sm.encode_pulse_record(ctx, state.gen, result, job.tag,
                                        window.timestamp, index, 0)
@@ -327,7 +350,8 @@ def test_fairness(sc, weights, flooder_jobs, span, warmup, sites=(0, 1, 2),
             sc.setup_context(site, ctx, g.template_for(build, 26 + 2 * ctx,
                                                        shape),
                              sm.MODE_EXHAUSTIVE, 4,
-                             base=spread_base(contexts * site + ctx))
+                             base=copy_base(sc, site, ctx,
+                                            contexts * site + ctx))
             sc.add_job(site, ctx, len(centres))
         sc.kick(site)
     flood = setup_flooder(sc, min(2, contexts) if flooder_jobs else 0,
