@@ -25,6 +25,8 @@ Target                 Action
 ``synth``              synthesis and timing of every unit, then the summary
 ``synth-unit-<name>``  synthesis and timing of ``saw_<name>``, then its summary
 ``synth-summary``      the summary of the reports already present
+``chain-timing``       timing of the chains between the units of
+                       ``CHAIN_UNITS`` across their netlists (section 5.2)
 ``pnr``                the stock flow to the final layout for every unit in
                        ``PNR_UNITS``, with the sign-off timing at both corners
 =====================  ==========================================================
@@ -105,26 +107,28 @@ on the shared build machine.
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 Unit       Copies  Cells      Area (um2)   Macros  Slack    Reg-reg  Time      Memory
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
-saw_sched  1       9,357      1,080        0       801      1,539    0.6 min   0.2 GB
-saw_q      1       17,479     2,540        0       1,136    1,605    0.6 min   0.2 GB
-saw_regs   1       17,513     2,320        0       1,189    1,960    0.9 min   0.2 GB
+saw_sched  1       9,330      1,079        0       721      1,457    0.5 min   0.2 GB
+saw_q      1       17,327     2,522        0       1,113    1,585    0.7 min   0.2 GB
+saw_regs   1       17,838     2,336        0       1,452    1,907    0.7 min   0.2 GB
 saw_fault  1       416        57           0       1,450    2,374    0.1 min   0.2 GB
 saw_stat   1       67,801     8,486        0       1,568    2,003    2.4 min   0.3 GB
 saw_frac   1       30,784     4,199        0       1,251    1,554    1.2 min   0.2 GB
 saw_cap    4       60,410     7,999        0       1,125    1,399    2.5 min   0.3 GB
-saw_seg    1       59,331     94,750       32      912      1,362    39 min    0.8 GB
+saw_seg    1       61,852     94,998       32      936      1,394    13 min    0.8 GB
 saw_norm   1       295,796    39,436       0       739      739      24 min    1.3 GB
 saw_xcor   1       818,327    93,156       0       1,013    1,591    21 min    12.8 GB
-saw_ctx    1       104,394    13,638       0       772      1,420    10 min    1.0 GB
+saw_ctx    1       105,177    13,625       0       583      1,024    7.3 min   1.0 GB
 saw_tc     1       290,985    61,073       8       1,025    1,025    38 min    3.0 GB
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 
-The units hold 1,953,823 cells and 352,730 um2, with ``saw_cap`` counted
+The units hold 1,957,273 cells and 352,962 um2, with ``saw_cap`` counted
 four times and the 40 macros included, and the worst setup slack of the block
-is 739 ps in ``saw_norm``. ``make synth-summary`` prints these totals. The
-runs of ``saw_tc``, ``saw_sched``, ``saw_q``, ``saw_regs`` and ``saw_cap``
-were made last, on the final RTL of those units, and the run of ``saw_tc``
-took 38 minutes, 90 % of it in ABC.
+is 583 ps in ``saw_ctx``. ``make synth-summary`` prints these totals when the
+reports of every unit are present. The rows of ``saw_sched``, ``saw_q``,
+``saw_regs``, ``saw_fault``, ``saw_ctx`` and ``saw_seg`` were taken again
+with ``make synth-flow-<name>`` after the changes of section 5.2, and
+``saw_fault`` came out unchanged. The other rows are older, and the run of
+``saw_tc`` took 38 minutes, 90 % of it in ABC.
 
 No synthesized unit has a failing path, and every one keeps more than 400 ps.
 The area of ``saw_seg`` includes its 32 macros (2,752 um2 each). The figures
@@ -171,18 +175,24 @@ them start at an input port, because inputs arrive at a fifth of the cycle.
 =========  ==========================  ===================================  ========
 Unit       Start                       End                                  Slack
 =========  ==========================  ===================================  ========
+saw_ctx    ``i_res``                   ``u_context.o_last``                 583 ps
+saw_sched  ``i_pulse``                 ``o_pick_valid``                     721 ps
 saw_norm   ``u_search.o_rec``          ``u_peak.u_peak_cmp.parts_b_r``      739 ps
 saw_norm   final slot (merged flop)    ``u_finish.m1_side_part_r``          756 ps
 saw_norm   ``group_valid_r``           ``u_search.part_r``                  777 ps
 saw_norm   ``i_ref``                   ``u_ref_energy.square_r``            780 ps
-saw_ctx    ``i_cpl_credit``            ``o_desc_ready``                     772 ps
-saw_sched  ``i_pulse``                 ``o_rewind_ctx``                     801 ps
-saw_seg    ``i_site_flush``            ``last_pick_r``                      912 ps
+saw_seg    ``i_site_flush``            ``last_pick_r``                      936 ps
+saw_q      ``i_cpl_reserve``           ``u_cpl.alloc_r``                    1,113 ps
 saw_cap    ``i_site_rst``              ``seq_r``                            1,125 ps
-saw_q      ``i_cpl_reserve``           ``u_cpl.alloc_r``                    1,136 ps
-saw_regs   ``i_swap_pending``          ``o_restart_req``                    1,189 ps
 saw_frac   ``i_target_urgent``         ``o_rd``                             1,251 ps
+saw_regs   ``i_site_abort``            ``o_restart_req``                    1,452 ps
 =========  ==========================  ===================================  ========
+
+The worst path of ``saw_ctx`` runs from the pulse result through the retire
+of the active job into the last-pulse flag of each context, about 30 cells
+deep. The path of ``saw_sched`` is its allowed path from the offers to the
+pick check (microarchitecture document, section 3.12), which takes 897 ps of
+its 1,618 ps.
 
 The worst path of ``saw_norm`` runs from the phase record through the
 selection of the reference energy by slot and phase into the partial
@@ -341,8 +351,9 @@ for layout is not defined yet.
 The following were not run for this document.
 
 * ``make synth`` was not run as one command. Each unit was run with
-  ``make synth-unit-<name>``, one at a time, and ``make synth-summary``
-  added up the reports.
+  ``make synth-unit-<name>`` or ``make synth-flow-<name>``, one at a time,
+  and the totals of section 4 were added up from rows of runs made at
+  different times.
 * No layout was made, so nothing after placement, clock tree synthesis or
   routing is known, and hold is not yet checked.
 * The small, mid and large builds were not synthesized.
