@@ -54,7 +54,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
-export CORE_UTILIZATION ?= 40
+# saw_regs has more pins than the die edge holds at 40 %
+SAW_PIN_UNITS := saw_regs
+export CORE_UTILIZATION ?= $(if $(filter $(SAW_TOP),$(SAW_PIN_UNITS)),30,40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.55

@@ -13,6 +13,7 @@ set signoff    [expr { [info exists ::env(SAW_SIGNOFF)] && $::env(SAW_SIGNOFF) }
 # -----------------------------------------------------------------------------
 if { $signoff } {
   load_design 6_final.odb 6_final.sdc
+  read_sdc $::env(SDC_FILE)
   set_propagated_clock [all_clocks]
   read_spef $::env(RESULTS_DIR)/6_final.spef
   set tag final
