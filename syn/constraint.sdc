@@ -24,18 +24,18 @@ set in_min  20
 set out_max [expr {$clk_period * 0.2}]
 set out_min 0
 
-set_input_delay -max $in_max -clock core_clock [all_inputs -no_clocks]
-set_output_delay -max $out_max -clock core_clock [all_outputs]
-
-# A neighbour's register sits on the same clock tree, so hold at the ports is
-# counted from the clock at a register of the unit. Before the tree is built
-# the reference adds nothing, and after it the insertion delay of the tree
-# no longer shows as a hold violation at every input.
+# A neighbour's register sits on the same clock tree, so every port delay
+# counts from the clock at a register of the unit. Before the tree is built
+# the reference adds nothing. After it, the insertion delay of the tree shifts
+# both ends of a port path alike instead of showing as a hold violation at
+# every input and as a setup loss at every output.
 set ref_pin [lindex [all_registers -clock_pins] 0]
-set_input_delay -min $in_min -clock core_clock -reference_pin $ref_pin \
-  [all_inputs -no_clocks]
-set_output_delay -min $out_min -clock core_clock -reference_pin $ref_pin \
-  [all_outputs]
+set inputs  [all_inputs -no_clocks]
+
+set_input_delay -max $in_max -clock core_clock -reference_pin $ref_pin $inputs
+set_input_delay -min $in_min -clock core_clock -reference_pin $ref_pin $inputs
+set_output_delay -max $out_max -clock core_clock -reference_pin $ref_pin [all_outputs]
+set_output_delay -min $out_min -clock core_clock -reference_pin $ref_pin [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 4 [all_outputs]
