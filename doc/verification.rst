@@ -157,9 +157,9 @@ accuracy              2,000 pulses at 10 to 40 dB,  exact records, then rho with
 isolation             ports 0 to 2 each with a      every record, every real-time job   isolation
                       400-pulse background job and  within N x W_pulse + 2,048 + 64,
                       40 real-time jobs of 1 to 3   no window dropped or skipped on
-                      pulses in bursts, port 3      ports 0 to 2, port 3 within its
-                      flooding every holdoff with   quota and the other reserves
-                      two background jobs
+                      pulses in bursts, the last    ports 0 to 2, the last port within
+                      port flooding every holdoff   its quota and the other reserves
+                      with two background jobs
 fair3_equal           ports 0 to 2 backlogged on    shares of sites 0 to 2 within 2 %   fairness
                       four contexts each, port 3    of their weights, every record
                       flooding without jobs, equal
@@ -175,6 +175,10 @@ rt_sites              real-time bursts on two,      L_RT with k of 1, 2 and 3, n
                       three and four sites at       abandoned job while k is 1,
                       once, a background job on     every record
                       each
+fair_equal,           mid and large builds, the     shares of the backlogged sites and  fairness
+fair_skewed           flooding port backlogged      the flooding port within 2 % of
+                      beside one or two sites,      their weights, every record
+                      equal or skewed weights
 preempt_fill          a background pulse on slow    its result exact after the          corner case
                       fills preempted by a          preemption, each template line
                       real-time job                 filled once as the model predicts
@@ -249,19 +253,23 @@ as a set against the model's misses of that step.
 4.1 Builds
 ----------
 
-The CI set runs every test above in the default build and the tests of the
-following table in the other builds, whose parameters are set by their file
-lists. A test of several ports uses every port of its build, and site_reset
-needs three sites, so the small build runs neither.
+The CI set runs every test above but fair_equal and fair_skewed in the
+default build, and the tests of the following table in the other builds,
+whose parameters are set by their file lists. A test of several ports uses
+every port of its build, except the isolation and fairness tests of the large
+build, which leave the ports they do not list idle. site_reset needs three
+sites, so the small build runs neither.
 
 =======  =====  ========  ======  ======  =====================================
 Build    Ports  Contexts  Window  Phases  CI tests
 =======  =====  ========  ======  ======  =====================================
 small    1      4         32      4       one_port, accuracy
-mid      2      8         96      8       one_port, four_ports, accuracy
+mid      2      8         96      8       one_port, four_ports, accuracy,
+                                          fair_equal, fair_skewed
 default  4      16        64      16      every test of the table above
 large    8      32        128     16      one_port, four_ports, site_reset,
-                                          accuracy
+                                          accuracy, isolation, rt_sites,
+                                          fair_equal, fair_skewed
 =======  =====  ========  ======  ======  =====================================
 
 The accuracy pulses of the mid, default and large builds run as parallel
@@ -285,7 +293,8 @@ check in one process and runs outside CI (``make -f dv/top/top.mk extra``).
 4.2 Isolation and Fairness
 --------------------------
 
-The flooding port replays one holdoff period of garbage without end, so it
+The last port of the build floods (port 1, 3 or 7 in the mid, default and
+large builds). It replays one holdoff period of garbage without end, so it
 triggers a window every W samples and all of its windows hold the same
 samples. Which of them its full claim FIFOs take depends on timing, so its
 pulse records are compared with the model's record of that one window with
@@ -301,7 +310,39 @@ the three sites are staggered by a third of their period, so that a
 real-time job normally meets at most one other, and they arrive about 3 %
 slower than a quarter of the correlator serves them. A site may fall up to 2Q
 and one pulse behind its share after real-time work, and a faster supply
-would turn that debt into claim FIFO overruns.
+would turn that debt into claim FIFO overruns. In the large build W_EXH is
+1,024 cycles, so an exhaustive real-time job holds a single pulse. Sites 0
+and 2 then run exhaustive real-time jobs of one pulse and site 1
+coarse-then-fine jobs of one to three pulses, each checked against its own
+W_pulse. Switch and recompute cycles weigh more on the 336-cycle
+coarse-then-fine pulses, so there the bursts arrive 10 % slower than a
+quarter of the correlator serves them. The period follows from the heaviest
+site's load and is 8,448 cycles in the default build and 12,096 in the large
+build. Ports 3 to 6 of the large build stay idle with
+weight 0 and no reserve, and the four ports in use get weight 64.
+
+A template of the large build takes one way of every cache set, so at most
+eight contexts keep their templates resident. The rt_sites run of the large
+build therefore uses ports 0 to 3 with a background and a real-time context
+each, with weight 64, and leaves ports 4 to 7 idle. Its even sites run
+exhaustive real-time jobs of one pulse and its odd sites coarse-then-fine jobs
+of one to three pulses. The period of its bursts is the work of the largest
+group and 30 %, which gives the 12,000 cycles of the default build.
+
+The windows of a real-time burst are 40 beats apart, and five window lengths
+(80 beats) apart in the large build. The window buffer takes one row a cycle
+from all ports together, so bursts of 16-row windows arriving at once on four
+ports 40 beats apart would overflow the staging buffers and be counted in
+CAP_DROP_DRAIN.
+
+The templates of these runs stay resident, so that no pulse waits on a
+fill. The set index of a line is skewed by its owning context, and the lowest
+bit of the context selects the half of the sets. Each base is therefore
+placed so that the templates of a run, in the order the test numbers them,
+fall in alternate halves after the skew. A template of the default build
+fills 64 sets, and this placement keeps at most seven templates of the fair4
+runs in one set of eight ways, where the same bases without the skew taken
+into account would put fourteen.
 
 Shares are measured from the completion rings, whose record writes the
 testbench logs with the cycle of their write response. The span starts at the
@@ -315,14 +356,41 @@ fair3 runs does not count. Each context receives six windows at once and then
 windows about 1.5 % faster than its share serves them, so that its claim FIFO
 neither empties nor overflows, and a skipped window fails the record check.
 
-The flooding port slows the model to about 4,000 cycles per second of CPU
-time, so a span of 10^6 cycles does not fit a CI run. The CI runs measure over
-250,000 cycles after a warm-up of 25,000 cycles. Over that span one credit and
+A span of 10^6 cycles with the flooding port takes about two minutes of
+simulation CPU time (123 s for default/fair4_skewed_long), so the other CI
+runs measure over 250,000 cycles after a warm-up of 25,000 cycles. Over that span one credit and
 one pulse stay below 2 % of a share only for weights of 48 or more, so the
 skewed CI runs keep to those. The runs named with the suffix _long measure
 over 10^6 cycles after a warm-up of 100,000 cycles, with the skewed weights
 16, 72 and 160 (fair3) and 128, 80, 40 and 8 (fair4) at the edge of the stated
-range, and belong to the extra set.
+range. default/fair4_skewed_long runs in CI as the one share measurement over
+the 10^6 cycles of the requirement, and the other long runs belong to the
+extra set.
+
+In the mid and large builds the fair_equal and fair_skewed runs keep the
+flooding port backlogged beside one or two sites, and their _long variants
+add more sites and the edge of the range. A template of the large build
+fills 8 KiB, so each of its sites runs one context, which keeps every
+template of the run resident. The weights are listed in the following table,
+with the backlogged sites marked by an asterisk and the flooding port last.
+
+===========================  ======================================  =========
+Run                          Weights                                 Span
+===========================  ======================================  =========
+mid/fair_equal               128*, 128*                              250,000
+mid/fair_skewed              200*, 56*                               250,000
+mid/fair_skewed_long         248*, 8*                                10^6
+large/fair_equal             72*, 72*, 8, 8, 8, 8, 8, 72*            250,000
+large/fair_skewed            128*, 8, 8, 8, 8, 8, 8, 80*             250,000
+large/fair_equal_long        35* (ports 0 to 5), 8, 35*              10^6
+large/fair_skewed_long       8*, 16*, 32*, 48*, 64*, 40*, 8, 40*     10^6
+===========================  ======================================  =========
+
+Over the 250,000 cycles of the CI runs, 8 x WEIGHT_s + W_EXH stays below
+2 % of every backlogged share, which with the 1,024-cycle pulses of the
+large build allows only two or three backlogged sites. A weight of 8 in the
+large build gives a share of about 32,000 cycles over 10^6 cycles, of which
+one pulse alone is 3.2 %.
 
 5. Stimulus
 ===========
@@ -375,7 +443,7 @@ site reset with lines, segments and a fill           site_lines           covere
 two site resets at once                              site_pair            covered
 real-time jobs on two to four sites                  rt_sites             covered
 isolation with a flooding port                       isolation            covered
-fairness over 10^6 cycles (outside CI)               fair*_long           covered
+fairness over 10^6 cycles                            fair4_skewed_long    covered
 real-time job behind a pulse stalled on slow fills   cold_single_slow     covered
 real-time pulse behind an abandoned slot's misses    cold_neighbour_slow  failing
 ===================================================  ===================  =======

@@ -33,15 +33,29 @@ def flooder(sc):
     return sc.build.ports - 1
 
 
-def spread_base(index):
-    """Template bases that alternate between the two halves of the sets."""
-    return g.TMPL_REGION + index * g.TMPL_STRIDE + (index % 2) * 0x1000
+def spread_base(sc, site, ctx, index):
+    """Template bases whose lines alternate between the two halves of the
+    sets with the index.
+
+    The set index is skewed by the owning context, whose skew can flip the
+    top set bit, so the half of the base undoes that flip.
+    """
+    owner = site * sc.build.ctx_per_site + ctx
+    flip = sm.cache_set(0, owner, sc.build.contexts) >= sm.CACHE_SETS // 2
+    half = (index % 2) ^ int(flip)
+    return g.TMPL_REGION + index * g.TMPL_STRIDE + half * 0x1000
+
+
+def flood_period(build):
+    """Flood windows a multiple of 64 samples apart, so that the timestamp
+    bits their records compare are the same in every window."""
+    return math.lcm(build.win, 64)
 
 
 def flood_pattern(sc, shape):
-    """One holdoff period of garbage that the looping source replays."""
+    """One period of garbage that the looping source replays."""
     build = sc.build
-    period = build.win
+    period = flood_period(build)
     assert period % sm.LANES == 0
     repeats = 12
     low, high = FLOOD_BURST
@@ -51,7 +65,8 @@ def flood_pattern(sc, shape):
     for k in range(repeats):
         stream.add(k * period + low, burst_re, burst_im)
     threshold = sc.threshold_for(shape)
-    captures = sm.detect(stream, threshold, period, build.win // 2, build.win)
+    captures = sm.detect(stream, threshold, build.win, build.win // 2,
+                         build.win)
     windows = [c for c in captures if c.complete]
     first = windows[0]
     for k, capture in enumerate(windows):
@@ -88,7 +103,8 @@ def setup_flooder(sc, contexts, template_index, shape, quota):
     for ctx in range(contexts):
         template = g.template_for(build, 30 + 3 * ctx, shape)
         state = sc.setup_context(site, ctx, template, sm.MODE_EXHAUSTIVE,
-                                 4, base=spread_base(template_index + ctx))
+                                 4, base=spread_base(sc, site, ctx,
+                                                 template_index + ctx))
         job = sc.add_job(site, ctx, FLOOD_JOB,
                          tag=FLOOD_TAG | (ctx << 16))
         job.job_expect = g.OPTIONAL
@@ -103,7 +119,8 @@ def start_all(sc, sites, flood_name):
         sc.write(sm.reg_site(site, "CAP_CTRL"), 1)
     for site in sites:
         sc.cmd("SRC", site, "stream%d.txt" % site, 0)
-    sc.cmd("SRCLOOP", flooder(sc), flood_name, sc.build.win // sm.LANES)
+    sc.cmd("SRCLOOP", flooder(sc), flood_name,
+           flood_period(sc.build) // sm.LANES)
     sc.cmd("WAIT", 8)
     for site in sites + [flooder(sc)]:
         sc.cmd("SRCCHK", site)
@@ -170,6 +187,16 @@ def site_stream(sc, site, centres):
 # Isolation
 # =============================================================================
 
+def burst_gap(build):
+    """Beats between the windows of a burst.
+
+    The window buffer takes one row a cycle from all ports together, so four
+    ports with windows of 16 rows need more than 64 beats between pulses.
+    Five window lengths leave a fifth of the write cycles to the loads.
+    """
+    return max(BURST_GAP, 5 * (build.win // sm.LANES))
+
+
 def rt_schedule(count, fast, period, offset):
     """Burst start beats and sizes of one site's real-time jobs."""
     starts = []
@@ -201,7 +228,7 @@ def test_isolation(sc, bursts=40, fast=3, shared=False):
     """Real-time jobs of three backlogged sites beside a flooding port.
 
     A burst of one to three windows every period, two pulses a window,
-    arrives about 3 % slower than a quarter of the correlator serves it, so
+    arrives slower than a quarter of the correlator serves it, so
     that the debt a site may run up after real-time work does not overflow
     the claim FIFO of its background context. Ports beyond the four in use
     stay idle with the least weight. With shared set, the real-time context
@@ -217,7 +244,10 @@ def test_isolation(sc, bursts=40, fast=3, shared=False):
     limits = {site: rt_sizes(build, site) for site in sites}
     load = max((limits[site] + 1) / 2 *
                (build.w_exh + build.w_pulse(modes[site])) for site in sites)
-    period = int(math.ceil(4 * load / 0.97 / 64)) * 64
+    # Switch and recompute cycles weigh more on short coarse-then-fine
+    # pulses, so a site that runs them is fed 10 % rather than 3 % slower
+    supply = 0.97 if sm.MODE_COARSE_FINE not in modes.values() else 0.9
+    period = int(math.ceil(4 * load / supply / 64)) * 64
     sc.note("setup")
     sc.cmd("MEMCFG", 10, 60, 5, 1)
     g.global_setup(sc)
@@ -231,7 +261,8 @@ def test_isolation(sc, bursts=40, fast=3, shared=False):
         sizes = [1 + (k + site) % limits[site] for k in range(bursts)]
         centres = []
         for start, size in zip(starts, sizes):
-            centres += g.pulse_centres(size, BURST_GAP, first_beat=start)
+            centres += g.pulse_centres(size, burst_gap(build),
+                                       first_beat=start)
         shape, threshold, windows[site], length = site_stream(sc, site,
                                                               centres)
         sc.cycles = max(sc.cycles, length // 8 + 60000)
@@ -239,13 +270,14 @@ def test_isolation(sc, bursts=40, fast=3, shared=False):
                       dq_entries=128, cq_entries=256)
         background = g.template_for(build, 28, shape)
         sc.setup_context(site, 0, background, sm.MODE_EXHAUSTIVE, 3,
-                         base=spread_base(2 * site))
+                         base=spread_base(sc, site, 0, 2 * site))
         if shared:
             sc.setup_context(site, 2, background, modes[site], 5,
-                             base=spread_base(2 * site))
+                             base=spread_base(sc, site, 0, 2 * site))
         else:
             sc.setup_context(site, 2, g.template_for(build, 34, shape),
-                             modes[site], 5, base=spread_base(2 * site + 1))
+                             modes[site], 5,
+                             base=spread_base(sc, site, 2, 2 * site + 1))
         sc.add_job(site, 0, BACKGROUND_PULSES)
         for k, size in enumerate(sizes):
             sc.add_job(site, 2, size, rt=True,
@@ -327,7 +359,8 @@ def test_fairness(sc, weights, flooder_jobs, span, warmup, sites=(0, 1, 2),
             sc.setup_context(site, ctx, g.template_for(build, 26 + 2 * ctx,
                                                        shape),
                              sm.MODE_EXHAUSTIVE, 4,
-                             base=spread_base(contexts * site + ctx))
+                             base=spread_base(sc, site, ctx,
+                                              contexts * site + ctx))
             sc.add_job(site, ctx, len(centres))
         sc.kick(site)
     flood = setup_flooder(sc, min(2, contexts) if flooder_jobs else 0,
@@ -400,17 +433,19 @@ def test_rt_sites(sc, period=None):
     for site in sites:
         centres = []
         for start, size, _, _ in plans[site]:
-            centres += g.pulse_centres(size, BURST_GAP, first_beat=start)
+            centres += g.pulse_centres(size, burst_gap(build),
+                                       first_beat=start)
         shape, threshold, windows[site], length = site_stream(sc, site,
                                                               centres)
         sc.cycles = max(sc.cycles, length // 8 + 60000)
         sc.setup_site(site, threshold, build.win, build.win // 2,
                       dq_entries=64, cq_entries=128)
         sc.setup_context(site, 0, g.template_for(build, 28, shape),
-                         sm.MODE_EXHAUSTIVE, 3, base=spread_base(2 * site))
+                         sm.MODE_EXHAUSTIVE, 3,
+                         base=spread_base(sc, site, 0, 2 * site))
         sc.setup_context(site, 2, g.template_for(build, 34, shape),
                          rt_mode(build, site), 5,
-                         base=spread_base(2 * site + 1))
+                         base=spread_base(sc, site, 2, 2 * site + 1))
         sc.add_job(site, 0, len(centres))
         for _, size, others, index in plans[site]:
             sc.add_job(site, 2, size, rt=True,
