@@ -203,6 +203,7 @@ mutants:
 
 -include formal/formal.mk
 -include syn/synth.mk
+-include dv/gate/gate.mk
 
 clean:
 	rm -rf $(BUILD)

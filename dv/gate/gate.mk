@@ -1,0 +1,86 @@
+# =============================================================================
+# gate.mk : gate-level runs of synthesized units under their own benches
+# =============================================================================
+
+GATE_UNITS  := fault sched q
+GATE        := $(BUILD)/gate
+GATE_CELLS   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_LIBS    = $(wildcard $(GATE_CELLS)/asap7sc7p5t_*_RVT_*.v)
+GATE_RESULTS = $(SYN_WORK)/results/asap7
+GATE_CYCLES ?= 0
+GATE_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+               --x-assign unique --x-initial unique -O2 -j $(JOBS)
+GATE_RUN    := +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet
+
+.PHONY: gate $(addprefix gate-,$(GATE_UNITS))
+
+# The netlists are results of the flow, kept like the files made from them
+.PRECIOUS: $(GATE_RESULTS)/saw_%/default/1_2_yosys.v $(GATE)/%/netlist.v $(GATE)/%/gate_ports.svh
+
+gate: $(addprefix gate-,$(GATE_UNITS))
+
+# -----------------------------------------------------------------------------
+# Netlists
+# -----------------------------------------------------------------------------
+# The benches run the default build, so its netlist is used whatever
+# SYN_BUILD says. A unit is synthesized again when its sources change.
+.SECONDEXPANSION:
+$(GATE_RESULTS)/saw_%/default/1_2_yosys.v: rtl/saw_pkg.sv $$(wildcard rtl/common/*.sv) \
+    rtl/units/saw_%.sv $$(wildcard rtl/units/saw_$$*_*.sv)
+	@$(MAKE) --no-print-directory synth-flow-$* SYN_BUILD=default
+	@test -s $@ || { echo "gate: no netlist $@"; exit 1; }
+
+# The netlist module is renamed, so that the shell in dv/gate takes the unit's
+# own name and port list
+$(GATE)/%/netlist.v: $(GATE_RESULTS)/saw_%/default/1_2_yosys.v
+	@mkdir -p $(@D)
+	@sed 's/^module saw_$*(/module saw_$*_netlist(/' $< > $@
+	@grep -q '^module saw_$*_netlist(' $@ || { echo "gate: saw_$* not found in $<"; exit 1; }
+
+$(GATE)/%/gate_ports.svh: $(GATE)/%/netlist.v dv/gate/ports.awk
+	@awk -f dv/gate/ports.awk $< > $@
+
+# -----------------------------------------------------------------------------
+# Benches on the RTL and on the netlist, replay in Icarus
+# -----------------------------------------------------------------------------
+# Both benches carry the same port trace, bound to the unit by name
+GATE_TRACE = dv/gate/saw_gate_trace.sv dv/gate/saw_$*_trace.sv
+
+$(GATE)/%/rtl/Vtb: dv/unit/$$*/files.f $$(shell grep -v '^+' dv/unit/$$*/files.f) \
+    dv/gate/saw_gate_trace.sv dv/gate/saw_$$*_trace.sv | runtime
+	@mkdir -p $(GATE)/$*
+	@diff <(grep '^+define' dv/unit/$*/files.f) <(grep '^+define' rtl/saw_default.f) > /dev/null \
+	  || { echo "gate: the bench of saw_$* does not run the default build"; exit 1; }
+	@echo "gate: building saw_$* RTL"
+	@$(VERILATOR) $(GATE_VFLAGS) -f dv/unit/$*/files.f $(GATE_TRACE) --top-module tb_$* \
+	  --Mdir $(GATE)/$*/rtl -o Vtb $(UNIT_LINK) > $(GATE)/$*/rtl_build.log 2>&1 \
+	  || { tail -40 $(GATE)/$*/rtl_build.log; exit 1; }
+
+$(GATE)/%/obj/Vtb: $(GATE)/%/netlist.v dv/gate/saw_%.sv dv/gate/saw_gate_trace.sv \
+    dv/gate/saw_%_trace.sv dv/unit/$$*/tb_$$*.sv rtl/saw_pkg.sv | runtime
+	@test -n "$(GATE_LIBS)" || { echo "gate: no ASAP7 cell models in $(GATE_CELLS)"; exit 1; }
+	@echo "gate: building saw_$* netlist"
+	@$(VERILATOR) $(GATE_VFLAGS) $(shell grep '^+define' dv/unit/$*/files.f) rtl/saw_pkg.sv \
+	  $< dv/gate/saw_$*.sv $(GATE_TRACE) dv/unit/$*/tb_$*.sv $(GATE_LIBS) \
+	  --top-module tb_$* --Mdir $(GATE)/$*/obj -o Vtb $(UNIT_LINK) > $(GATE)/$*/build.log 2>&1 \
+	  || { tail -40 $(GATE)/$*/build.log; exit 1; }
+
+$(GATE)/%/replay.vvp: $(GATE)/%/netlist.v $(GATE)/%/gate_ports.svh dv/gate/tb_gate.sv
+	@test -n "$(GATE_LIBS)" || { echo "gate: no ASAP7 cell models in $(GATE_CELLS)"; exit 1; }
+	@iverilog -g2012 -I$(GATE)/$* -o $@ $< dv/gate/tb_gate.sv $(GATE_LIBS) \
+	  $(GATE_CELLS)/empty.v > $(GATE)/$*/replay_build.log 2>&1 \
+	  || { grep -v 'Timing checks' $(GATE)/$*/replay_build.log | tail -20; exit 1; }
+
+# The bench must pass on the RTL and on the netlist. The replay then drives
+# the netlist, started from X, with the inputs of the RTL run and fails on any
+# unknown output after reset or any output that differs from the RTL.
+$(addprefix gate-,$(GATE_UNITS)): gate-%: $(GATE)/%/rtl/Vtb $(GATE)/%/obj/Vtb $(GATE)/%/replay.vvp
+	@cd $(GATE)/$* && rm -f rtl_trace.txt gate_trace.txt && \
+	  ./rtl/Vtb $(GATE_RUN) +gate_trace=rtl_trace.txt > rtl_bench.log 2>&1; \
+	  rc=$$?; echo "gate: saw_$* RTL bench: $$(grep -E 'passed, [0-9]+ failed' rtl_bench.log | tail -1)"; \
+	  [ $$rc -eq 0 ] || { tail -20 rtl_bench.log; exit 1; }
+	@cd $(GATE)/$* && ./obj/Vtb $(GATE_RUN) > bench.log 2>&1; \
+	  rc=$$?; echo "gate: saw_$* netlist bench: $$(grep -E 'passed, [0-9]+ failed' bench.log | tail -1)"; \
+	  [ $$rc -eq 0 ] || { tail -20 bench.log; exit 1; }
+	@cd $(GATE)/$* && vvp -n replay.vvp +trace=rtl_trace.txt +cycles=$(GATE_CYCLES) > replay.log 2>&1; \
+	  rc=$$?; grep '^gate:' replay.log | sed 's/^gate:/gate: saw_$* replay:/'; exit $$rc
