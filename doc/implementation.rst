@@ -27,6 +27,7 @@ Target                 Action
 ``synth-summary``      the summary of the reports already present
 ``pnr``                the stock flow to the final layout for every unit in
                        ``PNR_UNITS``, with the sign-off timing at both corners
+``gate``               the gate-level runs of section 7
 =====================  ==========================================================
 
 The summary (``syn/synth_summary.py``) prints the cells, area, worst setup
@@ -293,7 +294,71 @@ the 64 KiB data array of ``saw_tc`` have the same size in every build, so
 these two units stay far above 40,000 cells, and the reduced size they need
 for layout is not defined yet.
 
-7. Not Run
+7. Gate-Level Simulation
+========================
+
+The synthesized netlists of ``saw_fault``, ``saw_sched`` and ``saw_q`` are
+simulated under their own unit testbenches with the platform's RVT
+standard-cell models, at zero delay. ``make gate`` synthesizes a unit again
+when its netlist is missing or older than its sources, and then runs each
+unit in four steps (``make gate-<name>`` runs one).
+
+#. The unit testbench runs in Verilator on the RTL and must pass. A trace
+   module bound to the unit (``dv/gate/saw_<name>_trace.sv``) writes the
+   value of every port at every rising edge.
+#. The same testbench runs in Verilator on the netlist, which sits in a shell
+   with the unit's own module name and port list (``dv/gate/saw_<name>.sv``),
+   and must pass as well.
+#. The two traces must be equal in every cycle and every port bit. Both runs
+   start every flop from zero, because random start values are drawn from the
+   generator of the testbench and would change its stimulus.
+#. Icarus drives the netlist with the inputs of the RTL trace
+   (``dv/gate/tb_gate.sv``), with every flop and input unknown at the start.
+   From the first cycle with reset released after a reset edge, every output
+   must be known and equal to the output of the RTL in the same cycle.
+
+The benches use unpacked structures, which Icarus does not compile, so they
+run in Verilator, which has no unknown values. The unknown-value check is
+therefore made by the replay. The unit benches and the synthesized netlists
+must use the parameters of the default build, which the target checks
+against the file lists. The replay covers every cycle of the RTL run, the
+resets in mid-run included (``GATE_CYCLES`` can cut it short). The target
+fails on a missing netlist, cell model or tool, a failing bench, a
+difference between the traces, an unknown or differing output in the
+replay, or a replay with no cycle after reset. The results are given in the
+following table.
+
+=========  ======  =====  ==========  =========  ======  ========  ======
+Unit       Cells   Flops  Checks      Cycles     Traces  Unknown   Result
+=========  ======  =====  ==========  =========  ======  ========  ======
+saw_fault  416     72     1,884,896   63,747     equal   0         pass
+saw_sched  9,330   755    24,213      2,413,374  equal   4         fail
+saw_q      17,327  3,178  1,796,699   86,348     equal   86,343    fail
+=========  ======  =====  ==========  =========  ======  ========  ======
+
+Checks are the passing checks of the unit testbench, the same on the RTL and
+on the netlist, and cycles the length of each trace. Unknown is the number of
+cycles after reset in which the replay saw an unknown output. No replay found
+a known output that differs from the RTL. The table was measured with
+``make gate`` on the netlists of one run of the flow, whose cell counts differ
+slightly from those of section 4.
+
+``saw_sched`` leaves ``o_offer_ctx`` and ``o_disp`` unknown in the first four
+cycles after reset, while ``o_offer_valid`` and ``o_disp_valid`` are known
+and low. Both are data registers without reset, which the house rules allow,
+so the failure concerns data outputs only.
+
+``saw_q`` keeps its ring pointers (``o_dq_cons`` and ``o_cq_prod``), its read
+address channel (``o_mq_arvalid``, ``o_mq_arid``, ``o_mq_araddr``) and, in
+most cycles, ``o_site_quiet`` unknown after reset. Synthesis merged the
+synchronous reset of the consumer index ``u_fetch.cons_r`` into its
+next-state logic, which under reset reduces to NOT (Q OR NOT Q). That is 0
+for either value of a real flop but stays unknown in simulation while Q is
+unknown, so the reset never clears the start value. The netlist equals the
+RTL in two-state logic, but the check from X fails until the reset reaches
+these flops without passing through their own outputs.
+
+8. Not Run
 ==========
 
 The following were not run for this document.
@@ -307,7 +372,8 @@ The following were not run for this document.
 * The two chains of section 5.2 that remain were not timed across the units.
 * The units changed for section 5.2 (``saw_sched``, ``saw_ctx``, ``saw_seg``,
   ``saw_q`` and ``saw_regs``) were not synthesized again.
-* The synthesized netlist was not simulated in Icarus. That run will use the
-  platform's Verilog model of ``fakeram7_256x256``, whose read data turns
-  unknown in a cycle without enable, while the model behind ``saw_ram_sp``
-  holds it until the next read.
+* Only ``saw_fault``, ``saw_sched`` and ``saw_q`` were simulated at gate
+  level, with zero delays. No top-level test has run on a netlist. A netlist
+  with macros will need the platform's Verilog model of ``fakeram7_256x256``,
+  whose read data turns unknown in a cycle without enable, while the model
+  behind ``saw_ram_sp`` holds it until the next read.

@@ -10,7 +10,9 @@ GATE_RESULTS = $(SYN_WORK)/results/asap7
 GATE_CYCLES ?= 0
 GATE_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                --x-assign unique --x-initial unique -O2 -j $(JOBS)
-GATE_RUN    := +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet
+# Both benches start from zero, because the start values would otherwise take
+# numbers from the generator of the bench and the two traces would differ
+GATE_RUN    := +verilator+rand+reset+0 +verilator+seed+1 +verilator+quiet
 
 .PHONY: gate $(addprefix gate-,$(GATE_UNITS))
 
@@ -71,9 +73,10 @@ $(GATE)/%/replay.vvp: $(GATE)/%/netlist.v $(GATE)/%/gate_ports.svh dv/gate/tb_ga
 	  $(GATE_CELLS)/empty.v > $(GATE)/$*/replay_build.log 2>&1 \
 	  || { grep -v 'Timing checks' $(GATE)/$*/replay_build.log | tail -20; exit 1; }
 
-# The bench must pass on the RTL and on the netlist. The replay then drives
-# the netlist, started from X, with the inputs of the RTL run and fails on any
-# unknown output after reset or any output that differs from the RTL.
+# The bench must pass on the RTL and on the netlist, and the two port traces
+# must be equal in every cycle. The replay then drives the netlist, started
+# from X, with the inputs of the RTL run and fails on any unknown output after
+# reset or any output that differs from the RTL.
 $(addprefix gate-,$(GATE_UNITS)): gate-%: $(GATE)/%/rtl/Vtb $(GATE)/%/obj/Vtb $(GATE)/%/replay.vvp
 	@cd $(GATE)/$* && rm -f rtl_trace.txt gate_trace.txt && \
 	  ./rtl/Vtb $(GATE_RUN) +gate_trace=rtl_trace.txt > rtl_bench.log 2>&1; \
@@ -82,5 +85,9 @@ $(addprefix gate-,$(GATE_UNITS)): gate-%: $(GATE)/%/rtl/Vtb $(GATE)/%/obj/Vtb $(
 	@cd $(GATE)/$* && ./obj/Vtb $(GATE_RUN) > bench.log 2>&1; \
 	  rc=$$?; echo "gate: saw_$* netlist bench: $$(grep -E 'passed, [0-9]+ failed' bench.log | tail -1)"; \
 	  [ $$rc -eq 0 ] || { tail -20 bench.log; exit 1; }
+	@cd $(GATE)/$* && cycles=$$(($$(wc -l < rtl_trace.txt) - 1)) && \
+	  if cmp -s rtl_trace.txt gate_trace.txt; then \
+	    echo "gate: saw_$* traces: $$cycles cycles, every port equal"; \
+	  else echo "gate: saw_$* traces: FAIL, $$(cmp rtl_trace.txt gate_trace.txt 2>&1 | head -1)"; exit 1; fi
 	@cd $(GATE)/$* && vvp -n replay.vvp +trace=rtl_trace.txt +cycles=$(GATE_CYCLES) > replay.log 2>&1; \
 	  rc=$$?; grep '^gate:' replay.log | sed 's/^gate:/gate: saw_$* replay:/'; exit $$rc

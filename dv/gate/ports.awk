@@ -25,26 +25,37 @@ END {
   print "assign out_vec = {" outs "};"
   print name " netlist (.*);"
 
-  # Names of the outputs that are unknown, or known and different
-  print "function automatic string unknown_ports();"
-  print "  string names = \"\";"
-  low = out_w
-  for (k = 1; k <= out_count; k++) {
-    low -= out_bits[k]
-    print "  if ($isunknown(out_vec[" (low + out_bits[k] - 1) ":" low "]))"
-    print "    names = {names, \" " out_name[k] "\"};"
-  }
-  print "  return names;"
-  print "endfunction"
-  print "function automatic string differing_ports(logic [OUT_W-1:0] expected);"
-  print "  string names = \"\";"
+  # Per-port check against the expected vector, with counts for the summary
+  print "localparam int unsigned OUT_PORTS = " out_count ";"
+  print "int unsigned unknown_cycles[OUT_PORTS];"
+  print "int unsigned differ_cycles[OUT_PORTS];"
+  print "int unsigned last_unknown[OUT_PORTS];"
+  print "string unknown_now;"
+  print "string differ_now;"
+  print "task automatic check_ports(input logic [OUT_W-1:0] expected, input int unsigned cycle);"
+  print "  unknown_now = \"\";"
+  print "  differ_now = \"\";"
   low = out_w
   for (k = 1; k <= out_count; k++) {
     low -= out_bits[k]
     slice = "[" (low + out_bits[k] - 1) ":" low "]"
-    print "  if (out_vec" slice " !== expected" slice ")"
-    print "    names = {names, \" " out_name[k] "\"};"
+    print "  if ($isunknown(out_vec" slice ")) begin"
+    print "    unknown_cycles[" (k - 1) "]++;"
+    print "    last_unknown[" (k - 1) "] = cycle;"
+    print "    unknown_now = {unknown_now, \" " out_name[k] "\"};"
+    print "  end else if (out_vec" slice " !== expected" slice ") begin"
+    print "    differ_cycles[" (k - 1) "]++;"
+    print "    differ_now = {differ_now, \" " out_name[k] "\"};"
+    print "  end"
   }
-  print "  return names;"
-  print "endfunction"
+  print "endtask"
+  print "task automatic report_ports();"
+  for (k = 1; k <= out_count; k++) {
+    print "  if (unknown_cycles[" (k - 1) "] != 0)"
+    print "    $display(\"gate: " out_name[k] " unknown in %0d cycles, the last at cycle %0d\","
+    print "             unknown_cycles[" (k - 1) "], last_unknown[" (k - 1) "]);"
+    print "  if (differ_cycles[" (k - 1) "] != 0)"
+    print "    $display(\"gate: " out_name[k] " known and different in %0d cycles\", differ_cycles[" (k - 1) "]);"
+  }
+  print "endtask"
 }

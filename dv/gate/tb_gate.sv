@@ -58,14 +58,15 @@ module tb_gate;
       if (i_rst_n === 1'b1 && reset_seen) released = 1'b1;
       if (released) begin
         checked++;
-        if ($isunknown(out_vec)) begin
+        check_ports(out_trace, cycles);
+        if (unknown_now != "") begin
           unknown++;
           if (unknown <= SHOWN)
-            $display("gate: cycle %0d unknown outputs:%0s", cycles, unknown_ports());
-        end else if (out_vec !== out_trace) begin
+            $display("gate: cycle %0d unknown outputs:%0s", cycles, unknown_now);
+        end
+        if (differ_now != "") begin
           mismatch++;
-          if (mismatch <= SHOWN)
-            $display("gate: cycle %0d outputs differ:%0s", cycles, differing_ports(out_trace));
+          if (mismatch <= SHOWN) $display("gate: cycle %0d outputs differ:%0s", cycles, differ_now);
         end
       end
       clk = 1'b1;
@@ -76,6 +77,7 @@ module tb_gate;
       cycles++;
     end
 
+    report_ports();
     $display(
         "gate: %0d cycles replayed, %0d checked after reset, %0d with unknown outputs, %0d mismatched",
         cycles, checked, unknown, mismatch);
