@@ -622,3 +622,40 @@ against 48 s without it. Sharing the runtime saves about 13 s per model and
 bench, and the cache about half of each mutant build. Every accuracy pulse
 count of section 4.1 fits in CI. The accuracy stimulus already keeps the
 correlator about 85 % busy, so it was not packed tighter.
+
+8.2 Isolation and Fairness Runs
+-------------------------------
+
+The isolation, real-time site and fairness runs were measured again one at a
+time with ``make -f dv/top/top.mk <build>/<test>``, at most two at once on
+the shared eight-core machine, after the template placement of section 4.2.
+CPU time is that of the whole make command (scenario, simulation and record
+check), and the simulation alone takes all but 3 to 9 s of it. The results
+are given in the following table.
+
+=========================  ======  ==============================================  ========
+Run                        Result  Measured                                        CPU time
+=========================  ======  ==============================================  ========
+large/isolation            pass    1,443 checks, 120 real-time jobs, worst 83      69 s
+                                   cycles over own work against 2,112
+large/rt_sites             pass    634 checks, worst 1,169, 2,244 and 3,325        39 s
+                                   cycles over own work with k of 1, 2 and 3
+large/fair_equal           pass    810 checks, worst share error 0.00 %            56 s
+large/fair_skewed          pass    755 checks, worst share error 0.00 %            54 s
+mid/fair_equal             pass    1,388 checks, worst share error 0.31 %          35 s
+mid/fair_skewed            pass    1,351 checks, worst share error 0.35 %          41 s
+default/fair4_skewed_long  pass    3,804 checks, worst share error 0.00 % over     127 s
+                                   1,015,786 cycles
+default/isolation          pass    1,470 checks, 120 real-time jobs, worst 467     52 s
+                                   cycles over own work against 2,112
+default/isolation_shared   pass    1,475 checks, worst 467 cycles over own work    38 s
+default/rt_sites           pass    693 checks, worst 1,592, 2,616 and 3,128        25 s
+                                   cycles over own work with k of 1, 2 and 3
+default/fair3_equal        pass    1,320 checks, worst share error 0.00 %          30 s
+default/fair3_skewed       pass    1,306 checks, worst share error 0.24 %          36 s
+default/fair4_equal        pass    1,370 checks, worst share error 0.00 %          41 s
+default/fair4_skewed       pass    1,358 checks, worst share error 1.64 %          36 s
+=========================  ======  ==============================================  ========
+
+Together these runs take about 11 CPU minutes. The limits of the large
+rt_sites run are 2,112, 4,160 and 6,208 cycles, as in the default build.
