@@ -47,8 +47,8 @@ def spread_base(sc, site, ctx, index):
 
 
 def flood_period(build):
-    """Flood windows a multiple of 64 samples apart, so that the timestamp
-    bits their records compare are the same in every window."""
+    """Flood windows a multiple of 64 samples apart, so that at least six
+    timestamp bits of their records are the same in every window."""
     return math.lcm(build.win, 64)
 
 
@@ -83,7 +83,12 @@ def expect_flood(sc, ctx, job, window, state):
     """Records of identical windows, whichever of them the job claims."""
     result = sm.measure(window.x_re, window.x_im, *state.template, state.mode,
                         state.span, state.main_min, state.side_max)
-    masks = [g.MASK32, g.MASK32, 0x3F, 0, g.MASK32, g.MASK32, g.MASK32, 0]
+    # Identical windows lie a multiple of the flood period apart, so only the
+    # timestamp bits below its lowest set bit match whichever window the job
+    # claims
+    period = flood_period(sc.build)
+    ts_mask = (period & -period) - 1
+    masks = [g.MASK32, g.MASK32, ts_mask, 0, g.MASK32, g.MASK32, g.MASK32, 0]
     for index in range(FLOOD_LISTED):
         words = sm.encode_pulse_record(ctx, state.gen, result, job.tag,
                                        window.timestamp, index, 0)
