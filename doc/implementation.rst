@@ -312,7 +312,7 @@ saw_xcor, within their budgets of 618 ps and 1,000 ps. The switch chain
 spends 154 ps and 352 ps. Both end in the phase buffers of saw_frac, which
 take 863 ps from the last output of saw_xcor. The netlist of saw_xcor is
 mapped with the ABC area script and neither netlist is resized, so the figures
-are somewhat pessimistic. The run takes about 8 minutes of CPU time, mostly
+are somewhat pessimistic. The run takes about 10 minutes of CPU time, mostly
 in the path searches of the 850,000 cells.
 
 6. Layout
