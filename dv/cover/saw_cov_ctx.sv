@@ -40,22 +40,36 @@ module saw_cov_ctx
     end
   end
 
-  covergroup site_reset @(posedge i_clk iff i_rst_n);
-    reset0_run1: coverpoint pair_hit[1] {bins hit = {1'b1};}
-    reset0_run2: coverpoint pair_hit[2] {bins hit = {1'b1};}
-    reset0_run3: coverpoint pair_hit[3] {bins hit = {1'b1};}
-    reset1_run0: coverpoint pair_hit[4] {bins hit = {1'b1};}
-    reset1_run2: coverpoint pair_hit[6] {bins hit = {1'b1};}
-    reset1_run3: coverpoint pair_hit[7] {bins hit = {1'b1};}
-    reset2_run0: coverpoint pair_hit[8] {bins hit = {1'b1};}
-    reset2_run1: coverpoint pair_hit[9] {bins hit = {1'b1};}
-    reset2_run3: coverpoint pair_hit[11] {bins hit = {1'b1};}
-    reset3_run0: coverpoint pair_hit[12] {bins hit = {1'b1};}
-    reset3_run1: coverpoint pair_hit[13] {bins hit = {1'b1};}
-    reset3_run2: coverpoint pair_hit[14] {bins hit = {1'b1};}
+  // Sampled from an always block, so that each bin sees the values before
+  // the clock edge
+  covergroup site_reset with function sample (int pair_code);
+    pair: coverpoint pair_code {
+      bins reset0_run1 = {1};
+      bins reset0_run2 = {2};
+      bins reset0_run3 = {3};
+      bins reset1_run0 = {4};
+      bins reset1_run2 = {6};
+      bins reset1_run3 = {7};
+      bins reset2_run0 = {8};
+      bins reset2_run1 = {9};
+      bins reset2_run3 = {11};
+      bins reset3_run0 = {12};
+      bins reset3_run1 = {13};
+      bins reset3_run2 = {14};
+    }
   endgroup
 
   site_reset reset_cover = new;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      for (int p = 0; p < 16; p++) begin
+        if (pair_hit[p]) begin
+          reset_cover.sample(p);
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Claim FIFO full

@@ -5,36 +5,44 @@
 module saw_cov_q
   import saw_pkg::*;
 (
-    input logic                 i_clk,
-    input logic                 i_rst_n,
-    input logic [         15:0] i_dq_size  [NUM_SITES],
-    input logic [         15:0] i_dq_prod  [NUM_SITES],
-    input logic [         15:0] o_dq_cons  [NUM_SITES],
-    input logic [         15:0] i_cq_size  [NUM_SITES],
-    input logic [         15:0] i_cq_cons  [NUM_SITES],
-    input logic [         15:0] o_cq_prod  [NUM_SITES],
-    input logic                 i_cpl_valid,
-    input logic                 o_cpl_ready,
-    input cpl_t                 i_cpl
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input logic [15:0] i_dq_size  [NUM_SITES],
+    input logic [15:0] i_dq_prod  [NUM_SITES],
+    input logic [15:0] o_dq_cons  [NUM_SITES],
+    input logic [15:0] i_cq_size  [NUM_SITES],
+    input logic [15:0] i_cq_cons  [NUM_SITES],
+    input logic [15:0] o_cq_prod  [NUM_SITES],
+    input logic        i_cpl_valid,
+    input logic        o_cpl_ready,
+    input cpl_t        i_cpl
 );
 
   localparam int unsigned TYPE_LSB = 0;
   localparam int unsigned STATUS_LSB = 16;
 
+  // The covergroups are sampled from an always block, so that each bin sees
+  // the values before the clock edge.
+
   // ---------------------------------------------------------------------------
   // Completion status of job records
   // ---------------------------------------------------------------------------
-  covergroup cpl_status @(posedge i_clk iff (i_rst_n && i_cpl_valid && o_cpl_ready
-      && i_cpl.data[TYPE_LSB+:8] == REC_JOB));
-    status: coverpoint i_cpl.data[STATUS_LSB+:8] {
-      bins ok             = {JOB_OK};
+  covergroup cpl_status with function sample (int status_code);
+    status: coverpoint status_code {
+      bins ok = {JOB_OK};
       bins bad_descriptor = {JOB_BAD_DESC};
-      bins timeout        = {JOB_TIMEOUT};
-      bins poisoned       = {JOB_POISONED};
+      bins timeout = {JOB_TIMEOUT};
+      bins poisoned = {JOB_POISONED};
     }
   endgroup
 
   cpl_status status_cover = new;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && i_cpl_valid && o_cpl_ready && i_cpl.data[TYPE_LSB+:8] == REC_JOB) begin
+      status_cover.sample(int'(i_cpl.data[STATUS_LSB+:8]));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Rings full and wrapping
@@ -48,12 +56,9 @@ module saw_cov_q
   logic [15:0] dq_cons_r[NUM_SITES];
   logic [15:0] cq_prod_r[NUM_SITES];
 
-  covergroup rings with function sample (int code);
-    ring: coverpoint code {
-      bins desc_full = {0};
-      bins desc_wrap = {1};
-      bins cpl_full  = {2};
-      bins cpl_wrap  = {3};
+  covergroup rings with function sample (int ring_code);
+    ring: coverpoint ring_code {
+      bins desc_full = {0}; bins desc_wrap = {1}; bins cpl_full = {2}; bins cpl_wrap = {3};
     }
   endgroup
 

@@ -14,24 +14,25 @@ module saw_cov_tc_mshr
     input logic                            o_retire_drop
 );
 
-  int busy;
-
-  assign busy = TC_MSHRS - int'(o_free_count);
-
-  covergroup tc_mshr @(posedge i_clk iff i_rst_n);
-    busy: coverpoint busy {
-      bins none  = {0};
-      bins one   = {1};
-      bins two   = {2};
-      bins three = {3};
-      bins four  = {4};
+  covergroup tc_mshr with function sample (
+      int busy_count, int merge_seen, int poisoned_seen, int dropped_seen
+  );
+    busy: coverpoint busy_count {
+      bins none = {0}; bins one = {1}; bins two = {2}; bins three = {3}; bins four = {4};
     }
-    merge: coverpoint i_merge {bins merged = {1'b1};}
-    poisoned_fill: coverpoint (i_retire && o_retire_err) {bins retired = {1'b1};}
-    dropped_fill: coverpoint (i_retire && o_retire_drop) {bins retired = {1'b1};}
+    merge: coverpoint merge_seen {bins merged = {1};}
+    poisoned_fill: coverpoint poisoned_seen {bins retired = {1};}
+    dropped_fill: coverpoint dropped_seen {bins retired = {1};}
   endgroup
 
   tc_mshr mshr_cover = new;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      mshr_cover.sample(TC_MSHRS - int'(o_free_count), int'(i_merge),
+                        int'(i_retire && o_retire_err), int'(i_retire && o_retire_drop));
+    end
+  end
 
 endmodule
 

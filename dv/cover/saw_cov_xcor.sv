@@ -12,25 +12,31 @@ module saw_cov_xcor
     input pulse_t i_disp
 );
 
-  int build_ports;
+  // Builds are told apart by their port count, and each bin is coded as
+  // twice the build index plus the mode
+  localparam int BUILD_INDEX = (NUM_PORTS == 1) ? 0 : (NUM_PORTS == 2) ? 1 :
+      (NUM_PORTS == 4) ? 2 : (NUM_PORTS == 8) ? 3 : -4;
 
-  assign build_ports = NUM_PORTS;
-
-  covergroup xcor_mode @(posedge i_clk iff (i_rst_n && i_disp_valid && o_disp_ready));
-    build: coverpoint build_ports {
-      bins small_build   = {1};
-      bins mid_build     = {2};
-      bins default_build = {4};
-      bins large_build   = {8};
+  covergroup xcor_mode with function sample (int mode_code);
+    build_mode: coverpoint mode_code {
+      bins small_exhaustive = {0};
+      bins small_coarse_fine = {1};
+      bins mid_exhaustive = {2};
+      bins mid_coarse_fine = {3};
+      bins default_exhaustive = {4};
+      bins default_coarse_fine = {5};
+      bins large_exhaustive = {6};
+      bins large_coarse_fine = {7};
     }
-    mode: coverpoint i_disp.mode {
-      bins exhaustive  = {MODE_EXHAUSTIVE};
-      bins coarse_fine = {MODE_COARSE_FINE};
-    }
-    build_mode: cross build, mode;
   endgroup
 
   xcor_mode mode_cover = new;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && i_disp_valid && o_disp_ready) begin
+      mode_cover.sample(2 * BUILD_INDEX + int'(i_disp.mode == MODE_COARSE_FINE));
+    end
+  end
 
 endmodule
 
