@@ -908,6 +908,47 @@ module tb_seg;
     return best;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Loader read of a header still in the write registers
+  // ---------------------------------------------------------------------------
+  // The loader reads another window in every cycle, so the header of the new
+  // window cannot leave the write registers. The window is claimed and its
+  // header read at once, which must return the header from the register.
+  task automatic test_load_forward();
+    int port;
+    int target;
+    int seg;
+    bit ok;
+    $display("tb_seg: loader read of a header in the write registers");
+    port = (NUM_PORTS > 1) ? 1 : 0;
+    make_committed(0, 1, target);
+    alloc_one(port, seg, ok);
+    check(ok, "setup allocation refused");
+    for (int r = 1; r <= WIN_ROWS; r++) begin
+      write_row(port, seg, WR_DATA, r);
+    end
+    wait_quiet();
+
+    ld_valid = 1'b1;
+    ld.seg   = SEG_W'(target);
+    ld.row   = SEG_ROW_W'(1);
+    write_row(port, seg, WR_HEADER, 0);
+    step();
+    void'(commit_queue.pop_back());
+    send_claim(seg, 1);
+    check(m_wq > 0, "header left the write registers under a busy loader");
+    ld.seg = SEG_W'(seg);
+    ld.row = '0;
+    step();
+    ld.row = SEG_ROW_W'(WIN_ROWS);
+    step();
+    ld_valid = 1'b0;
+    repeat (4) step();
+    send_release(seg);
+    send_release(target);
+    wait_quiet();
+  endtask
+
   task automatic soak_writers();
     for (int p = 0; p < NUM_PORTS; p++) begin
       case (w_state[p])
@@ -1141,6 +1182,7 @@ module tb_seg;
     test_refcounts();
     test_flush();
     test_loader_priority();
+    test_load_forward();
     soak(30000, 12000);
 
     check(commits_seen > 100, "soak made too few commits");

@@ -1209,6 +1209,7 @@ module tb_tc;
 
   `include "tb_tc_tags.svh"
   `include "tb_tc_slots.svh"
+  `include "tb_tc_races.svh"
 
   // ---------------------------------------------------------------------------
   // Test sequence
@@ -1260,6 +1261,9 @@ module tb_tc;
     case_cancel_stages();
     case_cancel_at_fill();
     case_cancel_fill_on_bus();
+    case_inval_sweep();
+    case_touch_waits_swap();
+    case_touch_stop_flash();
     case_cancel_stress(3000);
     case_stress(6000);
 
