@@ -31,8 +31,9 @@ module saw_cov_xcor_seq
   // ---------------------------------------------------------------------------
   // Abandon
   // ---------------------------------------------------------------------------
-  // A suspended pulse displaced by a second preemption, and a running pulse
-  // dropped by the scheduler's abandon
+  // A running background pulse abandoned because a second preemption finds
+  // the suspended slot taken, and a running pulse dropped by the scheduler's
+  // abandon
   covergroup rt_abandon with function sample (int cause_code);
     cause: coverpoint cause_code {bins displaced = {0}; bins scheduler = {1};}
   endgroup
