@@ -175,15 +175,18 @@ test-top-%:
 # -----------------------------------------------------------------------------
 # The runs of the CI set, built with COVERAGE=1, each leave a coverage.dat.
 # coverage-report merges them and checks the figures of every unit, the
-# exclusions and the cover items of the test plan.
+# exclusions and the cover items of the test plan. CI can run its set once,
+# instrumented, with "make ci COVERAGE=1" followed by "make coverage-report".
 COV_RUNS  := $(filter-out %_total,$(TOP_RUNS))
-COV_STEPS := $(addprefix test-top-,$(subst /,-,$(COV_RUNS))) $(addprefix test-unit-,$(UNIT_TESTS))
+COV_STEPS := $(addprefix test-unit-,$(UNIT_TESTS)) $(addprefix test-top-,$(subst /,-,$(COV_RUNS)))
 COV_DATA  := $(foreach r,$(COV_RUNS),test-top-$(subst /,-,$(r))=$(BUILD)/top/$(r)/coverage.dat) \
              $(foreach u,$(UNIT_TESTS),test-unit-$(u)=$(BUILD)/unit/$(u)/coverage.dat)
 
+STEP_JOBS ?= 2
+
 coverage:
 	@rm -rf $(RESULTS) && mkdir -p $(RESULTS)
-	@$(MAKE) --no-print-directory -k -j$(CI_JOBS) COVERAGE=1 JOBS=2 $(addprefix ci-step-,$(COV_STEPS)) || true
+	@$(MAKE) --no-print-directory -k -j$(CI_JOBS) COVERAGE=1 JOBS=$(STEP_JOBS) $(addprefix ci-step-,$(COV_STEPS)) || true
 	@$(MAKE) --no-print-directory coverage-report
 
 coverage-report:
@@ -198,8 +201,9 @@ coverage-report:
 # -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
+# The mutant builds stay plain when CI runs with COVERAGE=1
 mutants:
-	@$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
+	@MAKEFLAGS='$(filter-out COVERAGE=%,$(MAKEFLAGS))' $(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
 
 -include formal/formal.mk
 -include syn/synth.mk

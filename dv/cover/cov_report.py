@@ -43,11 +43,30 @@ def read_exclusions(path, failures):
             if line.startswith("#") or not line.strip():
                 continue
             parts = [part.strip() for part in line.split(" | ")]
-            if len(parts) != 4 or parts[1] not in ("line", "branch") or not parts[3]:
+            if len(parts) != 4 or parts[1] not in ("line", "branch", "cover") or not parts[3]:
                 fail(failures, f"{path}:{number}: an exclusion needs file, type, source and reason")
                 continue
             exclusions.append(parts + [0])
     return exclusions
+
+
+def item_hits(steps):
+    # Runs that hit each cover bin, read from each run's own data
+    hits = collections.defaultdict(list)
+    for step, data in steps:
+        if not os.path.exists(data):
+            continue
+        with open(data, encoding="utf-8") as handle:
+            for line in handle:
+                if "\x01t\x02user" not in line and "\x01t\x02covergroup" not in line:
+                    continue
+                match = POINT_RE.match(line.rstrip("\n"))
+                if not match or int(match.group(2)) == 0:
+                    continue
+                fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
+                name = fields["o"] if fields.get("t") == "user" else fields["h"]
+                hits[name].append(step.replace("test-top-", "").replace("test-unit-", "unit "))
+    return hits
 
 
 def documented_items(path):
@@ -82,6 +101,7 @@ def main():
             fail(failures, f"{step} left no {data}")
     if not os.path.exists(args.merged):
         fail(failures, f"no merged data {args.merged}")
+        print(f"coverage: 0 passed, {len(failures)} failed")
         return 1
 
     # Code points collapse over instances and builds, cover bins over instances
@@ -122,6 +142,10 @@ def main():
             uncovered.append(f"{name}:{line}: {kind} {comment}: {text}")
         total[0] += count > 0
         total[1] += 1
+    # A cover bin is excluded by its full name, and only while it is never hit
+    for ex in exclusions:
+        if ex[1] == "cover" and items.get(ex[2]) == 0:
+            ex[4] += 1
     for ex in exclusions:
         if ex[4] == 0:
             fail(failures, f"exclusion matches no uncovered point: {ex[0]} | {ex[1]} | {ex[2]}")
@@ -158,12 +182,20 @@ def main():
         fail(failures, f"cover item {name} is in the plan but in no coverage data")
     for name in sorted(seen - documented):
         fail(failures, f"cover item {name} is not in the plan")
+    hits = item_hits([pair.split("=", 1) for pair in args.steps])
     for name, count in sorted(items.items()):
-        print(f"cover {name:44} {count}")
-        if count == 0:
+        runs = hits.get(name, [])
+        shown = ", ".join(runs[:4]) + (f" and {len(runs) - 4} more" if len(runs) > 4 else "")
+        excluded = any(ex[1] == "cover" and ex[2] == name for ex in exclusions)
+        print(f"cover {name:44} {count:>9}  {'excluded' if excluded and count == 0 else shown}")
+        if count == 0 and not excluded:
             fail(failures, f"cover item {name} never hit")
 
-    print(f"coverage: {len(failures)} failures, uncovered points in {args.uncovered}")
+    # Checks are the runs, the line and branch figure of every unit and every
+    # cover bin, each counted once
+    checks = len(args.steps) + 2 * len({unit for unit, _ in totals}) + len(items)
+    print(f"coverage: uncovered points in {args.uncovered}")
+    print(f"coverage: {max(checks - len(failures), 0)} passed, {len(failures)} failed")
     return 1 if failures else 0
 
 
