@@ -179,9 +179,9 @@ preempt_fill          a background pulse on slow    its result exact after the  
                       fills preempted by a          preemption, each template line
                       real-time job                 filled once as the model predicts
 preempt_share,        preemption on a template      as preempt_fill, each context       corner case
-preempt_repeat,       that both contexts use, three fills its own copy once
-preempt_next          preemptions of one pulse, a
-                      cold next pulse
+preempt_repeat,       that both contexts use,       fills its own copy once
+preempt_next          three preemptions of one
+                      pulse, a cold next pulse
 swap_job              TMPL_BASE written during a    every record from the template of   corner case
                       multi-pulse job and during a  its GEN, SWAP_PENDING and the
                       touch, old buffer rewritten,  SLVERR of a second write
@@ -240,6 +240,9 @@ isolation_shared      as isolation with the         as isolation                
                       real-time and background
                       contexts of a site on one
                       template
+site_each             each site reset in turn with  every record of the other sites,    containment
+                      queued pulses while the       SEG_USED 0, the reset site's jobs
+                      other three wait on windows   on fresh rings exact
 ====================  ============================  ==================================  ==================
 
 The specification does not give the order in which misses are issued, so
@@ -350,9 +353,9 @@ is fixed.
 6. Cover Points
 ===============
 
-The cover points are reached by construction of the tests in the following
-table. No covergroup collects them yet, so a point counts as covered only when
-every check that depends on it passes.
+The cover points of the following table are reached by construction of their
+tests, and a point counts as covered only when every check that depends on it
+passes. The cover items of section 6.1 are counted from the coverage data.
 
 ===================================================  ===================  =======
 Cover point                                          Test                 Status
@@ -399,45 +402,48 @@ real-time and background copies of one template      isolation_shared     covere
 
 The cover items of the following table are covergroups and cover properties
 in bind modules under ``dv/cover``, bound to the units when the benches and
-models are built with ``COVERAGE=1``. Each bin is an item of the test plan,
-and ``make coverage-report`` fails when a bin is never hit, when an item of
-the table is missing from the coverage data, or when the data holds an item
-that the table does not list.
+models are built with ``COVERAGE=1``. Each bin is an item of the test plan.
+The covergroups are sampled from an ``always`` block at the clock edge, so
+every bin sees the values that the unit itself sees at that edge.
 
-======================  ==================  ==================================  ============================
-Item                    Unit                Bins                                Runs expected to hit it
-======================  ==================  ==================================  ============================
-``xcor_mode``           saw_xcor            exhaustive and coarse-fine pulses   one_port of every build,
-                                            crossed with the small, mid,        the xcor unit benches
-                                            default and large builds
-``err_cause``           saw_fault           each ERR_CAUSE bit set              errors, site_desc_error,
-                                                                                site_cpl_error, unit fault
-``cpl_status``          saw_q               job records of status OK,           one_port, errors,
-                                            BAD_DESCRIPTOR, TIMEOUT and         site_abort
-                                            POISONED
-``fault_state``         saw_fault           every state, the eight              unit fault, site runs
-                                            transitions, and a site reset
-                                            request in each state
-``tc_mshr``             saw_tc_mshr         zero to four busy miss registers,   unit tc, cold_neighbour,
-                                            a merge, a poisoned fill and a      errors, swap_prefetch
-                                            fill dropped after a swap
-``rt_preempt``          saw_xcor_seq        a real-time preemption in each      preempt runs, isolation,
-                                            lag group of the main pass and in   unit xcor
-                                            the fine pass
-``rt_abandon``          saw_xcor_seq        a suspended pulse abandoned         rt_sites, cold_neighbour
-``site_reset``          saw_ctx             a site reset of each of sites 0     site runs, site_reset
-                                            to 3 while each other of them
-                                            runs a job
-``claim_fifo_full``     saw_ctx             a window refused by a full claim    cap_faults, isolation
-                                            FIFO
-``seg_quota_refusal``   saw_seg             an allocation refused at the        cap_faults, isolation,
-                                            site's quota                        unit seg
-``seg_reserve_use``     saw_seg             an allocation that only the         unit seg
-                                            site's unused reserve allowed
-``rings``               saw_q               descriptor and completion rings     ring_full, four_ports,
-                                            full, and each consumer or          unit q
-                                            producer index wrapping to 0
-======================  ==================  ==================================  ============================
+======================  ==============  ========================================
+Item                    Unit            Bins
+======================  ==============  ========================================
+``xcor_mode``           saw_xcor        a pulse dispatched in exhaustive and in
+                                        coarse-fine mode, in each of the small,
+                                        mid, default and large builds
+``err_cause``           saw_fault       each ERR_CAUSE bit set (DESC_FETCH,
+                                        CPL_WRITE, TIMEOUT, POISON, BAD_DESC)
+``cpl_status``          saw_q           a job record of each status (OK,
+                                        BAD_DESCRIPTOR, TIMEOUT, POISONED)
+``fault_state``         saw_fault       each of the five states, each of the
+                                        eight transitions, and a site reset
+                                        request in each state
+``tc_mshr``             saw_tc_mshr     zero to four busy miss registers, a
+                                        merge, a poisoned fill, and a fill
+                                        dropped by its swap mark
+``rt_preempt``          saw_xcor_seq    a real-time preemption in each of the
+                                        four lag groups of the main pass and in
+                                        the fine pass
+``rt_abandon``          saw_xcor_seq    a running background pulse abandoned
+                                        because a second preemption finds the
+                                        suspended slot taken, and a running
+                                        pulse dropped by the scheduler's abandon
+``site_reset``          saw_ctx         a site reset of each of sites 0 to 3
+                                        while each other of them has an active
+                                        job (12 bins)
+``claim_fifo_full``     saw_ctx         a window refused by a full claim FIFO
+``seg_quota_refusal``   saw_seg         an allocation refused at the site's
+                                        quota
+``seg_reserve_use``     saw_seg         an allocation from the site's unused
+                                        reserve while every free segment is
+                                        held for a reserve
+``rings``               saw_q           a full descriptor ring, a full
+                                        completion ring, and each consumer or
+                                        producer index wrapping to 0
+======================  ==============  ========================================
+
+The runs that hit each bin are listed in section 9.2.
 
 7. Running
 ==========
@@ -583,3 +589,172 @@ against 48 s without it. Sharing the runtime saves about 13 s per model and
 bench, and the cache about half of each mutant build. Every accuracy pulse
 count of section 4.1 fits in CI. The accuracy stimulus already keeps the
 correlator about 85 % busy, so it was not packed tighter.
+
+9. Coverage
+===========
+
+Code coverage is collected by Verilator from the runs of the CI set. With
+``COVERAGE=1``, the Makefile and ``dv/top/top.mk`` build every unit bench and
+top-level model with line, branch, expression and user coverage, and the unit
+benches with toggle coverage as well. The instrumented binaries are placed in
+``obj-cov`` beside the plain ones and link a runtime of their own
+(``build/runtime-cov``). The testbench files are kept out of code coverage by
+``dv/cover/saw_cov.vlt``, and the bind modules of section 6.1 are compiled in.
+Each run leaves its ``coverage.dat`` in its run folder. The mutant builds stay
+plain when ``COVERAGE=1`` is given to ``make ci``.
+
+9.1 Report
+----------
+
+``make coverage`` runs the unit benches and top-level runs of the CI set with
+``COVERAGE=1`` and then ``make coverage-report``. The report merges the data
+with verilator_coverage into ``build/coverage/merged.dat``, lists every point
+that no run hit in ``build/coverage/uncovered.txt``, prints the figures of
+each unit and the count of each cover bin with the runs that hit it, and ends
+with a line ``coverage: N passed, M failed``. It fails in the following cases:
+
+- a run of the set did not pass or left no coverage data, or a unit has no
+  coverage data,
+- a line of the merged data cannot be parsed,
+- a unit is below 90 % of its line points or of its branch points,
+- an exclusion matches no point that was missed,
+- a cover bin of section 6.1 is never hit, or an item is missing from the
+  data or absent from the table.
+
+A run listed in ``dv/known_failures.txt`` that fails is reported without
+failing the check. Verilator writes the data only when a run ends with
+``$finish``, so a failing run contributes no coverage. Covergroup results are
+read from the data file, because ``get_coverage()`` returns 0 in Verilator.
+
+Verilator places a line point on every block of statements and a branch
+point on every arm of an ``if``, ``case`` or conditional operator. The points
+of a file are merged over instances, builds and runs. A unit is the set of
+files ``rtl/units/saw_<name>*.sv``, ``rtl/common`` is counted as a unit of its
+own, and ``saw_top`` with the package as ``top``. Expression coverage is
+reported with the figures and has no target. Toggle coverage is reported for
+the ports (``i_`` and ``o_`` signals) of the unit modules and comes from the
+unit benches only.
+
+Points that no test can reach are excluded in ``dv/cover/exclusions.txt``,
+each with its reason. A point is excluded by file, type and source text, so
+that an exclusion follows its line when the file changes. A cover bin that
+cannot be reached is excluded there by its name.
+
+Verilator 5.052 does not count an ``if`` arm that leaves a function through
+``return``, nor the expression term that selects it. A small model with a
+three-way maximum shows the arm taken and its count at zero. Such an arm is
+left in the figures as a miss and named in section 9.2.
+
+9.2 Results
+-----------
+
+The figures of the following table were measured on this revision from one
+instrumented run of every unit bench and every top-level run of the CI set,
+the steps of ``make coverage``, followed by ``make coverage-report``. The
+saw_tc and saw_seg benches were run again after the cases named below were
+added. A figure counts the points hit over the points of the unit that are
+not excluded.
+
+Six steps of the set failed and left no data: default/site_lines,
+mid/fair_equal, mid/fair_skewed, large/isolation, large/rt_sites and the
+xnorm_small bench, besides the known failures site_abort and site_capture.
+Each skips windows or reports a pulse that is not in flight. The plain build
+fails default/site_lines, mid/fair_equal and xnorm_small with the same
+records and counts, and the other three were not run plain. The report
+therefore fails on this revision, although every figure and cover bin meets
+its target.
+
+=======  ===============  ===============  ===========  ===========  ========
+Unit     Line             Branch           Expression   Port toggle  Excluded
+=======  ===============  ===============  ===========  ===========  ========
+cap      65/65 100.0 %    106/106 100.0 %  100.0 %      90.8 %       0
+common   12/12 100.0 %    32/32 100.0 %    90.7 %       99.1 %       0
+ctx      58/58 100.0 %    122/122 100.0 %  73.9 %       74.7 %       0
+fault    23/23 100.0 %    24/24 100.0 %    75.0 %       100.0 %      0
+frac     43/43 100.0 %    76/76 100.0 %    99.4 %       99.3 %       0
+norm     106/107 99.1 %   153/154 99.4 %   97.7 %       100.0 %      0
+q        53/53 100.0 %    60/60 100.0 %    82.4 %       46.8 %       0
+regs     146/146 100.0 %  68/68 100.0 %    91.9 %       95.0 %       0
+sched    63/64 98.4 %     105/108 97.2 %   91.0 %       68.3 %       0
+seg      51/51 100.0 %    98/98 100.0 %    97.1 %       96.7 %       0
+stat     23/23 100.0 %    22/22 100.0 %    94.0 %       100.0 %      1 line
+tc       168/168 100.0 %  249/250 99.6 %   93.3 %       74.1 %       4 lines
+xcor     72/72 100.0 %    120/120 100.0 %  99.5 %       99.9 %       0
+=======  ===============  ===============  ===========  ===========  ========
+
+Every cover bin of section 6.1 was hit except the displaced pulse of
+``rt_abandon``. It is excluded, because the suspended pulse resumes ahead of
+any background pulse, so a background pulse never runs while another pulse is
+suspended. The runs that hit each bin are printed by the
+report. The points that no run hit are listed in the following table.
+
+=============================  ======  =========================================
+Point                          Type    Reason
+=============================  ======  =========================================
+``saw_norm_side.sv`` line 41   line    the second arm of the three-way maximum,
+and line 43                    branch  left through ``return``, which Verilator
+                                       does not count (section 9.1)
+``saw_tc_repl.sv`` line 48     branch  the site arm of ``flash_hit``, left
+                                       through ``return``; the function block
+                                       counts 15 x 1,024 more calls than its
+                                       other arm, one per set and way of each
+                                       site invalidate
+``saw_sched.sv`` line 366      branch  abandon of the current real-time job
+                                       rather than one in flight, not reached
+``saw_sched.sv`` line 455      branch  hold count saturated in a cycle with a
+                                       trigger or an eviction, not reached
+``saw_sched.sv`` line 528      branch  a pulse end of a context with no pulse
+                                       in flight, not reached
+``saw_sched.sv`` line 604      line    a real-time wait held at Q, not reached
+=============================  ======  =========================================
+
+The four scheduler points have no directed test yet, and whether each can be
+reached has not been worked out.
+
+The site invalidate sweep and the touch and swap cases of the template cache
+bench (``tb_tc_races.svh``) were written for points that the CI set missed.
+They reach the abort arms of the lookup (``saw_tc_lookup.sv`` lines 291, 321
+and 348) and the touch arms of the maintenance unit (``saw_tc_maint.sv``
+lines 253 to 280). The forwarded header read of the window buffer bench
+reaches the write-register forward of ``saw_seg.sv`` (line 360).
+
+9.3 Cost
+--------
+
+The instrumented CI set took 4,622 s of CPU time, measured per step on an
+eight-core machine shared with other work: 877 s for the 24 unit benches, 466
+s for the four top-level models and 3,277 s for the 88 top-level runs, with
+the runtime built once beside them. The same steps of the plain build were
+measured for the steps of the following table, each from a cold compiler
+cache.
+
+==========================  ========  ============  =====
+Step                        Plain     Instrumented  Ratio
+==========================  ========  ============  =====
+model, large build          99 s      160 s         1.6
+large/four_ports            59 s      196 s         3.3
+large/accuracy2             21 s      65 s          3.0
+default/fair3_equal         36 s      62 s          1.7
+default/site_lines          26 s      44 s          1.7
+default/throughput          16 s      30 s          1.9
+unit bench ctx              36 s      75 s          2.1
+unit bench tc               53 s      88 s          1.7
+unit bench seg              28 s      43 s          1.5
+unit bench xnorm            29 s      46 s          1.6
+==========================  ========  ============  =====
+
+Runs of the large build cost about three times their plain time, because
+their eight ports and 32 contexts raise the points counted in every cycle,
+and the other runs, models and benches about 1.6 to 2.1 times. Scaled by
+these ratios, the plain steps take about 2,200 s, so the instrumented set
+costs about 2,400 s (40 minutes) of CPU time more than the plain one.
+
+9.4 Continuous Integration
+--------------------------
+
+CI runs the set once, instrumented, by passing ``COVERAGE=1`` to ``make ci``
+and then running ``make coverage-report``. Lint, elaboration and the mutants
+are not instrumented. Verilator writes no data for a run that stops on a
+failure, so a failing step fails the report as well as the CI run, unless it
+is a known failure.
+
