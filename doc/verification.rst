@@ -658,7 +658,8 @@ not excluded.
 Six steps of the set failed and left no data: default/site_lines,
 mid/fair_equal, mid/fair_skewed, large/isolation, large/rt_sites and the
 xnorm_small bench, besides the known failures site_abort and site_capture.
-Each skips windows or reports a pulse that is not in flight. The plain build
+The top-level runs report records of later windows than the model expects,
+and the bench reports a result for a pulse that is not in flight. The plain build
 fails default/site_lines, mid/fair_equal and xnorm_small with the same
 records and counts, and the other three were not run plain. The report
 therefore fails on this revision, although every figure and cover bin meets
