@@ -88,6 +88,14 @@ module saw_tc
   logic           [        TC_STREAMS-1:0]                replay_grant;
   logic           [$clog2(TC_STREAMS)-1:0]                replay_idx;
   logic                                                   replay_any;
+  logic           [        TC_STREAMS-1:0]                fetch_valid;
+  ctx_id_t                                                fetch_ctx        [TC_STREAMS];
+  beat_addr_t                                             fetch_addr       [TC_STREAMS];
+  order_idx_t                                             fetch_slot_entry [TC_STREAMS];
+  logic           [        TC_STREAMS-1:0]                fetch_ok;
+  logic           [        TC_STREAMS-1:0]                fetch_take;
+  logic                                                   fetch_any;
+  stream_id_t                                             fetch_pick;
   logic           [        TC_STREAMS-1:0][          1:0] read_flight;
 
   // Decision stage
@@ -106,6 +114,11 @@ module saw_tc
   logic                                                   pop;
   stream_id_t                                             pop_stream;
   order_idx_t                                             pop_entry;
+  logic                                                   fetch;
+  stream_id_t                                             fetch_stream;
+  order_idx_t                                             fetch_entry;
+  entry_state_e                                           fetch_state;
+  mshr_idx_t                                              fetch_mshr;
   logic                                                   resolve;
   mshr_idx_t                                              resolve_mshr;
   logic                                                   resolve_error;
@@ -122,12 +135,11 @@ module saw_tc
   logic                                                   alloc_read;
   logic           [        MSHR_CNT_W-1:0]                prefetch_held;
   logic           [        TC_STREAMS-1:0]                alloc_hold;
-  logic                                                   run_valid_r;
-  slot_t                                                  run_slot_r;
-  logic                                                   run_moved_r;
   logic                                                   run_held;
   logic                                                   run_waits;
-  logic                                                   run_waits_r;
+  logic           [        TC_STREAMS-1:0]                missed_r;
+  logic                                                   read_stuck;
+  logic                                                   slot_miss;
   logic                                                   merge;
   mshr_idx_t                                              merge_idx;
   logic                                                   resolve_valid;
@@ -236,37 +248,45 @@ module saw_tc
   // ---------------------------------------------------------------------------
   for (genvar k = 0; k < TC_STREAMS; k++) begin : g_order
     saw_tc_order u_order (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_push         (push && (push_stream == stream_id_t'(k))),
-        .i_push_ctx     (push_ctx),
-        .i_push_addr    (push_addr),
-        .i_push_epoch   (push_epoch),
-        .i_push_state   (push_state),
-        .i_push_mshr    (push_mshr),
-        .o_empty        (order_empty[k]),
-        .o_count        (order_count[k]),
-        .o_issue_valid  (issue_valid[k]),
-        .o_issue_error  (issue_error[k]),
-        .o_issue_ctx    (issue_ctx[k]),
-        .o_issue_addr   (issue_addr[k]),
-        .o_issue_entry  (issue_entry[k]),
-        .o_epoch        (order_epoch[k]),
-        .o_issue_epoch  (issue_epoch[k]),
-        .i_issue_take   (issue_take[k]),
-        .i_pop          (pop && (pop_stream == stream_id_t'(k))),
-        .i_pop_entry    (pop_entry),
-        .i_rewind       (rewind && (rewind_stream == stream_id_t'(k))),
-        .i_rewind_entry (rewind_entry),
-        .i_rewind_state (rewind_state),
-        .i_rewind_mshr  (rewind_mshr),
-        .i_resolve      (resolve),
-        .i_resolve_mshr (resolve_mshr),
-        .i_resolve_error(resolve_error),
-        .i_freed        (retire || run_moved_r),
-        .i_flash        (flash),
-        .i_flash_mask   (flash_mask),
-        .i_cancel       (i_cancel[k])
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_push            (push && (push_stream == stream_id_t'(k))),
+        .i_push_ctx        (push_ctx),
+        .i_push_addr       (push_addr),
+        .i_push_epoch      (push_epoch),
+        .i_push_state      (push_state),
+        .i_push_mshr       (push_mshr),
+        .o_empty           (order_empty[k]),
+        .o_count           (order_count[k]),
+        .o_issue_valid     (issue_valid[k]),
+        .o_issue_error     (issue_error[k]),
+        .o_issue_ctx       (issue_ctx[k]),
+        .o_issue_addr      (issue_addr[k]),
+        .o_issue_entry     (issue_entry[k]),
+        .o_epoch           (order_epoch[k]),
+        .o_issue_epoch     (issue_epoch[k]),
+        .i_issue_take      (issue_take[k]),
+        .i_pop             (pop && (pop_stream == stream_id_t'(k))),
+        .i_pop_entry       (pop_entry),
+        .i_rewind          (rewind && (rewind_stream == stream_id_t'(k))),
+        .i_rewind_entry    (rewind_entry),
+        .i_rewind_state    (rewind_state),
+        .i_rewind_mshr     (rewind_mshr),
+        .i_resolve         (resolve),
+        .i_resolve_mshr    (resolve_mshr),
+        .i_resolve_error   (resolve_error),
+        .o_fetch_valid     (fetch_valid[k]),
+        .o_fetch_ctx       (fetch_ctx[k]),
+        .o_fetch_addr      (fetch_addr[k]),
+        .o_fetch_entry     (fetch_slot_entry[k]),
+        .i_fetch_take      (fetch_take[k]),
+        .i_fetch_done      (fetch && (fetch_stream == stream_id_t'(k))),
+        .i_fetch_done_entry(fetch_entry),
+        .i_fetch_state     (fetch_state),
+        .i_fetch_mshr      (fetch_mshr),
+        .i_flash           (flash),
+        .i_flash_mask      (flash_mask),
+        .i_cancel          (i_cancel[k])
     );
   end
 
@@ -284,11 +304,28 @@ module saw_tc
       .o_valid    (replay_any)
   );
 
+  // A fetch is offered only while a register is free to its stream, so a
+  // held prefetch does not fill the pipeline with lookups that must fail.
+  // The running slot goes first.
+  always_comb begin
+    fetch_ok   = fetch_valid & ~i_cancel & ~alloc_hold & {TC_STREAMS{free_valid}};
+    fetch_any  = |fetch_ok;
+    fetch_pick = '0;
+    for (int k = TC_STREAMS - 1; k >= 0; k--) begin
+      if (fetch_ok[k]) begin
+        fetch_pick = stream_id_t'(k);
+      end
+    end
+    if (i_run_valid && fetch_ok[i_run_slot]) begin
+      fetch_pick = stream_id_t'(i_run_slot);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Issue stage
   // ---------------------------------------------------------------------------
   // Priority: the install pair and its empty slot, a completed fill, queued
-  // replays, then new reads and maintenance in turn.
+  // replays, register fetches, then new reads and maintenance in turn.
   assign pick_maint = maint_op_valid && (!read_ok || prefer_maint_r);
 
   always_comb begin
@@ -296,6 +333,7 @@ module saw_tc
     op.kind      = OP_NONE;
     resolve_take = 1'b0;
     issue_take   = '0;
+    fetch_take   = '0;
     read_issue   = 1'b0;
     maint_take   = 1'b0;
 
@@ -322,6 +360,14 @@ module saw_tc
       op.epoch  = order_epoch[replay_idx];
       op.pulse_epoch = issue_epoch[replay_idx];
       issue_take = replay_grant;
+    end else if (fetch_any) begin
+      op.kind                = OP_FETCH;
+      op.stream              = fetch_pick;
+      op.ctx                 = fetch_ctx[fetch_pick];
+      op.line                = tc_line_t'(fetch_addr[fetch_pick][$bits(beat_addr_t)-1:1]);
+      op.half                = fetch_addr[fetch_pick][0];
+      op.entry               = fetch_slot_entry[fetch_pick];
+      fetch_take[fetch_pick] = 1'b1;
     end else if (pick_maint) begin
       op         = maint_op;
       maint_take = 1'b1;
@@ -391,6 +437,11 @@ module saw_tc
       .o_rewind_entry    (rewind_entry),
       .o_rewind_state    (rewind_state),
       .o_rewind_mshr     (rewind_mshr),
+      .o_fetch           (fetch),
+      .o_fetch_stream    (fetch_stream),
+      .o_fetch_entry     (fetch_entry),
+      .o_fetch_state     (fetch_state),
+      .o_fetch_mshr      (fetch_mshr),
       .o_pop             (pop),
       .o_pop_stream      (pop_stream),
       .o_pop_entry       (pop_entry),
@@ -485,33 +536,38 @@ module saw_tc
   // Miss register share of prefetches
   // ---------------------------------------------------------------------------
   // Every slot but the running one reads ahead. A prefetch miss takes a
-  // register only while no read of the running slot waits for a fill or a
-  // register, and never more than its share, because a fill taken by a
-  // prefetch cannot be given back when the running pulse misses next.
+  // register only while the running pulse has not missed since its slot was
+  // last released, and never more than its share. A fill taken by a prefetch
+  // cannot be given back, and a pulse that missed once usually misses again
+  // at its next phase, which would then wait one fill for the prefetch. The
+  // last rule yields while a read at the head of the input buffer waits for
+  // room in its slot queue, because a held prefetch queue would otherwise
+  // block the running slot's reads behind it.
+  assign read_stuck = req_valid && !req_credit;
   assign alloc_read = alloc && !touch_mshr;
-  assign run_waits  = i_run_valid && (run_held || !order_empty[i_run_slot]);
+  assign run_waits  = i_run_valid && (run_held || !order_empty[i_run_slot] ||
+      (missed_r[i_run_slot] && !read_stuck));
+  assign slot_miss  = (push && (push_state != ENT_READY) && (push_state != ENT_ERROR)) || rewind ||
+      (fetch && (fetch_state != ENT_READY));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      missed_r <= '0;
+    end else begin
+      for (int k = 0; k < TC_STREAMS; k++) begin
+        if (i_cancel[k]) begin
+          missed_r[k] <= 1'b0;
+        end else if (slot_miss && (push_stream == stream_id_t'(k))) begin
+          missed_r[k] <= 1'b1;
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int k = 0; k < TC_STREAMS; k++) begin
       alloc_hold[k] = i_run_valid && (stream_id_t'(k) != stream_id_t'(i_run_slot)) &&
           (run_waits || (prefetch_held >= MSHR_CNT_W'(PREFETCH_MSHRS)));
-    end
-  end
-
-  // Reads that found no register try again when the running slot changes or
-  // stops waiting, because the hold may no longer apply to them.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      run_valid_r <= 1'b0;
-      run_slot_r  <= '0;
-      run_waits_r <= 1'b0;
-      run_moved_r <= 1'b0;
-    end else begin
-      run_valid_r <= i_run_valid;
-      run_slot_r <= i_run_slot;
-      run_waits_r <= run_waits;
-      run_moved_r <= (i_run_valid != run_valid_r) || (i_run_valid && (i_run_slot != run_slot_r))
-          || (run_waits_r && !run_waits);
     end
   end
 

@@ -33,6 +33,11 @@ module saw_tc_lookup
     output logic                               o_pop,
     output stream_id_t                         o_pop_stream,
     output order_idx_t                         o_pop_entry,
+    output logic                               o_fetch,
+    output stream_id_t                         o_fetch_stream,
+    output order_idx_t                         o_fetch_entry,
+    output entry_state_e                       o_fetch_state,
+    output mshr_idx_t                          o_fetch_mshr,
     output logic                               o_resolve,
     output mshr_idx_t                          o_resolve_mshr,
     output logic                               o_resolve_error,
@@ -271,6 +276,9 @@ module saw_tc_lookup
     o_rewind         = 1'b0;
     o_rewind_state   = ENT_NOMSHR;
     o_rewind_mshr    = '0;
+    o_fetch          = 1'b0;
+    o_fetch_state    = ENT_NOMSHR;
+    o_fetch_mshr     = '0;
     o_resolve        = 1'b0;
     o_resolve_error  = 1'b0;
     o_alloc          = 1'b0;
@@ -338,6 +346,23 @@ module saw_tc_lookup
         end
       end
 
+      // A fetch answers nothing and leaves the replacement state alone
+      OP_FETCH: begin
+        o_fetch = !cancel2;
+        if (cancel2 || abort2) begin
+        end else if (hit) begin
+          o_fetch_state = ENT_READY;
+        end else if (i_match_valid) begin
+          o_merge       = 1'b1;
+          o_fetch_state = ENT_WAIT;
+          o_fetch_mshr  = i_match_idx;
+        end else if (i_free_valid && !i_alloc_hold[s2_r.stream]) begin
+          o_alloc       = 1'b1;
+          o_fetch_state = ENT_WAIT;
+          o_fetch_mshr  = i_free_idx;
+        end
+      end
+
       OP_ERROR: begin
         s3_nxt.valid = epoch_ok && !cancel2;
         s3_nxt.err   = 1'b1;
@@ -395,6 +420,8 @@ module saw_tc_lookup
   assign o_push_epoch       = s2_r.pulse_epoch;
   assign o_rewind_stream    = s2_r.stream;
   assign o_rewind_entry     = s2_r.entry;
+  assign o_fetch_stream     = s2_r.stream;
+  assign o_fetch_entry      = s2_r.entry;
   assign o_resolve_mshr     = s2_r.mshr;
   assign o_touch_retry_line = line_addr_t'(s2_r.line);
 

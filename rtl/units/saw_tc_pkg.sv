@@ -48,15 +48,16 @@ package saw_tc_pkg;
   // ---------------------------------------------------------------------------
   // Lookup pipeline operations
   // ---------------------------------------------------------------------------
-  typedef enum logic [2:0] {
-    OP_NONE       = 3'd0,
-    OP_READ       = 3'd1,
-    OP_REPLAY     = 3'd2,
-    OP_ERROR      = 3'd3,
-    OP_TOUCH      = 3'd4,
-    OP_PROBE      = 3'd5,
-    OP_INSTALL    = 3'd6,
-    OP_INSTALL_HI = 3'd7
+  typedef enum logic [3:0] {
+    OP_NONE       = 4'd0,
+    OP_READ       = 4'd1,
+    OP_REPLAY     = 4'd2,
+    OP_ERROR      = 4'd3,
+    OP_TOUCH      = 4'd4,
+    OP_PROBE      = 4'd5,
+    OP_INSTALL    = 4'd6,
+    OP_INSTALL_HI = 4'd7,
+    OP_FETCH      = 4'd8
   } op_e;
 
   typedef struct packed {
@@ -95,7 +96,7 @@ package saw_tc_pkg;
   // ---------------------------------------------------------------------------
   function automatic logic needs_lookup(input op_e kind);
     return (kind == OP_READ) || (kind == OP_REPLAY) || (kind == OP_TOUCH) ||
-        (kind == OP_PROBE) || (kind == OP_INSTALL);
+        (kind == OP_PROBE) || (kind == OP_INSTALL) || (kind == OP_FETCH);
   endfunction
 
   // Set of a line in the copy of one context. The context number, bit
@@ -111,11 +112,12 @@ package saw_tc_pkg;
   endfunction
 
   function automatic logic has_stream(input op_e kind);
-    return (kind == OP_READ) || (kind == OP_REPLAY) || (kind == OP_ERROR);
+    return (kind == OP_READ) || (kind == OP_REPLAY) || (kind == OP_ERROR) || (kind == OP_FETCH);
   endfunction
 
   function automatic logic has_ctx(input op_e kind);
-    return (kind == OP_READ) || (kind == OP_REPLAY) || (kind == OP_ERROR) || (kind == OP_TOUCH);
+    return (kind == OP_READ) || (kind == OP_REPLAY) || (kind == OP_ERROR) || (kind == OP_TOUCH) ||
+        (kind == OP_FETCH);
   endfunction
 
 endpackage

@@ -6,9 +6,10 @@
   // Prefetch share of the miss registers
   // ---------------------------------------------------------------------------
   // Slot 0 runs and slot 1 prefetches. The prefetch may take two of the four
-  // registers while the running slot waits for nothing, a hit of the running
+  // registers while the running pulse has not missed, a hit of the running
   // slot passes the held prefetch misses, and the running slot still finds a
-  // register for its own misses.
+  // register for its own misses. Once the running pulse has missed, prefetch
+  // misses wait until its slot is released.
   task automatic case_prefetch_share();
     line_addr_t warm;
     line_addr_t ahead[3];
@@ -28,6 +29,7 @@
     ahead2    = spread_line(12'h632, 33);
     read_line(1, 0, warm, 1'b0, 1'b0);
     wait_quiet("warm line of the running slot");
+    cancel_now(0);
 
     hold_all = 1'b1;
     for (int k = 0; k < 3; k++) begin
@@ -49,23 +51,25 @@
     check(busy_mshrs() == 3 && fills_of(own) == 1, "miss of the running slot found no register");
     check(responses[0] == 2, "hit of the running slot passed its own earlier miss");
 
-    // The prefetching slot starts to run, so its next miss takes the last
-    // register although the slot already holds two
+    // The prefetching slot starts to run, so its oldest held miss takes the
+    // last register although the slot already holds two, and its next miss
+    // waits for a register
     run_slot = 2'd1;
     read_line(6, 1, late, 1'b1, 1'b0);
     wait_cycles(40);
-    check(busy_mshrs() == TC_MSHRS && fills_of(late) == 1,
-          "miss of the new running slot found no register");
-    check(fills_of(ahead[2]) == 0, "queued prefetch miss passed the reads ahead of it");
+    check(busy_mshrs() == TC_MSHRS && fills_of(ahead[2]) == 1,
+          "held miss of the new running slot found no register");
+    check(fills_of(late) == 0, "miss of the running slot passed its own older miss");
 
     hold_all = 1'b0;
     wait_quiet("fills after the switch");
     check(responses[0] == 4 && responses[1] == 4, "reads answered after the fills");
-    check(fills_of(ahead[2]) == 1, "queued prefetch miss not fetched once");
+    check(fills_of(ahead[2]) == 1 && fills_of(late) == 1, "held misses not fetched once");
     check(fills_of(warm) == 1 && fills_of(own) == 1, "line of the running slot fetched again");
 
-    // A prefetch miss waits while the running slot waits for a fill, and is
-    // fetched once the running slot has no read left waiting
+    // A prefetch miss waits while the running slot waits for a fill, still
+    // waits after that fill because the running pulse has missed, and is
+    // fetched once the running slot is released
     hold_line[u64_t'(own2)] = 1'b1;
     read_line(1, 1, own2, 1'b0, 1'b0);
     wait_cycles(20);
@@ -74,8 +78,13 @@
     check(busy_mshrs() == 1 && fills_of(ahead2) == 0,
           "prefetch miss took a register while the running slot waits");
     release_line(own2);
-    wait_quiet("prefetch after the running slot's fill");
-    check(fills_of(own2) == 1 && fills_of(ahead2) == 1, "lines after the running slot's fill");
+    wait_responses(1, 5, "running slot after its fill");
+    wait_cycles(40);
+    check(fills_of(own2) == 1 && fills_of(ahead2) == 0,
+          "prefetch miss took a register after the running pulse missed");
+    cancel_now(1);
+    wait_quiet("prefetch after the running slot's release");
+    check(fills_of(ahead2) == 1 && responses[2] == 1, "prefetch after the running slot's release");
     run_valid = 1'b0;
   endtask
 
@@ -256,6 +265,8 @@
         @(posedge clk);
       end
     end
+    // A running pulse that missed holds prefetch misses until it ends
+    run_valid = 1'b0;
     wait_quiet("random reads with cancels");
     $display("tb_tc: %0d cancels, %0d written-off reads answered", cancels, stale_answers - stale);
     check(cancels != 0 && stale_answers != stale, "no written-off read answered in random traffic");
