@@ -9,7 +9,9 @@ The architecture plan was reviewed before design work by reviewers who had no
 part in it and were given only the requirements and the plan. Each finding is a
 concrete failing case worked through the plan. The plan was fixed before RTL
 was written, and the fixes are part of the specification. A second review of
-the fixed plan added the cases of section 3.
+the fixed plan added the cases of section 3. Section 4 lists faults found
+later by proofs and tests, and section 5 the review of the change to the
+template path.
 
 2. First Review
 ===============
@@ -236,11 +238,14 @@ failing case from a proof or a test.
      - low
      - Lines are private to their context (row C1), so the preempted context
        never relies on a line another context owns, and the bound of the
-       specification, section 9.2, holds for every line.
+       Sawyer-UWB Interface Specification, section 9.2, holds for every line.
      - ``make formal-tc_preempt.prove`` (any start state, lines of other
-       contexts at the same address included) and ``make test-unit-tc``
+       contexts at the same address included), ``make test-unit-tc``
        (preemption trace in which the preempting context hits its own older
-       line).
+       line, and the bound checked per set on random preemption traces) and
+       ``make test-top-default-cache_preempt`` (a real-time job preempts a
+       background job on the same template, misses of the preempted context
+       per set within the bound).
    * - P3
      - Two sites with admitted real-time jobs whose windows arrive 3,000
        cycles apart. The real-time turn was held across the window gaps and
@@ -284,9 +289,9 @@ failing case from a proof or a test.
        cycles, so a site's debt passed 2Q plus one pulse in the four-port
        test.
      - low
-     - The debt limit of the specification, section 8.4, is stated at nominal
-       pulse work. Stall and recompute cycles deepen the debt and are charged
-       to the site that caused them.
+     - The debt limit of the Sawyer-UWB Interface Specification, section
+       8.4, is stated at nominal pulse work. Stall and recompute cycles
+       deepen the debt and are charged to the site that caused them.
      - ``make test-top-default-four_ports``. Listed in the README.
    * - P9
      - Site resets were sequenced in saw_regs and site errors in saw_ctx. A
@@ -318,10 +323,21 @@ failing case from a proof or a test.
        waiting on fills, by 62 to 70 cycles, so other sites lost more than
        one lag group.
      - high
-     - Open. The running pulse's reference reads must keep precedence over
-       the switch target's fills in saw_frac and saw_tc. Listed in the
-       README.
-     - ``make test-top-default-site_abort`` and ``site_capture`` (fail).
+     - Each pulse slot has its own return order in saw_tc and its own routing
+       queue in saw_frac (row C2). A prefetch holds at most two miss
+       registers and takes one only while the running pulse has not missed
+       since its slot was last released. Reads that found no register start
+       their fills as soon as one frees, not one fill at a time behind the
+       in-order replay, which had made a cold pulse take about 990 cycles.
+     - ``make test-unit-tc`` (prefetch holding its share while the running
+       slot hits and misses). ``make test-top-default-site_capture`` passes,
+       with no observed record later than without the fault.
+       ``make test-top-default-site_abort`` still fails, by 191 and 254
+       cycles, for two causes outside the template path: after an abort the
+       aborted site runs its next pulse ahead of a ready pulse of another
+       site, and a job abort invalidates its context's lines, so the next job
+       of that context runs cold and holds the correlator longer. Listed in
+       the README.
    * - P13
      - A real-time job with a resident template became ready while another
        site's background pulse waited on 400-cycle template fills. The
@@ -345,7 +361,8 @@ failing case from a proof or a test.
        released slot flips its epoch and cancels its reads in saw_tc, which
        empties the slot's order queue, and saw_frac drops beats of an old
        epoch (row C3).
-     - ``make test-top-default-cold_neighbour_slow`` (passes) and
+     - ``make test-top-default-cold_neighbour_slow`` (passes, the real-time
+       job takes 1,604 cycles against its bound of 3,648) and
        ``make test-unit-tc`` (cancel with a fill on the bus).
 
 5. Review of the Template-Path Change
@@ -374,7 +391,10 @@ specification. The findings are listed in the following table.
      - ``make test-unit-tc`` (copies of one template in the sets the formula
        gives, twelve contexts on two templates with victims and LRU order per
        set, two contexts of one site each missing once and then hitting its
-       own copy).
+       own copy), ``make test-top-default-throughput_shared`` (warm-cache
+       utilization with the four contexts of every site on one template) and
+       ``make test-top-default-isolation_shared`` (real-time and background
+       contexts of a site on one template).
    * - C2
      - The next slot's pulse shared the running pulse's in-order read stream.
        Its misses took all four miss registers, and the running pulse's hits
@@ -383,11 +403,14 @@ specification. The findings are listed in the following table.
      - Each pulse slot has its own return order in saw_tc and its own routing
        queue in saw_frac, and a pulse keeps its slot from dispatch to its end.
        A prefetch miss takes a miss register only while the running slot
-       waits for no fill, and prefetches hold at most two registers.
+       holds none, has no read queued and has not missed since its slot was
+       released, and prefetches hold at most two registers. The switch
+       target's reads are prefetches under the same rule.
      - ``make test-unit-tc`` (prefetch holding its share while the running
-       slot hits and misses, and across a change of the running slot).
-       ``make test-top-default-site_abort`` and ``site_capture`` (see row
-       P12).
+       slot hits and misses, across a change of the running slot, and held
+       after the running pulse missed until its slot is released).
+       ``make test-top-default-site_capture`` (passes) and ``site_abort``
+       (fails for the causes of row P12).
    * - C3
      - A cancel without a shared identity: a beat already in the cache's
        output stage after saw_frac dropped its read was taken as the running
@@ -412,7 +435,8 @@ specification. The findings are listed in the following table.
        and fills are discarded only on a job abort, a site reset or a swap
        drop mark.
      - ``make test-unit-tc`` (cancel with a fill on the bus, then the
-       replay hits) and ``make test-top-default-cold_neighbour_slow``.
+       replay hits) and ``make test-top-default-cold_neighbour_slow``
+       (passes).
    * - C5
      - A template swap of one context purged its sibling's private copy of
        the same template.
@@ -420,4 +444,5 @@ specification. The findings are listed in the following table.
      - A swap marks and probes only the swapping context's misses and lines.
      - ``make test-unit-tc`` (swap of one context with a sibling and another
        site on the template and a sibling fill in flight, the sibling then
-       hits every line).
+       hits every line) and ``make test-top-default-cache_swap_sibling`` (no
+       fill of the sibling's copy after the swap, its job in 569 cycles).
