@@ -593,7 +593,10 @@ module tb_xnorm #(
     for (int p = batch_first; p < batch_end; p++) if (inflight[p]) victims.push_back(p);
     if (victims.size() == 0) return;
     ctx = int'(pw(victims[$urandom_range(victims.size()-1)], P_CTX));
+    // An end seen in this cycle is not yet in end_seen, which another block
+    // updates at the same edge
     if (end_pending[ctx] != 0 || cycle - end_seen[ctx] < 4) return;
+    if (end_valid && end_ctx == CTX_W'(ctx)) return;
     abandon_valid <= 1'b1;
     abandon_ctx   <= CTX_W'(ctx);
     if (trace) $display("%s: %0d abandon ctx %0d", NAME, cycle, ctx);
@@ -930,6 +933,7 @@ module tb_xnorm #(
       if (rd_valid && rd_ready && (!frac_run_valid || rd.slot != frac_run_slot)) switch_reads++;
 
       if (end_valid) begin
+        if (trace) $display("%s: %0d end ctx %0d", NAME, cycle, end_ctx);
         end_pending[end_ctx]++;
         end_seen[end_ctx] = cycle;
       end
