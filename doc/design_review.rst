@@ -325,19 +325,19 @@ failing case from a proof or a test.
      - high
      - Each pulse slot has its own return order in saw_tc and its own routing
        queue in saw_frac (row C2). A prefetch holds at most two miss
-       registers and takes one only while the running pulse has not missed
-       since its slot was last released. Reads that found no register start
-       their fills as soon as one frees, not one fill at a time behind the
-       in-order replay, which had made a cold pulse take about 990 cycles.
+       registers and takes one only while the running slot waits for no
+       fill. Reads that found no register start their fills as soon as
+       registers free, not one fill at a time behind the in-order replay,
+       which had made a cold pulse take about 990 cycles.
      - ``make test-unit-tc`` (prefetch holding its share while the running
-       slot hits and misses). ``make test-top-default-site_capture`` passes,
-       with no observed record later than without the fault.
-       ``make test-top-default-site_abort`` still fails, by 191 and 254
-       cycles, for two causes outside the template path: after an abort the
-       aborted site runs its next pulse ahead of a ready pulse of another
-       site, and a job abort invalidates its context's lines, so the next job
-       of that context runs cold and holds the correlator longer. Listed in
-       the README.
+       slot hits and misses, and reads without a register fetched
+       together). ``make test-top-default-site_capture`` passes, with no
+       observed record later than without the fault.
+       ``make test-top-default-site_abort`` still fails by 254 cycles, for a
+       cause outside the template path: a job abort invalidates its
+       context's lines, so the next job of that context runs its pulse cold,
+       and pulses of other sites queued behind it start later. Listed in the
+       README.
    * - P13
      - A real-time job with a resident template became ready while another
        site's background pulse waited on 400-cycle template fills. The
@@ -403,12 +403,12 @@ specification. The findings are listed in the following table.
      - Each pulse slot has its own return order in saw_tc and its own routing
        queue in saw_frac, and a pulse keeps its slot from dispatch to its end.
        A prefetch miss takes a miss register only while the running slot
-       holds none, has no read queued and has not missed since its slot was
-       released, and prefetches hold at most two registers. The switch
-       target's reads are prefetches under the same rule.
+       holds none and has no read queued, and prefetches hold at most two
+       registers. The switch target's reads are prefetches under the same
+       rule, and reads left without a register take one as soon as it frees.
      - ``make test-unit-tc`` (prefetch holding its share while the running
-       slot hits and misses, across a change of the running slot, and held
-       after the running pulse missed until its slot is released).
+       slot hits and misses, across a change of the running slot, and reads
+       without a register fetched together).
        ``make test-top-default-site_capture`` (passes) and ``site_abort``
        (fails for the causes of row P12).
    * - C3

@@ -273,18 +273,14 @@ because it issues a request only when the phase buffer that will hold its beat
 has room.
 
 Reads of a slot other than the running one are prefetches. A prefetch miss
-takes a miss register only while the running slot holds no register, has no
-read queued and has not missed since its slot was last released, and only
-while prefetches hold fewer than two registers. A register taken by a
-prefetch cannot be given back, and a pulse that has missed once usually
-misses again at its next phase, so a prefetch of a cold template waits until
-the running pulse ends. The hold on a running pulse that has missed yields
-while the read at the head of the input buffer waits for room in its slot
-queue, because a held prefetch queue would otherwise block the running
-slot's reads behind it. The two-register share follows the Sawyer-UWB
-Interface Specification, section 9.3. A register counts as the prefetch's by
-the slot that took it, so it becomes the running pulse's when that slot
-starts to run.
+takes a miss register only while the running slot holds no register and has
+no read queued, and only while prefetches hold fewer than two registers. A
+prefetch miss that is held back waits in its slot's queue. The two-register
+share follows the Sawyer-UWB Interface Specification, section 9.3. The wait
+for the running slot is stricter, because a register taken by a prefetch
+cannot be given back when the running pulse misses next. A register counts
+as the prefetch's by the slot that took it, so it becomes the running
+pulse's when that slot starts to run.
 
 A read that finds no free register, or whose slot is held, waits in its slot
 queue without one. The oldest such read of each slot is sent through the

@@ -137,9 +137,6 @@ module saw_tc
   logic           [        TC_STREAMS-1:0]                alloc_hold;
   logic                                                   run_held;
   logic                                                   run_waits;
-  logic           [        TC_STREAMS-1:0]                missed_r;
-  logic                                                   read_stuck;
-  logic                                                   slot_miss;
   logic                                                   merge;
   mshr_idx_t                                              merge_idx;
   logic                                                   resolve_valid;
@@ -536,33 +533,11 @@ module saw_tc
   // Miss register share of prefetches
   // ---------------------------------------------------------------------------
   // Every slot but the running one reads ahead. A prefetch miss takes a
-  // register only while the running pulse has not missed since its slot was
-  // last released, and never more than its share. A fill taken by a prefetch
-  // cannot be given back, and a pulse that missed once usually misses again
-  // at its next phase, which would then wait one fill for the prefetch. The
-  // last rule yields while a read at the head of the input buffer waits for
-  // room in its slot queue, because a held prefetch queue would otherwise
-  // block the running slot's reads behind it.
-  assign read_stuck = req_valid && !req_credit;
+  // register only while no read of the running slot waits for a fill or a
+  // register, and never more than its share, because a fill taken by a
+  // prefetch cannot be given back when the running pulse misses next.
   assign alloc_read = alloc && !touch_mshr;
-  assign run_waits  = i_run_valid && (run_held || !order_empty[i_run_slot] ||
-      (missed_r[i_run_slot] && !read_stuck));
-  assign slot_miss  = (push && (push_state != ENT_READY) && (push_state != ENT_ERROR)) || rewind ||
-      (fetch && (fetch_state != ENT_READY));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      missed_r <= '0;
-    end else begin
-      for (int k = 0; k < TC_STREAMS; k++) begin
-        if (i_cancel[k]) begin
-          missed_r[k] <= 1'b0;
-        end else if (slot_miss && (push_stream == stream_id_t'(k))) begin
-          missed_r[k] <= 1'b1;
-        end
-      end
-    end
-  end
+  assign run_waits  = i_run_valid && (run_held || !order_empty[i_run_slot]);
 
   always_comb begin
     for (int k = 0; k < TC_STREAMS; k++) begin

@@ -1257,6 +1257,7 @@ module tb_tc;
     case_touch_own();
     case_reset_in_traffic();
     case_prefetch_share();
+    case_fetch_together();
     case_cancel_stages();
     case_cancel_at_fill();
     case_cancel_fill_on_bus();

@@ -6,10 +6,9 @@
   // Prefetch share of the miss registers
   // ---------------------------------------------------------------------------
   // Slot 0 runs and slot 1 prefetches. The prefetch may take two of the four
-  // registers while the running pulse has not missed, a hit of the running
+  // registers while the running slot waits for nothing, a hit of the running
   // slot passes the held prefetch misses, and the running slot still finds a
-  // register for its own misses. Once the running pulse has missed, prefetch
-  // misses wait until its slot is released.
+  // register for its own misses.
   task automatic case_prefetch_share();
     line_addr_t warm;
     line_addr_t ahead[3];
@@ -29,7 +28,6 @@
     ahead2    = spread_line(12'h632, 33);
     read_line(1, 0, warm, 1'b0, 1'b0);
     wait_quiet("warm line of the running slot");
-    cancel_now(0);
 
     hold_all = 1'b1;
     for (int k = 0; k < 3; k++) begin
@@ -67,9 +65,8 @@
     check(fills_of(ahead[2]) == 1 && fills_of(late) == 1, "held misses not fetched once");
     check(fills_of(warm) == 1 && fills_of(own) == 1, "line of the running slot fetched again");
 
-    // A prefetch miss waits while the running slot waits for a fill, still
-    // waits after that fill because the running pulse has missed, and is
-    // fetched once the running slot is released
+    // A prefetch miss waits while the running slot waits for a fill, and is
+    // fetched once the running slot has no read left waiting
     hold_line[u64_t'(own2)] = 1'b1;
     read_line(1, 1, own2, 1'b0, 1'b0);
     wait_cycles(20);
@@ -78,14 +75,52 @@
     check(busy_mshrs() == 1 && fills_of(ahead2) == 0,
           "prefetch miss took a register while the running slot waits");
     release_line(own2);
-    wait_responses(1, 5, "running slot after its fill");
-    wait_cycles(40);
-    check(fills_of(own2) == 1 && fills_of(ahead2) == 0,
-          "prefetch miss took a register after the running pulse missed");
-    cancel_now(1);
-    wait_quiet("prefetch after the running slot's release");
-    check(fills_of(ahead2) == 1 && responses[2] == 1, "prefetch after the running slot's release");
+    wait_quiet("prefetch after the running slot's fill");
+    check(fills_of(own2) == 1 && fills_of(ahead2) == 1, "lines after the running slot's fill");
     run_valid = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reads without a register
+  // ---------------------------------------------------------------------------
+  // Six misses of the running slot find four registers. The two left over
+  // take registers as soon as fills retire, both before the first of them
+  // returns, and not one fill at a time behind the in-order replay.
+  task automatic case_fetch_together();
+    line_addr_t  lines[6];
+    int unsigned waited;
+    $display("tb_tc: reads without a register start their fills together");
+    reset_dut(1'b0);
+    issue_pct   = 100;
+    latency_min = 30;
+    latency_max = 30;
+    run_valid   = 1'b1;
+    run_slot    = 2'd0;
+    hold_all    = 1'b1;
+    for (int k = 0; k < 6; k++) begin
+      lines[k] = spread_line(12'h670 + k, 70 + k);
+      read_line(2, 0, lines[k], 1'b0, 1'b0);
+    end
+    wait_cycles(40);
+    check(busy_mshrs() == TC_MSHRS && fills_of(lines[4]) == 0 && fills_of(lines[5]) == 0,
+          "misses past the four registers issued");
+
+    hold_all = 1'b0;
+    waited   = 0;
+    while (fills_of(lines[5]) == 0 && responses[0] < 5 && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(fills_of(lines[4]) == 1 && fills_of(lines[5]) == 1 && responses[0] <= 4,
+          "second miss without a register waited for the fill of the first");
+    wait_quiet("misses without a register");
+    check(responses[0] == 6, "misses without a register not answered");
+    for (int k = 0; k < 6; k++) begin
+      check(fills_of(lines[k]) == 1, "miss without a register fetched other than once");
+    end
+    run_valid   = 1'b0;
+    latency_min = 2;
+    latency_max = 40;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -265,8 +300,6 @@
         @(posedge clk);
       end
     end
-    // A running pulse that missed holds prefetch misses until it ends
-    run_valid = 1'b0;
     wait_quiet("random reads with cancels");
     $display("tb_tc: %0d cancels, %0d written-off reads answered", cancels, stale_answers - stale);
     check(cancels != 0 && stale_answers != stale, "no written-off read answered in random traffic");
