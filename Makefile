@@ -203,10 +203,11 @@ coverage-report:
 # -----------------------------------------------------------------------------
 # The mutant builds stay plain when CI runs with COVERAGE=1
 mutants:
-	@MAKEFLAGS='$(filter-out COVERAGE=%,$(MAKEFLAGS))' $(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
+	@MAKEFLAGS='$(filter-out COVERAGE=%,$(MAKEFLAGS))' $(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants $(MUTANT_FLAGS)
 
 -include formal/formal.mk
 -include syn/synth.mk
+-include dv/gate/gate.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -1210,6 +1210,7 @@ module tb_tc;
   `include "tb_tc_tags.svh"
   `include "tb_tc_slots.svh"
   `include "tb_tc_races.svh"
+  `include "tb_tc_mutant_checks.svh"
 
   // ---------------------------------------------------------------------------
   // Test sequence
@@ -1258,6 +1259,7 @@ module tb_tc;
     case_touch_own();
     case_reset_in_traffic();
     case_prefetch_share();
+    case_fetch_together();
     case_cancel_stages();
     case_cancel_at_fill();
     case_cancel_fill_on_bus();
@@ -1266,6 +1268,7 @@ module tb_tc;
     case_touch_stop_flash();
     case_cancel_stress(3000);
     case_stress(6000);
+    run_mutant_checks();
 
     check(hits_seen != 0 && misses_seen != 0, "no hit or no miss observed");
     check(dut.u_preempt.extra_checks != 0, "preemption bound never checked on an extra miss");

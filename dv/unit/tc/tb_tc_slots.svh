@@ -49,19 +49,20 @@
     check(busy_mshrs() == 3 && fills_of(own) == 1, "miss of the running slot found no register");
     check(responses[0] == 2, "hit of the running slot passed its own earlier miss");
 
-    // The prefetching slot starts to run, so its next miss takes the last
-    // register although the slot already holds two
+    // The prefetching slot starts to run, so its oldest held miss takes the
+    // last register although the slot already holds two, and its next miss
+    // waits for a register
     run_slot = 2'd1;
     read_line(6, 1, late, 1'b1, 1'b0);
     wait_cycles(40);
-    check(busy_mshrs() == TC_MSHRS && fills_of(late) == 1,
-          "miss of the new running slot found no register");
-    check(fills_of(ahead[2]) == 0, "queued prefetch miss passed the reads ahead of it");
+    check(busy_mshrs() == TC_MSHRS && fills_of(ahead[2]) == 1,
+          "held miss of the new running slot found no register");
+    check(fills_of(late) == 0, "miss of the running slot passed its own older miss");
 
     hold_all = 1'b0;
     wait_quiet("fills after the switch");
     check(responses[0] == 4 && responses[1] == 4, "reads answered after the fills");
-    check(fills_of(ahead[2]) == 1, "queued prefetch miss not fetched once");
+    check(fills_of(ahead[2]) == 1 && fills_of(late) == 1, "held misses not fetched once");
     check(fills_of(warm) == 1 && fills_of(own) == 1, "line of the running slot fetched again");
 
     // A prefetch miss waits while the running slot waits for a fill, and is
@@ -77,6 +78,49 @@
     wait_quiet("prefetch after the running slot's fill");
     check(fills_of(own2) == 1 && fills_of(ahead2) == 1, "lines after the running slot's fill");
     run_valid = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reads without a register
+  // ---------------------------------------------------------------------------
+  // Six misses of the running slot find four registers. The two left over
+  // take registers as soon as fills retire, both before the first of them
+  // returns, and not one fill at a time behind the in-order replay.
+  task automatic case_fetch_together();
+    line_addr_t  lines[6];
+    int unsigned waited;
+    $display("tb_tc: reads without a register start their fills together");
+    reset_dut(1'b0);
+    issue_pct   = 100;
+    latency_min = 30;
+    latency_max = 30;
+    run_valid   = 1'b1;
+    run_slot    = 2'd0;
+    hold_all    = 1'b1;
+    for (int k = 0; k < 6; k++) begin
+      lines[k] = spread_line(12'h670 + k, 70 + k);
+      read_line(2, 0, lines[k], 1'b0, 1'b0);
+    end
+    wait_cycles(40);
+    check(busy_mshrs() == TC_MSHRS && fills_of(lines[4]) == 0 && fills_of(lines[5]) == 0,
+          "misses past the four registers issued");
+
+    hold_all = 1'b0;
+    waited   = 0;
+    while (fills_of(lines[5]) == 0 && responses[0] < 5 && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(fills_of(lines[4]) == 1 && fills_of(lines[5]) == 1 && responses[0] <= 4,
+          "second miss without a register waited for the fill of the first");
+    wait_quiet("misses without a register");
+    check(responses[0] == 6, "misses without a register not answered");
+    for (int k = 0; k < 6; k++) begin
+      check(fills_of(lines[k]) == 1, "miss without a register fetched other than once");
+    end
+    run_valid   = 1'b0;
+    latency_min = 2;
+    latency_max = 40;
   endtask
 
   // ---------------------------------------------------------------------------
