@@ -754,22 +754,29 @@ left in the figures as a miss and named in section 9.2.
 9.2 Results
 -----------
 
-The figures of the following table were measured on this revision from one
-instrumented run of every unit bench and every top-level run of the CI set,
-the steps of ``make coverage``, followed by ``make coverage-report``. The
-saw_tc and saw_seg benches were run again after the cases named below were
-added. A figure counts the points hit over the points of the unit that are
-not excluded.
+The figures of the following table were measured from one instrumented run
+of every unit bench and every top-level run of the CI set, the steps of
+``make coverage``, followed by ``make coverage-report``. The saw_tc and
+saw_seg benches were run again after the cases named below were added. A
+figure counts the points hit over the points of the unit that are not
+excluded.
 
-Six steps of the set failed and left no data: default/site_lines,
+The set was run before three later changes: the prefetch hold of a running
+pulse that has missed was dropped from saw_tc, the templates of the mid and
+large fairness and isolation runs were placed anew (section 8.2), and the
+correlator and normalizer bench stopped abandoning a context in the cycle its
+pulse ends. Six steps failed then and left no data: default/site_lines,
 mid/fair_equal, mid/fair_skewed, large/isolation, large/rt_sites and the
 xnorm_small bench, besides the known failures site_abort and site_capture.
-The top-level runs report records of later windows than the model expects,
-and the bench reports a result for a pulse that is not in flight. The plain build
-fails default/site_lines, mid/fair_equal and xnorm_small with the same
-records and counts, and the other three were not run plain. The report
-therefore fails on this revision, although every figure and cover bin meets
-its target.
+The top-level runs reported records of later windows than the model expects,
+and the bench a result for a pulse that was not in flight. The plain build
+failed default/site_lines, mid/fair_equal and xnorm_small with the same
+records and counts. On the current design the instrumented saw_tc and
+xnorm_small benches pass, and the saw_tc bench alone reaches 176 of 178 line
+points (98.9 %) and 256 of 260 branch points (98.5 %) of saw_tc. The other
+figures of the table have not been measured on the current design.
+
+The measured figures are listed in the following table.
 
 =======  ===============  ===============  ===========  ===========  ========
 Unit     Line             Branch           Expression   Port toggle  Excluded
@@ -792,8 +799,8 @@ xcor     72/72 100.0 %    120/120 100.0 %  99.5 %       99.9 %       0
 Every cover bin of section 6.1 was hit except the displaced pulse of
 ``rt_abandon``. It is excluded, because the suspended pulse resumes ahead of
 any background pulse, so a background pulse never runs while another pulse is
-suspended. The runs that hit each bin are printed by the
-report. The points that no run hit are listed in the following table.
+suspended. The runs that hit each bin are printed by the report. The points
+that no run hit are listed in the following table.
 
 =============================  ======  =========================================
 Point                          Type    Reason
@@ -803,7 +810,7 @@ and line 43                    branch  left through ``return``, which Verilator
                                        does not count (section 9.1)
 ``saw_tc_repl.sv`` line 48     branch  the site arm of ``flash_hit``, left
                                        through ``return``; the function block
-                                       counts 15 x 1,024 more calls than its
+                                       counts 178 x 1,024 more calls than its
                                        other arm, one per set and way of each
                                        site invalidate
 ``saw_sched.sv`` line 366      branch  abandon of the current real-time job
@@ -820,10 +827,11 @@ reached has not been worked out.
 
 The site invalidate sweep and the touch and swap cases of the template cache
 bench (``tb_tc_races.svh``) were written for points that the CI set missed.
-They reach the abort arms of the lookup (``saw_tc_lookup.sv`` lines 291, 321
-and 348) and the touch arms of the maintenance unit (``saw_tc_maint.sv``
-lines 253 to 280). The forwarded header read of the window buffer bench
-reaches the write-register forward of ``saw_seg.sv`` (line 360).
+They reach the abort arms of the lookup decision stage for reads, replays
+and touches, and the arms of the touch sequencer in ``saw_tc_maint.sv`` that
+handle a swap while a touch waits and an invalidate while it stops. The
+forwarded header read of the window buffer bench reaches the write-register
+forward of ``saw_seg.sv``.
 
 9.3 Cost
 --------
