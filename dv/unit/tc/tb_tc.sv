@@ -1209,6 +1209,7 @@ module tb_tc;
 
   `include "tb_tc_tags.svh"
   `include "tb_tc_slots.svh"
+  `include "tb_tc_races.svh"
   `include "tb_tc_mutant_checks.svh"
 
   // ---------------------------------------------------------------------------
@@ -1258,9 +1259,13 @@ module tb_tc;
     case_touch_own();
     case_reset_in_traffic();
     case_prefetch_share();
+    case_fetch_together();
     case_cancel_stages();
     case_cancel_at_fill();
     case_cancel_fill_on_bus();
+    case_inval_sweep();
+    case_touch_waits_swap();
+    case_touch_stop_flash();
     case_cancel_stress(3000);
     case_stress(6000);
     run_mutant_checks();
