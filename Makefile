@@ -48,18 +48,24 @@ all: lint elab test
 # dv/known_failures.txt is reported as a known failure and does not fail the
 # run, so it stays visible in the log. The steps are listed longest first,
 # because make starts them in that order. A simulation uses one core, so
-# CI_JOBS defaults to one step per core.
+# CI_JOBS defaults to one step per core. The simulations are built with
+# coverage, so the set runs once and the coverage report closes the run.
 TOP_RUNS  := $(shell MAKEFLAGS= MAKELEVEL= $(MAKE) -s --no-print-directory -f dv/top/top.mk list-ci)
 TOP_STEPS := $(addprefix test-top-,$(subst /,-,$(TOP_RUNS)))
-CI_STEPS  := mutants $(TOP_STEPS) $(addprefix test-unit-,$(UNIT_TESTS)) lint elab
+CI_STEPS  := mutants formal $(TOP_STEPS) $(addprefix test-unit-,$(UNIT_TESTS)) \
+             comb-paths lint elab
 CI_JOBS  ?= $(shell nproc)
+CI_COVERAGE ?= 1
+CI_REPORT := $(if $(filter 1,$(CI_COVERAGE)),coverage-report)
 RESULTS  := $(BUILD)/results
 
 ci:
 	@rm -rf $(RESULTS) && mkdir -p $(RESULTS)
-	@$(MAKE) --no-print-directory -k -j$(CI_JOBS) JOBS=2 $(addprefix ci-step-,$(CI_STEPS)) || true
+	@$(MAKE) --no-print-directory -k -j$(CI_JOBS) JOBS=2 COVERAGE=$(CI_COVERAGE) \
+	  $(addprefix ci-step-,$(CI_STEPS)) || true
+	@[ -z "$(CI_REPORT)" ] || $(MAKE) --no-print-directory ci-step-$(CI_REPORT) || true
 	@pass=0; fail=0; known=""; \
-	for step in $(CI_STEPS); do \
+	for step in $(CI_STEPS) $(CI_REPORT); do \
 	  if [ -f $(RESULTS)/$$step.pass ]; then pass=$$((pass + 1)); \
 	  elif grep -qx "$$step" dv/known_failures.txt 2>/dev/null; then known="$$known $$step"; \
 	  else fail=$$((fail + 1)); echo "ci: $$step FAILED, log in $(RESULTS)/$$step.log"; \

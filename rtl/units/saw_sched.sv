@@ -714,8 +714,11 @@ module saw_sched
     end
   end
 
+  // Cleared in reset, so that the offered context is known from the first cycle
   always_ff @(posedge i_clk) begin
-    if (load) begin
+    if (!i_rst_n) begin
+      disp_r <= '0;
+    end else if (load) begin
       disp_r    <= i_pulse[pick];
       disp_r.rt <= pick_rt;
     end
