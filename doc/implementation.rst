@@ -384,7 +384,7 @@ following table.
 Unit       Cells   Flops  Checks      Cycles     Traces  Unknown   Result
 =========  ======  =====  ==========  =========  ======  ========  ======
 saw_fault  416     72     1,884,896   63,747     equal   0         pass
-saw_sched  9,330   755    24,213      2,413,374  equal   4         fail
+saw_sched  9,330   755    24,213      2,413,374  equal   0         pass
 saw_q      17,327  3,178  1,796,699   86,348     equal   86,343    fail
 =========  ======  =====  ==========  =========  ======  ========  ======
 
@@ -395,10 +395,10 @@ a known output that differs from the RTL. The table was measured with
 ``make gate`` on the netlists of one run of the flow, whose cell counts differ
 slightly from those of section 4.
 
-``saw_sched`` leaves ``o_offer_ctx`` and ``o_disp`` unknown in the first four
-cycles after reset, while ``o_offer_valid`` and ``o_disp_valid`` are known
-and low. Both are data registers without reset, which the house rules allow,
-so the failure concerns data outputs only.
+``saw_sched`` left ``o_offer_ctx`` and ``o_disp`` unknown in the first four
+cycles after reset, because the offer register had no reset. It is now
+cleared in reset, and the row above is the run after that change. The cell
+and flop counts of the row are those of the run before it.
 
 ``saw_q`` keeps its ring pointers (``o_dq_cons`` and ``o_cq_prod``), its read
 address channel (``o_mq_arvalid``, ``o_mq_arid``, ``o_mq_araddr``) and, in

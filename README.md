@@ -60,8 +60,10 @@ The builds are listed below. Each file list sets the build parameters.
   coarse-then-fine modes, and preemption at lag-group boundaries.
 - Exact normalization: energies, powers, peak and side lobe by exact
   cross-multiplication, an exact radix-4 divider and an integer square root.
-- A 64 KiB, 8-way template cache with Selfish-LRU replacement, site-tagged
-  lines, four MSHRs and the template swap protocol.
+- A 64 KiB, 8-way template cache with Selfish-LRU replacement, lines private
+  to their context with a context-skewed set index, four MSHRs of which a
+  prefetch holds at most two, one return order per correlator slot, reads
+  cancelled by slot and epoch, and the template swap protocol.
 - Jobs from per-site descriptor rings, window claims, deficit round-robin
   sharing capped at one credit per visit, real-time admission and preemption,
   and completion records with per-site interrupts.
@@ -80,12 +82,18 @@ Each figure below names the make target that measured it.
 | rho error, small build, 2,000 pulses | 2^-12 | 3.05e-5, lag and phase exact | `make test-top-small-accuracy` |
 | rho error, mid build, 2,000 pulses | 2^-12 | 3.05e-5, lag and phase exact | `make test-top-mid-accuracy1` to `8`, then `make test-top-mid-accuracy_total` |
 | rho error, large build, 2,048 pulses | 2^-12 | 3.05e-5, lag and phase exact | `make test-top-large-accuracy1` to `16`, then `make test-top-large-accuracy_total` |
-| real-time latency over own work, three backlogged sites and a flooding port, 120 jobs | 2,048 + 64 | 468 worst | `make test-top-default-isolation` |
+| real-time latency over own work, three backlogged sites and a flooding port, 120 jobs | 2,048 + 64 | 467 worst | `make test-top-default-isolation` |
+| the same, real-time and background contexts of each site on one template | 2,048 + 64 | 513 worst | `make test-top-default-isolation_shared` |
+| the same in the large build (W = 128, eight ports) | 2,048 + 64 | 83 worst | `make test-top-large-isolation` |
 | real-time latency over own work with 1, 2 and 3 other real-time sites | k x 2,048 + 64 | 1,592, 2,616 and 3,128 | `make test-top-default-rt_sites` |
-| share error at the top, 10^6 cycles, flooding port, equal and skewed weights | 2 % | 0.00 % and 0.06 % | `make -f dv/top/top.mk default/fair4_skewed_long` and the other `fair*_long` runs |
-| share error at the top, 250,000 cycles, in CI | 2 % | 0.88 % worst | `make test-top-default-fair4_skewed` |
+| the same in the large build | k x 2,048 + 64 | 1,169, 2,244 and 3,325 | `make test-top-large-rt_sites` |
+| share error at the top, 10^6 cycles, flooding port, skewed weights, in CI | 2 % | 0.00 % | `make test-top-default-fair4_skewed_long` |
+| share error at the top, 10^6 cycles, the other default `fair*_long` runs | 2 % | 0.06 % worst | `make -f dv/top/top.mk default/fair3_equal_long` and the others of `extra` |
+| share error at the top, 250,000 cycles, default build, in CI | 2 % | 1.64 % worst | `make test-top-default-fair4_skewed` |
+| share error at the top with a flooding port, mid and large builds | 2 % | 0.35 % and 0.00 % worst | `make test-top-mid-fair_skewed`, `make test-top-large-fair_equal` and the two other runs |
 | share error in the scheduler, 10^6 cycles, equal and skewed weights | 2 % | 0.14 % and 0.10 % | `make test-unit-sched` |
 | correlator busy on back-to-back pulses, warm cache | 85 % | 99.9 % | `make test-top-default-throughput` |
+| correlator busy, all four contexts of every site on the site's one template, warm cache | 85 % | 99.9 %, no fill in the burst | `make test-top-default-throughput_shared` |
 | dropped windows, four ports at 150,000 pulses/s | 0 | 0 | `make test-top-default-throughput` |
 | exhaustive pulse | 512 cycles | 512 | `make test-unit-xnorm` |
 | coarse-then-fine pulse | 160 + T_CF, T_CF at most 16 | 172 (T_CF 13) | `make test-unit-xnorm` |
