@@ -2,48 +2,134 @@
 # formal.mk : SymbiYosys proofs of the block's obligations
 # =============================================================================
 
-FORMAL_MK     := $(lastword $(MAKEFILE_LIST))
-BUILD         ?= build
-SBY           ?= sby
-FORMAL_JOBS   ?= $(shell nproc)
+FORMAL_MK      := $(lastword $(MAKEFILE_LIST))
+BUILD          ?= build
+SBY            ?= sby
+JOBS           ?= $(shell nproc)
+FORMAL_JOBS    ?= $(JOBS)
+FORMAL_TIMEOUT ?= 2400
 
-# An entry names task <task> of formal/<folder>/<folder>.sby as <folder>.<task>
-FORMAL_PROOFS := seg_refs.bmc \
-                 sched_wait.sites2 \
-                 sched_wait.steady2 \
-                 sched_wait.steady3 \
-                 sched_wait.steady4 \
-                 sched_wait.borrow2 \
-                 tc_lru.prove \
-                 tc_preempt.prove \
-                 tc_owner.prove \
-                 tc_exclusive.bmc \
-                 tc_exclusive.cover
+# -----------------------------------------------------------------------------
+# Proof lists
+# -----------------------------------------------------------------------------
+# An entry names task <task> of formal/<folder>/<folder>.sby as <folder>.<task>.
+# FORMAL_CI runs with make formal, in CI. FORMAL_SLOW holds the proofs that do
+# not fit the CI time and run with make formal-slow. A task of a configuration
+# that neither list names fails both runs as UNLISTED.
+FORMAL_CI   := seg_refs.bmc \
+               sched_wait.steady2 \
+               tc_lru.prove \
+               tc_preempt.prove \
+               tc_owner.prove \
+               tc_exclusive.bmc \
+               tc_exclusive.cover
 
-FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
+FORMAL_SLOW := seg_refs.prove16 \
+               sched_wait.sites2 \
+               sched_wait.steady3 \
+               sched_wait.steady4 \
+               sched_wait.borrow2 \
+               tc_preempt.bmc \
+               tc_preempt.pdr \
+               tc_exclusive.prove \
+               tc_exclusive.pdr
 
-.PHONY: formal formal-all $(FORMAL_TARGETS)
+FORMAL_ALL  := $(foreach f,$(sort $(wildcard formal/*/*.sby)),$(addprefix \
+                 $(basename $(notdir $(f))).,$(shell sed -n '/^\[tasks\]/,/^\[/{/^[A-Za-z0-9_]/p}' \
+                 $(f) | awk '{print $$1}')))
+
+FORMAL_UNLISTED := $(filter-out $(FORMAL_CI) $(FORMAL_SLOW),$(FORMAL_ALL))
+
+FORMAL_TARGETS := $(addprefix formal-,$(sort $(FORMAL_ALL) $(FORMAL_CI) $(FORMAL_SLOW)))
+
+.PHONY: formal formal-slow formal-summary formal-slow-summary formal-list $(FORMAL_TARGETS)
+
+# -----------------------------------------------------------------------------
+# Summary
+# -----------------------------------------------------------------------------
+# One line per proof of $(1) with its engine, kind, depth or "unbounded",
+# result and time, from the result lines the last runs left. A proof without
+# a result line counts as MISSING, and a task that no list names as UNLISTED.
+FORMAL_ROW := '%-20s %-14s %-16s %-10s %-8s %8s %8s\n'
+
+define formal_table
+pass=0; fail=0; cpu=0; \
+printf $(FORMAL_ROW) proof engine kind depth result cpu_s wall_s; \
+for p in $(1); do \
+  r=$(BUILD)/formal/$$p.result; \
+  if [ -f $$r ]; then line=$$(cat $$r); else line=$$(printf $(FORMAL_ROW) $$p - - - MISSING 0 0); fi; \
+  echo "$$line"; \
+  set -- $$line; \
+  if [ $$# -eq 7 ] && [ "$$5" = PASS ]; then pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
+  case "$$6" in ''|*[!0-9]*) ;; *) cpu=$$((cpu + $$6)) ;; esac; \
+done; \
+for p in $(FORMAL_UNLISTED); do \
+  printf $(FORMAL_ROW) $$p - - - UNLISTED 0 0; fail=$$((fail + 1)); \
+done; \
+echo "formal: $$cpu s CPU ($$(awk "BEGIN {printf \"%.1f\", $$cpu / 60}") CPU minutes)"; \
+echo "formal: $$pass passed, $$fail failed"; \
+[ $$fail -eq 0 ]
+endef
+
+# Runs the proofs of $(1), at most FORMAL_JOBS solver processes at a time,
+# then prints their table
+define formal_run
+mkdir -p $(BUILD)/formal; \
+rm -f $(patsubst %,$(BUILD)/formal/%.result,$(1)); \
+$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) -f $(FORMAL_MK) BUILD=$(BUILD) \
+  $(addprefix formal-,$(1)); \
+$(call formal_table,$(1))
+endef
 
 formal:
-	@mkdir -p $(BUILD)/formal
-	@rm -f $(BUILD)/formal/*.status
-	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) -f $(FORMAL_MK) BUILD=$(BUILD) formal-all; \
-	pass=$$(cat $(BUILD)/formal/*.status 2>/dev/null | grep -c '^PASS'); \
-	total=$(words $(FORMAL_PROOFS)); \
-	echo "formal: $$pass of $$total proofs passed"; \
-	[ $$pass -eq $$total ]
+	@$(call formal_run,$(FORMAL_CI))
 
-formal-all: $(FORMAL_TARGETS)
+formal-slow:
+	@$(call formal_run,$(FORMAL_SLOW))
 
-# A proof passes only when sby reports PASS. FAIL, ERROR, UNKNOWN and a
-# timeout all end the target with a nonzero status.
+formal-summary:
+	@$(call formal_table,$(FORMAL_CI))
+
+formal-slow-summary:
+	@$(call formal_table,$(FORMAL_SLOW))
+
+formal-list:
+	@echo "ci: $(FORMAL_CI)"
+	@echo "slow: $(FORMAL_SLOW)"
+	@echo "unlisted: $(FORMAL_UNLISTED)"
+
+# -----------------------------------------------------------------------------
+# One proof
+# -----------------------------------------------------------------------------
+# A proof passes only when sby reports PASS. FAIL, ERROR, UNKNOWN and a time-out
+# end the target with a nonzero status. The engine, mode and depth come from
+# the task's own configuration as sby resolved it. The shell outlives a TERM
+# sent to the run, so the result line is still written. The recipe takes part
+# in the job server of make, so the basecase and induction of a proof share
+# the FORMAL_JOBS slots with the other proofs.
 $(FORMAL_TARGETS): formal-%:
-	@name=$(word 1,$(subst ., ,$*)); task=$(word 2,$(subst ., ,$*)); \
-	dir=$(BUILD)/formal/$$name.$$task; mkdir -p $(BUILD)/formal; \
-	$(SBY) -f -d $$dir formal/$$name/$$name.sby $$task > $(BUILD)/formal/$*.log 2>&1; rc=$$?; \
-	status=$$(grep -o 'DONE ([A-Z]*' $(BUILD)/formal/$*.log | tail -1 | sed 's/DONE (//'); \
+	+@trap : TERM; name=$(word 1,$(subst ., ,$*)); task=$(word 2,$(subst ., ,$*)); \
+	dir=$(BUILD)/formal/$*; log=$(BUILD)/formal/$*.log; mkdir -p $(BUILD)/formal; \
+	rm -f $(BUILD)/formal/$*.result; \
+	/usr/bin/time -o $(BUILD)/formal/$*.time -f '%e %U %S' \
+	  timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $$dir formal/$$name/$$name.sby $$task > $$log 2>&1; rc=$$?; \
+	status=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $$log | tail -1); \
+	[ $$rc -ne 124 ] || status=TIMEOUT; \
 	[ -n "$$status" ] || status=ERROR; \
-	echo "$$status" > $(BUILD)/formal/$*.status; \
-	secs=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\))$$/\1/p' $(BUILD)/formal/$*.log | tail -1); \
-	echo "formal: $* $$status in $${secs:-?} s"; \
+	cfg=$$dir/config.sby; \
+	engine=$$(sed -n '/^\[engines\]/,/^\[/{/^[a-z]/p}' $$cfg 2>/dev/null | head -1 | tr ' ' '-'); \
+	mode=$$(sed -n 's/^mode *//p' $$cfg 2>/dev/null); \
+	depth=$$(sed -n 's/^depth *//p' $$cfg 2>/dev/null); depth=$${depth:-20}; \
+	case "$$mode:$$engine" in \
+	  prove:abc-pdr) kind=pdr; reach=unbounded ;; \
+	  prove:*)       kind=k-induction-$$depth; reach=unbounded ;; \
+	  bmc:*)         kind=bmc; reach=$$depth ;; \
+	  cover:*)       kind=cover; reach=$$depth ;; \
+	  *)             kind=-; reach=-; status=ERROR ;; \
+	esac; \
+	set -- $$(tail -1 $(BUILD)/formal/$*.time 2>/dev/null) 0 0 0; \
+	cpu=$$(awk "BEGIN {printf \"%d\", $$2 + $$3}"); wall=$$(awk "BEGIN {printf \"%d\", $$1}"); \
+	printf $(FORMAL_ROW) $* $${engine:--} $$kind $$reach $$status $$cpu $$wall \
+	  > $(BUILD)/formal/$*.result; \
+	echo "formal: $* $$status, $$cpu s CPU, $$wall s wall"; \
 	[ $$rc -eq 0 ] && [ "$$status" = PASS ]

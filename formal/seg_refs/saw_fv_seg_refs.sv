@@ -4,7 +4,9 @@
 
 module saw_fv_seg_refs
   import saw_pkg::*;
-(
+#(
+    parameter bit INDUCT = 1'b0
+) (
     input logic                                    i_clk,
     input logic                                    i_rst_n,
     input seg_id_t                                 i_watch,
@@ -320,7 +322,7 @@ module saw_fv_seg_refs
 
       // A flush is held until the site holds no segment
       for (int s = 0; s < NUM_SITES; s++) begin
-        if (flush_held_r[s]) begin
+        if (flush_held_r[s] && !site_flushed[s]) begin
           assume (i_site_flush[s]);
         end
       end
@@ -437,6 +439,59 @@ module saw_fv_seg_refs
       if (watch_picked || u_seg.pend_r[watch_r]) begin
         a_pending_free :
         assert (watch_dut_free && ((wstate_r == WATCH_FREE) || (wstate_r == WATCH_DROPPED)));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Strengthening invariants
+  // ---------------------------------------------------------------------------
+  // The watched-segment properties say nothing of the other segments, so an
+  // induction step could start with one of them on the list twice or picked
+  // while held. These close that gap over every segment.
+  if (INDUCT) begin : g_induct
+    count_t copies[NUM_SEG];
+
+    always_comb begin
+      for (int i = 0; i < NUM_SEG; i++) begin
+        copies[i] = '0;
+      end
+      for (int j = 0; j < NUM_SEG; j++) begin
+        count_t position;
+        position = count_t'(j);
+        if (position < count_t'(u_seg.list_rd_r)) begin
+          position = position + count_t'(NUM_SEG);
+        end
+        if (position < list_end) begin
+          copies[u_seg.list_r[j]] = copies[u_seg.list_r[j]] + 1'b1;
+        end
+      end
+    end
+
+    for (genvar i = 0; i < NUM_SEG; i++) begin : g_seg
+      always_comb begin
+        if (i_rst_n && started_r) begin
+          a_all_listed_once : assert (copies[i] == count_t'(listed[i]));
+          a_all_pending_free :
+          assert (!(picked[i] || u_seg.pend_r[i]) || (u_seg.state_r[i] == SEG_FREE));
+          a_picked_done : assert (!(picked[i] && u_seg.pend_r[i]));
+        end
+      end
+    end
+
+    for (genvar s = 0; s < NUM_SITES; s++) begin : g_site
+      always_comb begin
+        if (i_rst_n && started_r) begin
+          a_flushed_used : assert (site_flushed[s] == (site_used[s] == '0));
+        end
+      end
+    end
+
+    always_comb begin
+      if (i_rst_n && started_r) begin
+        a_refs_range : assert ((wstate_r <= WATCH_DROPPED) && (32'(wrefs_r) <= CTX_PER_SITE));
+        a_pick_site :
+        assert (!u_seg.pick_valid_r || (u_seg.pick_site_r == u_seg.owner_r[u_seg.pick_seg_r]));
       end
     end
   end

@@ -1,15 +1,26 @@
 [tasks]
 bmc
+prove16
 
 [options]
-mode bmc
-depth 7
+bmc: mode bmc
+bmc: depth 7
+prove16: mode prove
+prove16: depth 12
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+prove16: smtbmc yices
 
 [script]
-read_slang --no-implicit-memories --blackboxed-module saw_ram_sp -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=32 -D SAW_NUM_PHASES=4 saw_pkg.sv saw_ram_sp.sv saw_rr_arb.sv saw_seg.sv saw_fv_seg_refs.sv --top saw_fv_seg_refs
+# The unbounded proof runs with 16 segments. The package is copied with the
+# segment count, width and count width reduced, and the copy is checked.
+prove16: !sed -E -e 's/(NUM_SEG +=) 256;/\1 16;/' -e 's/(SEG_W +=) 8;/\1 4;/' -e 's/(SEG_CNT_W +=) 9;/\1 5;/' saw_pkg.sv > saw_pkg_seg16.sv
+prove16: !grep -Eq 'NUM_SEG += 16;' saw_pkg_seg16.sv
+prove16: !grep -Eq 'SEG_W += 4;' saw_pkg_seg16.sv
+prove16: !grep -Eq 'SEG_CNT_W += 5;' saw_pkg_seg16.sv
+prove16: read_slang --no-implicit-memories --blackboxed-module saw_ram_sp -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=32 -D SAW_NUM_PHASES=4 -G INDUCT=1 saw_pkg_seg16.sv saw_ram_sp.sv saw_rr_arb.sv saw_seg.sv saw_fv_seg_refs.sv --top saw_fv_seg_refs
+bmc: read_slang --no-implicit-memories --blackboxed-module saw_ram_sp -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=32 -D SAW_NUM_PHASES=4 saw_pkg.sv saw_ram_sp.sv saw_rr_arb.sv saw_seg.sv saw_fv_seg_refs.sv --top saw_fv_seg_refs
 hierarchy -top saw_fv_seg_refs
 cutpoint -blackbox
 prep -flatten -top saw_fv_seg_refs

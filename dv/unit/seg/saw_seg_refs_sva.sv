@@ -5,36 +5,37 @@
 module saw_seg_refs_sva
   import saw_pkg::*;
 (
-    input logic                                i_clk,
-    input logic                                i_rst_n,
-    input logic          [NUM_PORTS-1:0]       i_alloc_req,
-    input logic          [NUM_PORTS-1:0]       o_alloc_ack,
-    input logic          [NUM_PORTS-1:0]       o_alloc_ok,
-    input seg_id_t                             o_alloc_seg   [NUM_PORTS],
-    input logic          [NUM_PORTS-1:0]       i_wr_valid,
-    input logic          [NUM_PORTS-1:0]       o_wr_ready,
-    input seg_wr_t                             i_wr          [NUM_PORTS],
-    input logic                                o_commit_valid,
-    input commit_t                             o_commit,
-    input logic                                i_claim_valid,
-    input claim_t                              i_claim,
-    input logic                                i_release_valid,
-    input seg_id_t                             i_release_seg,
-    input logic                                i_ld_valid,
-    input seg_rd_t                             i_ld,
-    input logic          [NUM_SITES-1:0]       i_site_flush,
-    input logic          [NUM_SITES-1:0]       o_site_flushed,
-    input logic          [SEG_CNT_W-1:0]       o_free_count,
-    input logic          [SEG_CNT_W-1:0]       o_site_used   [NUM_SITES],
-    input seg_state_e                          state_r       [  NUM_SEG],
-    input logic          [   SITE_W-1:0]       owner_r       [  NUM_SEG],
-    input logic          [ REFCNT_W-1:0]       refcnt_r      [  NUM_SEG],
-    input logic          [  NUM_SEG-1:0]       pend_r,
-    input logic                                pick_valid_r,
-    input seg_id_t                             pick_seg_r,
-    input seg_id_t                             list_r        [  NUM_SEG],
-    input seg_id_t                             list_rd_r,
-    input seg_id_t                             list_wr_r
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input logic       [NUM_PORTS-1:0] i_alloc_req,
+    input logic       [NUM_PORTS-1:0] o_alloc_ack,
+    input logic       [NUM_PORTS-1:0] o_alloc_ok,
+    input seg_id_t                    o_alloc_seg    [NUM_PORTS],
+    input logic       [NUM_PORTS-1:0] i_wr_valid,
+    input logic       [NUM_PORTS-1:0] o_wr_ready,
+    input seg_wr_t                    i_wr           [NUM_PORTS],
+    input logic                       o_commit_valid,
+    input commit_t                    o_commit,
+    input logic                       i_claim_valid,
+    input claim_t                     i_claim,
+    input logic                       i_release_valid,
+    input seg_id_t                    i_release_seg,
+    input logic                       i_ld_valid,
+    input seg_rd_t                    i_ld,
+    input logic       [NUM_SITES-1:0] i_site_flush,
+    input logic       [NUM_SITES-1:0] o_site_flushed,
+    input logic       [SEG_CNT_W-1:0] o_free_count,
+    input logic       [SEG_CNT_W-1:0] o_site_used    [NUM_SITES],
+    input seg_state_e                 state_r        [  NUM_SEG],
+    input logic       [   SITE_W-1:0] owner_r        [  NUM_SEG],
+    input logic       [ REFCNT_W-1:0] refcnt_r       [  NUM_SEG],
+    input logic       [  NUM_SEG-1:0] pend_r,
+    input logic                       pick_valid_r,
+    input seg_id_t                    pick_seg_r,
+    input logic       [   SITE_W-1:0] pick_site_r,
+    input seg_id_t                    list_r         [  NUM_SEG],
+    input seg_id_t                    list_rd_r,
+    input seg_id_t                    list_wr_r
 );
 
   typedef logic [SEG_CNT_W-1:0] count_t;
@@ -53,18 +54,18 @@ module saw_seg_refs_sva
   // Claims model
   // ---------------------------------------------------------------------------
   // Every segment as the claims of saw_ctx see it, kept from the ports alone
-  ref_state_e                 ref_r       [NUM_SEG];
-  ref_state_e                 ref_nxt     [NUM_SEG];
-  site_t                      site_r      [NUM_SEG];
-  site_t                      site_nxt    [NUM_SEG];
-  refcnt_t                    refs_r      [NUM_SEG];
-  refcnt_t                    refs_nxt    [NUM_SEG];
-  logic       [NUM_SEG-1:0]   noticed_r;
-  logic       [NUM_SEG-1:0]   noticed_nxt;
-  logic                       header_r;
-  seg_id_t                    header_seg_r;
-  logic                       header_nxt;
-  seg_id_t                    header_seg_nxt;
+  ref_state_e               ref_r          [NUM_SEG];
+  ref_state_e               ref_nxt        [NUM_SEG];
+  site_t                    site_r         [NUM_SEG];
+  site_t                    site_nxt       [NUM_SEG];
+  refcnt_t                  refs_r         [NUM_SEG];
+  refcnt_t                  refs_nxt       [NUM_SEG];
+  logic       [NUM_SEG-1:0] noticed_r;
+  logic       [NUM_SEG-1:0] noticed_nxt;
+  logic                     header_r;
+  seg_id_t                  header_seg_r;
+  logic                     header_nxt;
+  seg_id_t                  header_seg_nxt;
 
   always_comb begin
     header_nxt     = 1'b0;
@@ -168,7 +169,7 @@ module saw_seg_refs_sva
   // The formal harness assumes these of the units around the buffer.
   logic    [NUM_PORTS-1:0] req_held_r;
   logic    [NUM_PORTS-1:0] wr_held_r;
-  seg_wr_t                 wr_last_r    [NUM_PORTS];
+  seg_wr_t                 wr_last_r       [NUM_PORTS];
   logic    [NUM_SITES-1:0] flush_held_r;
   logic    [NUM_PORTS-1:0] env_write_bad;
   logic                    env_claim_bad;
@@ -240,7 +241,7 @@ module saw_seg_refs_sva
   // ---------------------------------------------------------------------------
   logic   [NUM_SEG-1:0] picked;
   logic   [NUM_SEG-1:0] listed;
-  count_t               copies       [NUM_SEG];
+  count_t               copies       [  NUM_SEG];
   count_t               listed_count;
   count_t               held_count   [NUM_SITES];
   logic   [SEG_CNT_W:0] used_total;
@@ -288,7 +289,10 @@ module saw_seg_refs_sva
   logic [  NUM_SEG-1:0] free_bad;
   logic [  NUM_SEG-1:0] pending_bad;
   logic [  NUM_SEG-1:0] listed_bad;
+  logic [  NUM_SEG-1:0] picked_bad;
+  logic [  NUM_SEG-1:0] refs_bad;
   logic [NUM_SITES-1:0] used_bad;
+  logic [NUM_SITES-1:0] flushed_bad;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -320,9 +324,12 @@ module saw_seg_refs_sva
                        && ((state_r[i] != SEG_FREE)
                            || ((ref_r[i] != REF_FREE) && (ref_r[i] != REF_DROPPED)));
       listed_bad[i] = copies[i] != count_t'(listed[i]);
+      picked_bad[i] = picked[i] && pend_r[i];
+      refs_bad[i] = (ref_r[i] > REF_DROPPED) || (32'(refs_r[i]) > CTX_PER_SITE);
     end
     for (int s = 0; s < NUM_SITES; s++) begin
-      used_bad[s] = o_site_used[s] != held_count[s];
+      used_bad[s]    = o_site_used[s] != held_count[s];
+      flushed_bad[s] = o_site_flushed[s] != (o_site_used[s] == '0);
     end
   end
 
@@ -374,6 +381,20 @@ module saw_seg_refs_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (o_free_count <= count_t'(NUM_SEG)) && (seg_id_t'(list_end) == list_wr_r));
 
+  // Invariants of the unbounded proof
+  a_picked_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) picked_bad == '0);
+
+  a_refs_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refs_bad == '0);
+
+  a_flushed_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flushed_bad == '0);
+
+  a_pick_site :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   pick_valid_r |-> pick_site_r == owner_r[pick_seg_r]);
+
 endmodule
 
 bind saw_seg saw_seg_refs_sva u_refs_sva (
@@ -404,6 +425,7 @@ bind saw_seg saw_seg_refs_sva u_refs_sva (
     .pend_r         (pend_r),
     .pick_valid_r   (pick_valid_r),
     .pick_seg_r     (pick_seg_r),
+    .pick_site_r    (pick_site_r),
     .list_r         (list_r),
     .list_rd_r      (list_rd_r),
     .list_wr_r      (list_wr_r)
