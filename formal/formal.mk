@@ -17,6 +17,7 @@ FORMAL_TIMEOUT ?= 2400
 # not fit the CI time and run with make formal-slow. A task of a configuration
 # that neither list names fails both runs as UNLISTED.
 FORMAL_CI   := seg_refs.bmc \
+               seg_refs.prove8 \
                sched_wait.steady2 \
                tc_lru.prove \
                tc_preempt.prove \
@@ -24,8 +25,7 @@ FORMAL_CI   := seg_refs.bmc \
                tc_exclusive.bmc \
                tc_exclusive.cover
 
-FORMAL_SLOW := seg_refs.prove16 \
-               sched_wait.sites2 \
+FORMAL_SLOW := sched_wait.sites2 \
                sched_wait.steady3 \
                sched_wait.steady4 \
                sched_wait.borrow2 \
@@ -112,7 +112,7 @@ $(FORMAL_TARGETS): formal-%:
 	dir=$(BUILD)/formal/$*; log=$(BUILD)/formal/$*.log; mkdir -p $(BUILD)/formal; \
 	rm -f $(BUILD)/formal/$*.result; \
 	/usr/bin/time -o $(BUILD)/formal/$*.time -f '%e %U %S' \
-	  timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $$dir formal/$$name/$$name.sby $$task > $$log 2>&1; rc=$$?; \
+	  timeout $(FORMAL_TIMEOUT) $(SBY) -j $(FORMAL_JOBS) -f -d $$dir formal/$$name/$$name.sby $$task > $$log 2>&1; rc=$$?; \
 	status=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $$log | tail -1); \
 	[ $$rc -ne 124 ] || status=TIMEOUT; \
 	[ -n "$$status" ] || status=ERROR; \
@@ -127,6 +127,7 @@ $(FORMAL_TARGETS): formal-%:
 	  cover:*)       kind=cover; reach=$$depth ;; \
 	  *)             kind=-; reach=-; status=ERROR ;; \
 	esac; \
+	[ "$$status" = PASS ] || reach=-; \
 	set -- $$(tail -1 $(BUILD)/formal/$*.time 2>/dev/null) 0 0 0; \
 	cpu=$$(awk "BEGIN {printf \"%d\", $$2 + $$3}"); wall=$$(awk "BEGIN {printf \"%d\", $$1}"); \
 	printf $(FORMAL_ROW) $* $${engine:--} $$kind $$reach $$status $$cpu $$wall \

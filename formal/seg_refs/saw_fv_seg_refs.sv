@@ -479,6 +479,15 @@ module saw_fv_seg_refs
       end
     end
 
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+      always_comb begin
+        if (i_rst_n && started_r && alloc_ok[p] && (alloc_seg[p] == watch_r)) begin
+          a_granted_held :
+          assert ((u_seg.state_r[watch_r] == SEG_WRITING) && (u_seg.owner_r[watch_r] == site_t'(p)));
+        end
+      end
+    end
+
     for (genvar s = 0; s < NUM_SITES; s++) begin : g_site
       always_comb begin
         if (i_rst_n && started_r) begin
@@ -489,6 +498,8 @@ module saw_fv_seg_refs
 
     always_comb begin
       if (i_rst_n && started_r) begin
+        a_ok_onehot : assert ((alloc_ok & (alloc_ok - 1'b1)) == '0);
+        a_commit_header : assert ((commit_valid && (commit.seg == watch_r)) == wheader_r);
         a_refs_range : assert ((wstate_r <= WATCH_DROPPED) && (32'(wrefs_r) <= CTX_PER_SITE));
         a_pick_site :
         assert (!u_seg.pick_valid_r || (u_seg.pick_site_r == u_seg.owner_r[u_seg.pick_seg_r]));

@@ -391,6 +391,20 @@ module saw_seg_refs_sva
   a_flushed_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flushed_bad == '0);
 
+  a_ok_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_alloc_ok));
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_held
+    a_granted_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     o_alloc_ok[p] |-> (state_r[o_alloc_seg[p]] == SEG_WRITING)
+                                       && (owner_r[o_alloc_seg[p]] == site_t'(p)));
+  end
+
+  a_commit_header :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_commit_valid |-> header_r && (o_commit.seg == header_seg_r));
+
   a_pick_site :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    pick_valid_r |-> pick_site_r == owner_r[pick_seg_r]);
