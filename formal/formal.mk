@@ -20,7 +20,7 @@ FORMAL_CI   := seg_refs.bmc \
                seg_refs.prove8 \
                sched_wait.steady2 \
                tc_lru.prove \
-               tc_preempt.prove \
+               tc_preempt.bmc \
                tc_owner.prove \
                tc_exclusive.bmc \
                tc_exclusive.cover
@@ -29,7 +29,10 @@ FORMAL_SLOW := sched_wait.sites2 \
                sched_wait.steady3 \
                sched_wait.steady4 \
                sched_wait.borrow2 \
-               tc_preempt.bmc \
+               sched_wait.borrow2_pdr \
+               sched_wait.borrow2_narrow \
+               sched_wait.borrow2_induct \
+               tc_preempt.prove \
                tc_preempt.pdr \
                tc_exclusive.prove \
                tc_exclusive.pdr

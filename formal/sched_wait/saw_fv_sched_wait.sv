@@ -8,7 +8,9 @@ module saw_fv_sched_wait
     parameter int unsigned WEIGHT_MAX = 6,
     parameter bit          STEADY     = 1'b0,
     parameter bit          EXH_ONLY   = 1'b0,
-    parameter bit          BORROW     = 1'b0
+    parameter bit          BORROW     = 1'b0,
+    parameter bit          INDUCT     = 1'b0,
+    parameter int unsigned WAIT_W     = 12
 ) (
     input logic                      i_clk,
     input logic                      i_rst_n,
@@ -22,7 +24,6 @@ module saw_fv_sched_wait
 );
 
   localparam int unsigned WORK_W = 8;
-  localparam int unsigned WAIT_W = 12;
 
   typedef logic [SITE_W-1:0] site_t;
   typedef logic [CTX_W-1:0] ctx_t;
@@ -451,6 +452,7 @@ module saw_fv_sched_wait
         a_debt_bound : assert (deficit_t'(u_sched.deficit_r[s]) >= -deficit_t'(
             2 * QUANTUM + PULSE_WORK_EXH
         ));
+        a_pending_range : assert (32'(u_sched.pending_r[s]) <= 16 * PULSE_WORK_EXH);
         if (!BORROW) begin
           a_pending_held : assert (32'(u_sched.pending_r[s]) == held_work[s]);
           a_debt_floor : assert (projected > -deficit_t'(PULSE_WORK_EXH));
@@ -464,6 +466,32 @@ module saw_fv_sched_wait
       if (started_r && !BORROW) begin
         a_flight_held : assert ((u_sched.flight_rt_r[c] == '0) &&
                                 (32'(u_sched.flight_bg_r[c]) == held_count[c]));
+      end
+    end
+  end
+
+  // Candidates for an induction with borrowing
+  if (BORROW && INDUCT) begin : g_borrow_induct
+    for (genvar s = 0; s < NUM_SITES; s++) begin : g_site
+      always_comb begin
+        if (started_r) begin
+          a_borrow_pending_held :
+          assert ((32'(u_sched.pending_r[s]) == held_work[s])
+                  || ((held_work[s] == 0) && !u_sched.site_flight[s]));
+        end
+      end
+    end
+
+    for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
+      always_comb begin
+        if (started_r) begin
+          a_borrow_flight_held :
+          assert (32'(u_sched.flight_rt_r[c]) + 32'(u_sched.flight_bg_r[c]) <= held_count[c]);
+          a_borrow_occ_range : assert (32'(u_sched.occ_r[c]) <= QUANTUM);
+          a_borrow_wait_range : assert (32'(u_sched.wait_r[c]) <= QUANTUM);
+          a_borrow_watch_bg :
+          assert ((ctx_site(ctx_t'(c)) != watch_r) || (!rt_r[c] && (u_sched.flight_rt_r[c] == '0)));
+        end
       end
     end
   end

@@ -383,6 +383,9 @@ module saw_sched_wait_sva
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      wide_t'(deficit_r[s]) >= -wide_t'(2 * QUANTUM + PULSE_WORK_EXH) - excess_r[s]);
 
+    a_pending_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(pending_r[s]) <= 16 * PULSE_WORK_EXH);
+
     a_pending_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      nominal_r |-> 32'(pending_r[s]) == held_work[s]);
@@ -400,6 +403,11 @@ module saw_sched_wait_sva
 
   a_turn_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(turn_r) < NUM_SITES);
+
+  a_offer_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_disp_valid |-> (32'(o_disp.ctx) < NUM_CTX) && (o_disp.site == ctx_site(o_disp.ctx))
+                                    && (borrow_r || !o_disp.rt));
 
   a_settle_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(settle_r) <= 2);
