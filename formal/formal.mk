@@ -18,22 +18,20 @@ FORMAL_TIMEOUT ?= 2400
 # that neither list names fails both runs as UNLISTED.
 FORMAL_CI   := seg_refs.bmc \
                seg_refs.prove8 \
+               sched_wait.sites2 \
                sched_wait.steady2 \
                tc_lru.prove \
-               tc_preempt.bmc \
                tc_owner.prove \
                tc_exclusive.bmc \
                tc_exclusive.cover
 
-FORMAL_SLOW := sched_wait.sites2 \
-               sched_wait.steady3 \
+FORMAL_SLOW := sched_wait.steady3 \
                sched_wait.steady4 \
                sched_wait.borrow2 \
-               sched_wait.borrow2_pdr \
-               sched_wait.borrow2_narrow \
                sched_wait.borrow2_induct \
                tc_preempt.prove \
                tc_preempt.pdr \
+               tc_preempt.bmc \
                tc_exclusive.prove \
                tc_exclusive.pdr
 
@@ -53,7 +51,7 @@ FORMAL_TARGETS := $(addprefix formal-,$(sort $(FORMAL_ALL) $(FORMAL_CI) $(FORMAL
 # One line per proof of $(1) with its engine, kind, depth or "unbounded",
 # result and time, from the result lines the last runs left. A proof without
 # a result line counts as MISSING, and a task that no list names as UNLISTED.
-FORMAL_ROW := '%-20s %-14s %-16s %-10s %-8s %8s %8s\n'
+FORMAL_ROW := '%-26s %-14s %-16s %-10s %-8s %8s %8s\n'
 
 define formal_table
 pass=0; fail=0; cpu=0; \

@@ -9,8 +9,7 @@ module saw_fv_sched_wait
     parameter bit          STEADY     = 1'b0,
     parameter bit          EXH_ONLY   = 1'b0,
     parameter bit          BORROW     = 1'b0,
-    parameter bit          INDUCT     = 1'b0,
-    parameter int unsigned WAIT_W     = 12
+    parameter bit          INDUCT     = 1'b0
 ) (
     input logic                      i_clk,
     input logic                      i_rst_n,
@@ -24,6 +23,7 @@ module saw_fv_sched_wait
 );
 
   localparam int unsigned WORK_W = 8;
+  localparam int unsigned WAIT_W = 12;
 
   typedef logic [SITE_W-1:0] site_t;
   typedef logic [CTX_W-1:0] ctx_t;
@@ -470,10 +470,13 @@ module saw_fv_sched_wait
     end
   end
 
-  // Candidates for an induction with borrowing
+  // Invariants of the induction with borrowing
   if (BORROW && INDUCT) begin : g_borrow_induct
     for (genvar s = 0; s < NUM_SITES; s++) begin : g_site
       always_comb begin
+        if (started_r && (site_t'(s) == watch_r)) begin
+          a_watch_floor : assert (g_site[s].projected > -deficit_t'(PULSE_WORK_EXH));
+        end
         if (started_r) begin
           a_borrow_pending_held :
           assert ((32'(u_sched.pending_r[s]) == held_work[s])

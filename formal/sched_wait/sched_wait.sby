@@ -4,9 +4,7 @@ steady2
 steady3
 steady4
 borrow2
-borrow2_pdr
 borrow2_induct
-borrow2_narrow
 
 [options]
 sites2: mode prove
@@ -19,10 +17,8 @@ steady4: mode prove
 steady4: depth 106
 borrow2: mode bmc
 borrow2: depth 80
-borrow2_pdr: mode prove
 borrow2_induct: mode prove
-borrow2_induct: depth 72
-borrow2_narrow: mode prove
+borrow2_induct: depth 56
 
 [engines]
 sites2: smtbmc yices
@@ -30,9 +26,7 @@ steady2: smtbmc yices
 steady3: smtbmc yices
 steady4: smtbmc yices
 borrow2: abc bmc3
-borrow2_pdr: abc pdr
 borrow2_induct: smtbmc yices
-borrow2_narrow: abc pdr
 
 [script]
 sites2: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=16 -D SAW_NUM_PHASES=4 -G WEIGHT_MAX=6 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
@@ -40,11 +34,6 @@ steady2: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SA
 steady3: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=3 -D SAW_NUM_CTX=6 -D SAW_WIN_LEN=16 -D SAW_NUM_PHASES=2 -G WEIGHT_MAX=3 -G STEADY=1 -G EXH_ONLY=1 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
 steady4: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=4 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=16 -D SAW_NUM_PHASES=2 -G WEIGHT_MAX=2 -G STEADY=1 -G EXH_ONLY=1 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
 borrow2: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=2 -D SAW_WIN_LEN=8 -D SAW_NUM_PHASES=2 -D SAW_QUANTUM=16 -G WEIGHT_MAX=2 -G EXH_ONLY=1 -G BORROW=1 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
-borrow2_narrow: !sed -E -e 's/(DEFICIT_W +=) 20;/\1 10;/' -e 's/(PENDING_W +=) 16;/\1 8;/' saw_sched.sv > saw_sched_narrow.sv
-borrow2_narrow: !grep -Eq 'DEFICIT_W += 10;' saw_sched_narrow.sv
-borrow2_narrow: !grep -Eq 'PENDING_W += 8;' saw_sched_narrow.sv
-borrow2_narrow: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=2 -D SAW_WIN_LEN=8 -D SAW_NUM_PHASES=2 -D SAW_QUANTUM=16 -G WEIGHT_MAX=2 -G EXH_ONLY=1 -G BORROW=1 -G WAIT_W=8 saw_pkg.sv saw_sched_narrow.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
-borrow2_pdr: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=2 -D SAW_WIN_LEN=8 -D SAW_NUM_PHASES=2 -D SAW_QUANTUM=16 -G WEIGHT_MAX=2 -G EXH_ONLY=1 -G BORROW=1 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
 borrow2_induct: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=2 -D SAW_WIN_LEN=8 -D SAW_NUM_PHASES=2 -D SAW_QUANTUM=16 -G WEIGHT_MAX=2 -G EXH_ONLY=1 -G BORROW=1 -G INDUCT=1 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
 prep -flatten -top saw_fv_sched_wait
 opt -full

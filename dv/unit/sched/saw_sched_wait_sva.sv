@@ -6,7 +6,8 @@ module saw_sched_wait_sva
   import saw_pkg::*;
 #(
     parameter int unsigned DEFICIT_W = 20,
-    parameter int unsigned PENDING_W = 16
+    parameter int unsigned PENDING_W = 16,
+    parameter int unsigned RT_CNT_W  = $clog2(QUANTUM + 1)
 ) (
     input logic                        i_clk,
     input logic                        i_rst_n,
@@ -42,7 +43,9 @@ module saw_sched_wait_sva
     input logic        [          1:0] settle_r,
     input logic                        cur_valid_r,
     input logic        [          1:0] flight_rt_r    [  NUM_CTX],
-    input logic        [          1:0] flight_bg_r    [  NUM_CTX]
+    input logic        [          1:0] flight_bg_r    [  NUM_CTX],
+    input logic        [ RT_CNT_W-1:0] occ_r          [  NUM_CTX],
+    input logic        [ RT_CNT_W-1:0] wait_r         [  NUM_CTX]
 );
 
   localparam int unsigned WAIT_W = 16;
@@ -328,7 +331,7 @@ module saw_sched_wait_sva
   // A site waits while one of its contexts is ready and none of its pulses
   // occupies the correlator. Load, switch, stall and recompute cycles are
   // charged beyond the nominal work, so they are left out of the count.
-  wait_t wait_r[NUM_SITES];
+  wait_t site_wait_r[NUM_SITES];
 
   for (genvar s = 0; s < NUM_SITES; s++) begin : g_site
     logic  backlogged;
@@ -363,14 +366,14 @@ module saw_sched_wait_sva
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || !weights_ok || !backlogged || served) begin
-        wait_r[s] <= '0;
-      end else if (counted && (wait_r[s] != '1)) begin
-        wait_r[s] <= wait_r[s] + 1'b1;
+        site_wait_r[s] <= '0;
+      end else if (counted && (site_wait_r[s] != '1)) begin
+        site_wait_r[s] <= site_wait_r[s] + 1'b1;
       end
     end
 
     a_wait_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r[s] <= bound);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) site_wait_r[s] <= bound);
 
     a_rr_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(rr_r[s]) < CTX_PER_SITE);
@@ -418,18 +421,95 @@ module saw_sched_wait_sva
   a_next_turn :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) nominal_r |-> queue_turn);
 
+  // ---------------------------------------------------------------------------
+  // Invariants of the induction with borrowing
+  // ---------------------------------------------------------------------------
+  // A site that has never had a real-time job keeps its projected deficit
+  // above -W_EXH, less the cycles charged beyond its pending work. The held
+  // work and flight checks need a run without rewinds, abandons or stalls,
+  // which a cleared steady_r records. Real-time jobs are allowed.
+  logic [NUM_SITES-1:0] rt_seen_r;
+  logic                 steady_r;
+  logic [NUM_SITES-1:0] site_flight;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rt_seen_r <= '0;
+      steady_r  <= 1'b1;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (i_rt[c]) begin
+          rt_seen_r[ctx_site(ctx_t'(c))] <= 1'b1;
+        end
+      end
+      if (o_rewind_valid || i_abandon_valid || over_nominal || !weights_ok) begin
+        steady_r <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_SITES; t++) begin
+      site_flight[t] = o_disp_valid && (o_disp.site == site_t'(t));
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if ((flight_rt_r[c] != '0) || (flight_bg_r[c] != '0)) begin
+        site_flight[ctx_site(ctx_t'(c))] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SITES; s++) begin : g_site_borrow
+    a_watch_floor :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     !rt_seen_r[s] && !(|i_rt[s*CTX_PER_SITE+:CTX_PER_SITE])
+                     |-> g_site[s].projected + excess_r[s] > -wide_t'(PULSE_WORK_EXH));
+
+    a_borrow_pending_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     steady_r |-> (32'(pending_r[s]) == held_work[s])
+                                  || ((held_work[s] == 0) && !site_flight[s]));
+  end
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx_borrow
+    a_borrow_flight_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     steady_r |-> 32'(flight_rt_r[c]) + 32'(flight_bg_r[c]) <= held_count[c]);
+
+    a_borrow_occ_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(occ_r[c]) <= QUANTUM);
+
+    a_borrow_wait_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wait_r[c]) <= QUANTUM);
+
+    a_borrow_watch_bg :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     !rt_seen_r[ctx_site(ctx_t'(c))] |-> flight_rt_r[c] == '0);
+  end
+
   // Cycles in which the invariants of the induction were checked
   int unsigned nominal_cycles;
+  int unsigned steady_rt_cycles;
 
-  initial nominal_cycles = 0;
+  initial begin
+    nominal_cycles   = 0;
+    steady_rt_cycles = 0;
+  end
 
   always @(posedge i_clk) begin
     if (i_rst_n && nominal_r) begin
       nominal_cycles <= nominal_cycles + 1;
     end
+    if (i_rst_n && steady_r && (i_rt != '0)) begin
+      steady_rt_cycles <= steady_rt_cycles + 1;
+    end
   end
 
-  final $display("saw_sched_wait_sva: induction invariants checked in %0d cycles", nominal_cycles);
+  final begin
+    $display("saw_sched_wait_sva: induction invariants checked in %0d cycles", nominal_cycles);
+    $display("saw_sched_wait_sva: borrowing invariants checked with real-time work in %0d cycles",
+             steady_rt_cycles);
+  end
 
 endmodule
 
@@ -468,5 +548,7 @@ bind saw_sched saw_sched_wait_sva u_wait_sva (
     .settle_r       (settle_r),
     .cur_valid_r    (cur_valid_r),
     .flight_rt_r    (flight_rt_r),
-    .flight_bg_r    (flight_bg_r)
+    .flight_bg_r    (flight_bg_r),
+    .occ_r          (occ_r),
+    .wait_r         (wait_r)
 );
