@@ -275,13 +275,21 @@ has room.
 Reads of a slot other than the running one are prefetches. A prefetch miss
 takes a miss register only while the running slot holds no register and has
 no read queued, and only while prefetches hold fewer than two registers. A
-prefetch miss that is held back waits in its slot's queue and is retried when
-a register retires, when the running slot changes or when the running slot
-stops waiting. The two-register share follows section 9.3 of the
-specification. The wait for the running slot is stricter, because a register
-taken by a prefetch cannot be given back when the running pulse misses next.
-A register counts as the prefetch's by the slot that took it, so it becomes
-the running pulse's when that slot starts to run.
+prefetch miss that is held back waits in its slot's queue. The two-register
+share follows the Sawyer-UWB Interface Specification, section 9.3. The wait
+for the running slot is stricter, because a register taken by a prefetch
+cannot be given back when the running pulse misses next. A register counts
+as the prefetch's by the slot that took it, so it becomes the running
+pulse's when that slot starts to run.
+
+A read that finds no free register, or whose slot is held, waits in its slot
+queue without one. The oldest such read of each slot is sent through the
+lookup pipeline again as a fetch, which takes a free register or merges into
+a live one and answers nothing, so the fills of a slot start as soon as
+registers free and not one at a time as the in-order replay reaches them. A
+fetch is offered only while a register is free to its slot, and the running
+slot's fetch goes first. The replay of each queue still answers the reads of
+its slot in request order.
 
 When saw_xcor releases a slot, at the end of a pulse, an abandon or a
 displacement, saw_frac flips the slot's epoch, empties its routing queue for
@@ -533,7 +541,7 @@ saw_regs decodes a SITE_CTRL write without its error checks, because that
 register is never refused, so ``o_reset_req`` comes from its own registers,
 and the path from them through saw_fault to the site registers is within the
 port budgets of both units (section 3.12). A site reset with pulses in the
-datapath takes about 100 cycles, set by the 72-cycle drain of saw_ctx (99
+datapath takes about 100 cycles, set by the 72-cycle drain of saw_ctx (96
 cycles in ``make test-top-default-site_reset``).
 
 Device faults (a refused allocation, a full claim FIFO) are taken only to
@@ -550,13 +558,12 @@ them, leaves a neighbour's register at one end of the unit and reaches another
 neighbour's register at the other end. The port budgets of the implementation
 document (section 2) leave such a path 1,618 ps, the clock period less the
 setup uncertainty and both port delays. It is allowed only where it is listed
-below, and no listed output drives a listed input of another unit, except
-within the chains of ``saw_xcor`` and ``saw_frac``, whose two budgets share
-the 1,618 ps. The paths that are allowed are listed in the following table,
-where every input of a row may reach every output of the row.
+below. The paths that are allowed are listed in the following table, where
+every input of a row may reach every output of the row.
 ``make comb-paths`` lists the combinational input-to-output paths of every
-unit of the default build with Yosys and fails on any path that the table does
-not allow and on any allowed path that is gone.
+unit of the default build with Yosys, through array reads as well, and fails
+on any path that the table does not allow and on any allowed path that is
+gone.
 
 =========  ========================  ========================  ======  ==========================================
 Unit       Outputs                   Inputs                    Budget  Reason
@@ -579,8 +586,10 @@ saw_frac   o_switch_ready            i_target_phase,           618     chain wit
 saw_frac   o_beat, o_beat_full       i_beat_index              618     chain with saw_xcor o_frac_stop
 saw_norm   o_res_valid, o_lc_valid   i_rst_n                   1,618   held low from the first reset cycle
 saw_q      o_mq_awvalid,             i_rst_n                   1,618   held low in reset
-           o_mq_wvalid, o_mq_bready,
-           o_mq_arvalid, o_mq_rready
+           o_mq_wvalid,
+           o_mq_bready,
+           o_mq_arvalid,
+           o_mq_rready
 saw_regs   o_restart_req             i_site_abort              1,618   an ENABLE write restarts a site only
                                                                        outside a reset, and saw_fault
                                                                        registers the request
@@ -590,7 +599,8 @@ saw_regs   o_axil_awready,           i_rst_n                   1,618   held low 
            o_axil_arready,
            o_axil_rvalid
 saw_sched  o_pick_valid              i_ready, i_rt, i_pulse,   1,618   the registered pick is checked against
-                                     i_disp_ready, i_site_rst,         the offers of the load cycle
+                                     i_disp_ready,                     the offers of the load cycle
+                                     i_site_rst,
                                      i_global_enable
 saw_seg    o_wr_ready                i_wr_valid                1,618   round-robin grant over the requests
 saw_tc     o_arvalid, o_rready       i_rst_n                   1,618   held low in reset
@@ -609,7 +619,8 @@ saw_xcor   o_frac_issue_valid        i_frac_beat_full,         1,000   as above
 saw_xcor   o_frac_target_valid,      i_rst_n                   1,618   held low in reset
            o_norm_abandon_valid,
            o_group_valid,
-           o_ref_valid, o_win_valid,
+           o_ref_valid,
+           o_win_valid,
            o_begin_valid,
            o_ld_valid,
            o_ref_err_valid,
@@ -618,3 +629,27 @@ saw_xcor   o_frac_target_valid,      i_rst_n                   1,618   held low 
            o_start_valid,
            o_occ_valid
 =========  ========================  ========================  ======  ==========================================
+
+A chain is formed where ``saw_top`` connects the output of one allowed path
+to the input of an allowed path of another unit, so that one path crosses
+two unit boundaries. Chains are not covered by the synthesis of either unit,
+and the two budgets of a chain share the 1,618 ps. ``make comb-paths`` joins
+the paths of the units through the nets of ``saw_top`` and fails on a chain
+that is not listed in the following table and on a listed chain that is gone.
+The remaining chains are timed across the two netlists by ``make chain-timing``
+(implementation document, section 5.2).
+
+=========  ===================  =========  ===================  ====================================
+First      Output               Second     Input                Reason
+=========  ===================  =========  ===================  ====================================
+saw_frac   o_beat_full          saw_xcor   i_frac_beat_full     the array stalls in the cycle a beat
+                                                                is missing
+saw_frac   o_switch_ready       saw_xcor   i_frac_switch_ready  the switch is taken in the cycle the
+                                                                target phase is ready
+saw_xcor   o_frac_target_valid  saw_frac   i_target_valid       from ``i_rst_n`` only, and false,
+                                                                because the strobe stays low in the
+                                                                first cycle after reset, and every
+                                                                control register at the far end
+                                                                takes its reset value when the
+                                                                reset is asserted
+=========  ===================  =========  ===================  ====================================
