@@ -9,7 +9,12 @@ The proof obligations of the block are checked with SymbiYosys on small
 builds. Each proof is a harness in ``formal/<proof>/`` that instantiates one
 unit, models the units around it, and states the obligation as immediate
 assertions, which is the form Yosys accepts through ``read_slang``. The full
-concurrent SVA of each unit stays in its RTL and runs in simulation. The build
+concurrent SVA of each unit stays in its RTL and runs in simulation. Every
+property and invariant of the window buffer and scheduler harnesses is also
+written as concurrent SVA in a checker that is bound to the unit in its unit
+testbench (``saw_seg_refs_sva`` and ``saw_sched_wait_sva``), together with the
+assumptions of the harness as assertions on the testbench, so ``make
+test-unit-seg`` and ``make test-unit-sched`` check them in simulation. The build
 is chosen with the ``SAW_NUM_PORTS``, ``SAW_NUM_CTX``, ``SAW_WIN_LEN`` and
 ``SAW_NUM_PHASES`` macros, and every harness is read with ``SYNTHESIS``
 defined, so the RTL assertion blocks are left out.
@@ -24,6 +29,8 @@ Proof                 Unit       Obligation                   Size              
 ====================  =========  ===========================  =====================  ========  ============  ======
 seg_refs.bmc          saw_seg    no free while referenced,    256 segments, 2 sites  abc bmc3  bounded, 7    pass
                                  no leak
+seg_refs.prove8       saw_seg    as above                     8 segments, 2 sites    smtbmc    unbounded     pass
+                                                                                     yices     k-induction
 sched_wait.sites2     saw_sched  backlogged-site wait bound   2 sites, 32-cycle      smtbmc    unbounded     pass
                                                               pulses                 yices     k-induction
 sched_wait.steady2    saw_sched  wait bound, site backlogged  2 sites, 32-cycle      smtbmc    unbounded     pass
@@ -34,6 +41,8 @@ sched_wait.steady4    saw_sched  as above                     4 sites, 16-cycle 
                                                               pulses                 yices     k-induction
 sched_wait.borrow2    saw_sched  wait bound and debt limit    2 sites, 8-cycle       abc bmc3  bounded, 80   pass
                                  with real-time borrowing     pulses, Q of 16
+sched_wait.           saw_sched  as above                     as above               smtbmc    unbounded     pass
+borrow2_induct                                                                       yices     k-induction
 tc_lru.prove          saw_tc     LRU equivalence without      1 set, 8 ways,         smtbmc    unbounded     pass
                                  preemption                   1 context, 16 lines    yices     k-induction
 tc_preempt.shared     saw_tc     extra misses after a         1 set, 8 ways,         smtbmc    bounded, 5    fails
@@ -51,15 +60,59 @@ tc_exclusive.cover    saw_tc     reachability of the          as above          
 2. Running
 ==========
 
-``make formal`` runs every proof of the table in parallel, one job per core,
-prints one line per proof with its status and time, and fails when any proof
-fails, errors or ends undecided. One proof runs alone with its own target, for
-example ``make formal-tc_owner.prove``. Each proof leaves its SymbiYosys folder
-and log in ``build/formal/``, and a failing proof leaves its counterexample as
+The proofs are split into a CI set and a slow set. ``make formal`` runs the CI
+set, with at most ``FORMAL_JOBS`` solver processes at a time (the basecase and
+induction of a k-induction proof count as two), and then prints one line per
+proof with its engine, kind, depth or "unbounded", result, CPU time and wall
+time, followed by the total CPU time. It fails when any proof fails, errors,
+ends undecided or passes its time limit (``FORMAL_TIMEOUT``, 2,400 s of wall
+time per proof), when a proof leaves no result line (MISSING), and when a task
+of a configuration belongs to neither set (UNLISTED). ``make formal-summary``
+prints the table of the CI set again from the last results and fails in the
+same cases, so a CI rule can call either. ``make formal-slow`` and ``make
+formal-slow-summary`` do the same for the slow set, which runs outside CI, and
+``make formal-list`` names the members of both sets. One proof runs alone with
+its own target, for example ``make formal-seg_refs.prove8``.
+
+Each proof leaves its SymbiYosys folder, log and result line in
+``build/formal/``. A failing proof leaves its counterexample as
 ``engine_0/trace.vcd`` in that folder, and a failed induction step leaves
-``engine_0/trace_induct.vcd``. The scheduler proofs take 5 to 20 minutes
-each. The failing proof ``tc_preempt.shared`` stays in the set until the
-specification or the design is changed (section 5.3).
+``engine_0/trace_induct.vcd``.
+
+The sets and the last result of each proof are listed in the following
+table. The CPU time of the CI set was measured by ``make formal`` with
+``FORMAL_JOBS=2``, and that of a slow proof by its own target. The six
+proofs of the CI set that ran took 648 s of CPU time (10.8 minutes) in 6
+minutes of wall time, against a CI budget of 30 CPU minutes.
+``tc_exclusive.bmc`` and ``tc_exclusive.cover`` ended in an error, because
+their harness does not elaborate against the current saw_tc, so their time is
+not included and ``make formal`` fails. ``tc_preempt.prove`` and
+``tc_preempt.bmc`` were stopped undecided, the first after 15 minutes and the
+second at step 2 of 10 after 5 minutes, and the proofs marked "not run" were
+not run on the current design. The CPU time of a run that is stopped or times
+out counts only the processes that had finished.
+
+=========================  ====  ============  ===========  =========  =======  ========
+Proof                      Set   Engine        Kind         Depth      Result   CPU time
+=========================  ====  ============  ===========  =========  =======  ========
+seg_refs.bmc               CI    abc bmc3      bounded      7          pass     111 s
+seg_refs.prove8            CI    smtbmc yices  k-induction  unbounded  pass     85 s
+sched_wait.sites2          CI    smtbmc yices  k-induction  unbounded  pass     206 s
+sched_wait.steady2         CI    smtbmc yices  k-induction  unbounded  pass     152 s
+tc_lru.prove               CI    smtbmc yices  k-induction  unbounded  pass     85 s
+tc_owner.prove             CI    abc pdr       PDR          unbounded  pass     9 s
+tc_exclusive.bmc           CI    abc bmc3      bounded      -          error    -
+tc_exclusive.cover         CI    smtbmc yices  cover        -          error    -
+sched_wait.steady3         slow  smtbmc yices  k-induction  unbounded  pass     525 s
+sched_wait.steady4         slow  smtbmc yices  k-induction  unbounded  pass     348 s
+sched_wait.borrow2         slow  abc bmc3      bounded      80         pass     565 s
+sched_wait.borrow2_induct  slow  smtbmc yices  k-induction  unbounded  pass     883 s
+tc_preempt.prove           slow  smtbmc yices  k-induction  -          stopped  -
+tc_preempt.pdr             slow  -             -            -          not run  -
+tc_preempt.bmc             slow  abc bmc3      bounded      -          stopped  -
+tc_exclusive.prove         slow  -             -            -          not run  -
+tc_exclusive.pdr           slow  -             -            -          not run  -
+=========================  ====  ============  ===========  =========  =======  ========
 
 3. Window Buffer
 ================
@@ -130,8 +183,47 @@ flushed, in any overlap of the two sites. The free list starts full in segment
 order, so no segment comes round the list a second time within the depth. The
 properties that catch an early free or a double entry (``a_referenced_held``,
 ``a_free_free`` and ``a_listed_once``) fail in the cycle of the fault, before
-the segment could be granted again. An unbounded proof by k-induction, with
-invariants over every free-list entry, did not finish in 25 minutes.
+the segment could be granted again.
+
+3.4 Unbounded Proof
+-------------------
+
+``seg_refs.prove8`` proves every property of section 3.2 by k-induction on a
+build with 8 segments, the size of the plan. The task copies the package with
+the segment count, the segment ID width and the count width reduced to 8, 3
+and 4, checks the copy, and reads the unchanged unit against it. The
+watched-segment properties say nothing about the other segments and the
+pipeline registers, so an induction step could start from a state that no run
+reaches. The invariants of the following table close that gap. With them the
+properties are inductive in one step.
+
+==================  ============================================================
+Assertion           Statement
+==================  ============================================================
+a_all_listed_once   every segment is on the free list exactly once when it is free
+                    and back on the list, and not at all otherwise
+a_all_pending_free  a segment that is picked or waits to re-enter the list is free
+                    in the buffer
+a_picked_done       a picked segment no longer waits to be picked
+a_pick_site         the pick register holds the owner of its segment
+a_flushed_used      a site reads as flushed exactly when it holds no segment
+a_ok_onehot         at most one port sees a granted allocation in a cycle
+a_granted_held      while the grant of the watched segment is shown, the segment is
+                    held by the buffer as writing for that port
+a_commit_header     the commit notice of the watched segment comes exactly in the
+                    cycle after its header was accepted
+a_refs_range        the claims of the watched segment are a known state with at
+                    most CTX_PER_SITE references
+==================  ============================================================
+
+The checker of the unit testbench keeps the claims of every segment, so its
+``a_listed_once`` and ``a_pending_free`` cover ``a_all_listed_once`` and
+``a_all_pending_free``, and it checks ``a_granted_held`` and
+``a_commit_header`` for every segment.
+
+The same induction on a copy with 16 segments did not finish its one-step
+induction in 30 minutes, so that size has no task, and the full size of 256
+segments was not tried. The bounded proof of section 3.3 checks the full size.
 
 4. Scheduler
 ============
@@ -207,7 +299,8 @@ a_no_rt_turn        no real-time turn is held
 ==================  ===========================================================
 
 ``a_debt_bound`` states that the deficit of every site stays at or above
--(2Q + W_EXH), in every build. Assertions on the ranges of the watched site,
+-(2Q + W_EXH), and ``a_pending_range`` that the pending work of a site stays
+at or below 16 W_EXH, in every build. Assertions on the ranges of the watched site,
 the weights, the turn, the round-robin pointers, the settle counter and the
 slot contents rule out states with no meaning.
 
@@ -247,17 +340,23 @@ context of the site, so the site could keep a stale pick and never load. The
 pointer now takes the context number modulo the contexts per site. Builds with
 two or more contexts per site were not affected.
 
-The results are listed in the following table.
+The rewind and demote strobes of saw_sched are registered, so the job table
+sees an abandon or a demotion one cycle after the decision, and the projected
+deficit (the deficit less the pending work) is formed once and feeds both the
+credit flag and the borrowing flag. Every scheduler proof was run again on
+that design. The results are listed in the following table, with the CPU time
+of the runs of section 2.
 
-=============  ==============  ===========  ======  ======  ========
-Proof          Engine          Kind         Depth   Result  Time
-=============  ==============  ===========  ======  ======  ========
-sites2         smtbmc yices    k-induction  90      pass    8 min
-steady2        smtbmc yices    k-induction  90      pass    5 min
-steady3        smtbmc yices    k-induction  90      pass    13 min
-steady4        smtbmc yices    k-induction  106     pass    7 min
-borrow2        abc bmc3        bounded      80      pass    19 min
-=============  ==============  ===========  ======  ======  ========
+==============  ============  ===========  ======  ======  ========
+Proof           Engine        Kind         Depth   Result  CPU time
+==============  ============  ===========  ======  ======  ========
+sites2          smtbmc yices  k-induction  90      pass    206 s
+steady2         smtbmc yices  k-induction  90      pass    152 s
+steady3         smtbmc yices  k-induction  90      pass    525 s
+steady4         smtbmc yices  k-induction  106     pass    348 s
+borrow2         abc bmc3      bounded      80      pass    565 s
+borrow2_induct  smtbmc yices  k-induction  56      pass    883 s
+==============  ============  ===========  ======  ======  ========
 
 4.4 Real-Time Borrowing
 -----------------------
@@ -288,9 +387,48 @@ cycle and kept every registered pick stale, and the watched site waited past
 T_wait at step 58. A background pick now loads even when a real-time job has
 become ready since it was registered. A context can still change between real-
 time and background work in every cycle if its jobs end that often, which
-saw_ctx does not do, and the harness rules it out. An unbounded proof of this
-case by PDR did not finish in 15 minutes with a Q of 32, and k-induction would
-need invariants over the abandon and demotion paths that are not written yet.
+saw_ctx does not do, and the harness rules it out.
+
+``borrow2_induct`` proves ``a_wait_bound`` and ``a_debt_bound`` with
+borrowing unbounded, by k-induction with a depth of 56 cycles on the build of
+``borrow2``, with the invariants of the following table. They are asserted
+only with ``INDUCT`` set, and each is proved with the bound.
+
+=====================  ========================================================
+Assertion              Statement
+=====================  ========================================================
+a_watch_floor          the watched site, which has no real-time work, keeps its
+                       deficit less its pending work above -W_EXH
+a_borrow_pending_held  the pending work of a site equals the work of its pulses
+                       in the offer register and the correlator, or is left
+                       from an abandon while the site has no pulse in flight
+a_borrow_flight_held   the flight counts of a context are at most its pulses
+                       in the offer register and the correlator
+a_borrow_occ_range     the occupancy count of a context stays at or below Q
+a_borrow_wait_range    the wait count of a context stays at or below Q
+a_borrow_watch_bg      no context of the watched site is real-time or has a
+                       real-time pulse in flight
+a_pending_range        the pending work of a site stays at or below 16 W_EXH
+=====================  ========================================================
+
+Without ``a_watch_floor`` the induction step fails at every length up to 72.
+The failing step starts the watched site with a deficit of -32, which a site
+without real-time work never reaches, so it needs two visits and waits 65
+cycles against a T_wait of 64. With it the induction step holds from a length
+of 51 cycles on. Two earlier attempts ran PDR under a limit of 1,500 s and did
+not close. Both proved the range, credit-cap and slot assertions and left
+``a_wait_bound`` and ``a_debt_bound`` of both sites open, the first on the
+build as it is (``borrow2_pdr``, frame 38) and the second on a copy of
+saw_sched with the deficit narrowed from 20 to 10 bits, the pending work from
+16 to 8 bits and the wait counter of the harness from 12 to 8 bits
+(``borrow2_narrow``, frame 51, with ``a_pending_range`` open as well). Their
+tasks were removed once the induction closed.
+
+In the unit testbench ``a_watch_floor`` is checked for every site that has had
+no real-time job since reset, with the cycles charged beyond the pending work
+added, and the held-work and flight checks run only until the first rewind,
+abandon or stall. In ``make test-unit-sched`` that leaves 456 cycles in which
+they are checked with real-time work present.
 
 5. Template Cache
 =================
@@ -405,11 +543,12 @@ The proofs do not cover the items below.
   the correlator model of the scheduler proofs leaves out (section 4.1). With
   them a site is charged more than the nominal work of its pulses.
 - Sites whose credit is smaller than one exhaustive pulse (section 4.1).
-- The wait bound and the debt limit with real-time borrowing beyond the depth
-  of ``borrow2``, in larger builds, and with preemption (section 4.4).
+- The wait bound and the debt limit with real-time borrowing in builds with
+  more than two sites, with more than one context per site, or with a Q
+  above 16, and with preemption (section 4.4).
 - The preemption bound when the preempted context reuses a line that another
   context owned at the preemption, which fails (section 5.3).
-- Segments that come round the free list a second time in the bounded proof of
-  the window buffer.
+- Window buffers of more than 8 segments beyond the depth of 7 cycles of
+  ``seg_refs.bmc`` (section 3.4).
 - The whole cache beyond 16 cycles, for example a second fill of a line whose
   first fill was dropped by a purge.

@@ -36,10 +36,17 @@ listed in `dv/known_failures.txt` is reported as a known failure and does not
 fail the run. Each step runs alone as well, for example `make test-unit-seg`,
 `make test-top-default-isolation` or `make mutants`.
 
+`make formal` runs the CI set of proofs and prints one line per proof with
+its engine, depth or "unbounded", result and CPU time, and fails on any proof
+that fails, errors, ends undecided, times out or leaves no result. `make
+formal-summary` prints that table again from the last run. The CI rule does
+not call `make formal` yet.
+
 The measurements that do not fit the CI time run outside it:
 `make -f dv/top/top.mk extra` runs the single 2,000-pulse accuracy runs and
-the fairness runs over 10^6 cycles, `make formal` runs the proofs, and
-`make synth` synthesizes and times the units on ASAP7.
+the fairness runs over 10^6 cycles, `make formal-slow` runs the proofs that
+do not fit the CI budget, and `make synth` synthesizes and times the units on
+ASAP7.
 
 The builds are listed below. Each file list sets the build parameters.
 
@@ -120,13 +127,25 @@ reason.
   plan's preemption bound including lines that another context owned when the
   preemption began, which Selfish-LRU cannot meet. The bound of the
   specification, section 9.2, excludes them and passes as `tc_preempt.bmc`.
-- The wait bound with real-time borrowing (`formal-sched_wait.borrow2`) is
-  proved to a depth of 80 cycles on a reduced build without preemption or
-  stalls, not by induction. The other scheduler proofs are unbounded.
+- The wait bound and debt limit with real-time borrowing are proved
+  unbounded (`formal-sched_wait.borrow2_induct`) only on a build of two sites
+  with one context each and a Q of 16, at nominal pulse work without
+  preemption or stalls. That proof takes about 15 CPU minutes and runs in
+  `make formal-slow`, outside the CI set.
 - The debt limit of the specification, section 8.4, holds at nominal pulse
   work. Stall and recompute cycles are charged to the site and deepen it.
-- `make formal` and coverage are not part of CI. The proofs take about an
-  hour of CPU time, and coverage is not measured yet.
+- `make formal` is not called by the CI rule yet. Its CI set took 10.8 CPU
+  minutes with FORMAL_JOBS=2 and fails, because the harness of
+  `tc_exclusive.bmc` and `tc_exclusive.cover` does not elaborate against the
+  current saw_tc (no member `stream` in `tc_req_t`).
+- No proof of the cache preemption bound fits the CI set. `tc_preempt.prove`
+  was undecided after 15 minutes and `tc_preempt.bmc` took over 3 minutes for
+  its second step, so both run in `make formal-slow`.
+- Coverage is not part of CI and is not measured yet.
+- The segment proofs are unbounded only at 8 segments
+  (`formal-seg_refs.prove8`). The same induction at 16 segments did not
+  finish in 30 minutes, and the full 256 segments are proved to a depth of 7
+  cycles (`formal-seg_refs.bmc`).
 - The fairness runs over 10^6 cycles take about 5 minutes of CPU each and run
   outside CI. CI measures the shares over 250,000 cycles with weights of at
   least 48.
