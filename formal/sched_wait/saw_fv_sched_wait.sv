@@ -420,15 +420,21 @@ module saw_fv_sched_wait
       a_turn_range : assert (32'(u_sched.turn_r) < NUM_SITES);
       a_settle_range : assert (32'(u_sched.settle_r) <= 2);
       a_no_rt_turn : assert (BORROW || !u_sched.cur_valid_r);
-      a_offer_whole : assert (!disp_valid || ((32'(disp.ctx) < NUM_CTX) && (disp.site == ctx_site(
+      a_offer_whole :
+      assert (!disp_valid || ((32'(disp.ctx) < NUM_CTX) && (disp.site == ctx_site(
           disp.ctx
       )) && (BORROW || !disp.rt) && (!EXH_ONLY || (disp.mode == MODE_EXHAUSTIVE))));
-      a_next_whole : assert (!next_valid_r || ((32'(next_ctx_r) < NUM_CTX) && ((32'(next_work_r) ==
+      a_next_whole :
+      assert (!next_valid_r || ((32'(next_ctx_r) < NUM_CTX) && ((32'(next_work_r) ==
                                                                               PULSE_WORK_EXH) || (!EXH_ONLY && (32'(next_work_r) == PULSE_WORK_CF)))));
-      a_run_whole : assert (!run_valid_r || ((32'(run_ctx_r) < NUM_CTX) && (run_left_r != '0) &&
+      a_run_whole :
+      assert (!run_valid_r || ((32'(run_ctx_r) < NUM_CTX) && (run_left_r != '0) &&
                                              (32'(run_left_r) <= PULSE_WORK_EXH)));
-      a_next_turn : assert (BORROW || ((!disp_valid || (disp.site == u_sched.turn_r)) &&
-                                       (!next_valid_r || (ctx_site(next_ctx_r) == u_sched.turn_r))));
+      a_next_turn :
+      assert (BORROW || ((!disp_valid || (disp.site == u_sched.turn_r)) &&
+                                       (!next_valid_r || (ctx_site(
+          next_ctx_r
+      ) == u_sched.turn_r))));
     end
   end
 
@@ -446,12 +452,12 @@ module saw_fv_sched_wait
 
     always_comb begin
       if (started_r) begin
-        a_weight_range : assert ((32'(weight_r[s]) >= WEIGHT_MIN) && (32'(weight_r[s]) <= WEIGHT_MAX));
+        a_weight_range :
+        assert ((32'(weight_r[s]) >= WEIGHT_MIN) && (32'(weight_r[s]) <= WEIGHT_MAX));
         a_rr_range : assert (32'(u_sched.rr_r[s]) < CTX_PER);
         a_credit_cap : assert (deficit_t'(u_sched.deficit_r[s]) <= credit);
-        a_debt_bound : assert (deficit_t'(u_sched.deficit_r[s]) >= -deficit_t'(
-            2 * QUANTUM + PULSE_WORK_EXH
-        ));
+        a_debt_bound :
+        assert (deficit_t'(u_sched.deficit_r[s]) >= -deficit_t'(2 * QUANTUM + PULSE_WORK_EXH));
         a_pending_range : assert (32'(u_sched.pending_r[s]) <= 16 * PULSE_WORK_EXH);
         if (!BORROW) begin
           a_pending_held : assert (32'(u_sched.pending_r[s]) == held_work[s]);
@@ -464,8 +470,8 @@ module saw_fv_sched_wait
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
     always_comb begin
       if (started_r && !BORROW) begin
-        a_flight_held : assert ((u_sched.flight_rt_r[c] == '0) &&
-                                (32'(u_sched.flight_bg_r[c]) == held_count[c]));
+        a_flight_held :
+        assert ((u_sched.flight_rt_r[c] == '0) && (32'(u_sched.flight_bg_r[c]) == held_count[c]));
       end
     end
   end

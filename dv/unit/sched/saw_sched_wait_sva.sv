@@ -409,8 +409,9 @@ module saw_sched_wait_sva
 
   a_offer_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_disp_valid |-> (32'(o_disp.ctx) < NUM_CTX) && (o_disp.site == ctx_site(o_disp.ctx))
-                                    && (borrow_r || !o_disp.rt));
+                   o_disp_valid |-> (32'(o_disp.ctx) < NUM_CTX) && (o_disp.site == ctx_site(
+      o_disp.ctx
+  )) && (borrow_r || !o_disp.rt));
 
   a_settle_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(settle_r) <= 2);
@@ -483,8 +484,9 @@ module saw_sched_wait_sva
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wait_r[c]) <= QUANTUM);
 
     a_borrow_watch_bg :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     !rt_seen_r[ctx_site(ctx_t'(c))] |-> flight_rt_r[c] == '0);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !rt_seen_r[ctx_site(
+        ctx_t'(c)
+    )] |-> flight_rt_r[c] == '0);
   end
 
   // Cycles in which the invariants of the induction were checked
