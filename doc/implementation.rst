@@ -27,8 +27,10 @@ Target                 Action
 ``synth-summary``      the summary of the reports already present
 ``chain-timing``       timing of the chains between the units of
                        ``CHAIN_UNITS`` across their netlists (section 5.2)
-``pnr``                the stock flow to the final layout for every unit in
-                       ``PNR_UNITS``, with the sign-off timing at both corners
+``pnr``                the stock flow to the final layout for every entry of
+                       ``PNR_LIST``, sign-off timing at both corners, summary
+``pnr-<entry>``        one layout of the list, for example ``pnr-q@default``
+``pnr-summary``        the summary of the layouts already present
 ``gate``               the gate-level runs of section 7
 =====================  ==========================================================
 
@@ -318,33 +320,48 @@ in the path searches of the 850,000 cells.
 6. Layout
 =========
 
-No layout was made for this document. ``make pnr`` runs the stock flow
-unit by unit, from the same ``syn/config.mk`` and ``syn/constraint.sdc`` as
-synthesis, to the routed and filled layout, and then the sign-off timing of
-``syn/report_timing.tcl`` with the reset timed and separate minimum and
-maximum delays on every port at both corners. A unit passes with no router
-violation and no negative setup or hold slack at either corner.
+``make pnr`` runs the stock flow one layout at a time, from the same
+``syn/config.mk`` and ``syn/constraint.sdc`` as synthesis, to the routed and
+filled layout, and then the sign-off timing of ``syn/report_timing.tcl`` with
+the reset timed and separate minimum and maximum delays on every port at both
+corners. ``make pnr-<module>@<build>`` lays out one entry of the list, and
+``make pnr-summary`` prints the figures of every layout from the flow's
+reports (``syn/pnr_summary.py``), failing on a missing report or an unread
+figure. A layout passes with every net routed, no DRC violation, and no
+negative setup or hold slack at either corner.
 
-The block is far past 40,000 cells, so ``PNR_UNITS`` defaults to the units
-below that size in the default build, which are listed in the following
-table with the expected routing time at about 30,000 cells an hour.
+Every port delay of the SDC counts from the clock at a register of the unit
+(``-reference_pin``), because the neighbour that drives or takes a port sits
+on the same clock tree. Before clock tree synthesis this adds nothing, so the
+synthesis figures of section 4 are unchanged. Without it the insertion delay
+of the tree showed as a hold violation at every input, and the hold repair
+of ``saw_q`` and ``saw_frac`` stopped at the buffer limit of the flow.
+``saw_regs`` is placed at 30 % core utilization instead of 40 %, because its
+3,490 pins do not fit the edge of the smaller die.
 
-=========  =========  ==============
-Unit       Cells      Routing time
-=========  =========  ==============
-saw_sched  8,326      0.3 h
-saw_q      17,479     0.6 h
-saw_regs   17,513     0.6 h
-saw_frac   30,784     1.0 h
-saw_fault  416        below 0.1 h
-=========  =========  ==============
+The list holds the units below about 70,000 cells at their full default size,
+the units above it from the small build, and the correlator, the normalizer
+and the cache as submodules. The following table gives each entry and what a
+reduced entry leaves out.
 
-The larger units are laid out from a reduced build, for example
-``make pnr SYN_BUILD=small PNR_UNITS="stat cap seg ctx norm"``. Their sizes
-in the small build have not been measured. The MAC array of ``saw_xcor`` and
-the 64 KiB data array of ``saw_tc`` have the same size in every build, so
-these two units stay far above 40,000 cells, and the reduced size they need
-for layout is not defined yet.
+=====================  ============================================================
+Entry                  Content
+=====================  ============================================================
+fault, sched, q, regs  the whole unit, default build
+frac, seg              the whole unit, default build, ``saw_seg`` with its 32 macros
+cap, stat              the whole unit, default build
+ctx@small              the whole unit, small build (4 contexts)
+xcor_seq, xcor_win     sequencer and window rows of ``saw_xcor``, without the MAC
+                       array
+norm_finish,           finishing stage (divider, root, verdicts) and peak search of
+norm_peak @small       ``saw_norm``, without the energy and side-lobe stages
+tc_repl, tc_mshr       replacement state and miss registers of ``saw_tc``, without
+                       the lookup, the tag arrays and the 8 data macros
+=====================  ============================================================
+
+LAYOUT_TABLE
+
+LAYOUT_NOTES
 
 7. Gate-Level Simulation
 ========================
@@ -419,8 +436,8 @@ The following were not run for this document.
   ``make synth-unit-<name>`` or ``make synth-flow-<name>``, one at a time,
   and the totals of section 4 were added up from rows of runs made at
   different times.
-* No layout was made, so nothing after placement, clock tree synthesis or
-  routing is known, and hold is not yet checked.
+* Only the layouts of section 6 were made. The other entries of
+  ``PNR_LIST`` were not run, so their routing, hold and DRC are not known.
 * The small, mid and large builds were not synthesized.
 * The chains of section 5.2 were timed across the units before placement
   only, and the reset chain was not timed.

@@ -30,23 +30,31 @@ The test command is `make ci`, which `.ci/run` calls. It runs, one step per
 core, `lint` (Verilator `-Wall` and slang on the four builds, with the waivers
 and their reasons in `syn/lint_waivers.vlt` and `syn/slang.f`), `elab` (Yosys
 with slang on the default build finds no latch, loop, undriven or multiply
-driven net), every unit test, every top-level test of the CI set in every
-build and the mutants, and ends with a line `ci: N passed, M failed`. A step
-listed in `dv/known_failures.txt` is reported as a known failure and does not
-fail the run. Each step runs alone as well, for example `make test-unit-seg`,
-`make test-top-default-isolation` or `make mutants`.
+driven net), `comb-paths` (every combinational path from an input to an
+output of a unit, and every chain of such paths between units, is listed in
+the microarchitecture document), every unit test, every top-level test of the
+CI set in every build, the mutants and the CI set of proofs. The simulations
+are built with coverage (`CI_COVERAGE=0` builds them plain), and the coverage
+report closes the run: it fails on a unit below 90 % line or branch coverage
+or on a cover item of the test plan that no run hit. The run ends with a line
+`ci: N passed, M failed`. A step listed in `dv/known_failures.txt` is
+reported as a known failure and does not fail the run. Each step runs alone
+as well, for example `make test-unit-seg`, `make test-top-default-isolation`,
+`make mutants` or `make formal`.
 
-`make formal` runs the CI set of proofs and prints one line per proof with
-its engine, depth or "unbounded", result and CPU time, and fails on any proof
-that fails, errors, ends undecided, times out or leaves no result. `make
-formal-summary` prints that table again from the last run. The CI rule does
-not call `make formal` yet.
+`make formal` prints one line per proof with its engine, depth or
+"unbounded", result and CPU time, and fails on any proof that fails, errors,
+ends undecided, times out or leaves no result. `make formal-summary` prints
+that table again from the last run.
 
 The measurements that do not fit the CI time run outside it:
 `make -f dv/top/top.mk extra` runs the single 2,000-pulse accuracy runs and
-the fairness runs over 10^6 cycles, `make formal-slow` runs the proofs that
-do not fit the CI budget, and `make synth` synthesizes and times the units on
-ASAP7.
+the other fairness runs over 10^6 cycles, `make formal-slow` runs the proofs
+that do not fit the CI budget, `make synth` synthesizes and times the units on
+ASAP7, `make chain-timing` times the chains between units across their
+netlists, `make pnr` lays out the units one at a time, and `make gate`
+simulates the netlists of saw_fault, saw_sched and saw_q. The flow targets
+need `FLOW_HOME` set to the flow folder of the OpenROAD flow scripts.
 
 The builds are listed below. Each file list sets the build parameters.
 
