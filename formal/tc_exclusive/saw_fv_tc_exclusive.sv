@@ -12,11 +12,15 @@ module saw_fv_tc_exclusive
     input logic                                  i_clk,
     input logic                                  i_rst_n,
     input logic                                  i_rd_valid,
-    input stream_id_t                            i_rd_stream,
+    input slot_t                                 i_rd_slot,
+    input logic                                  i_rd_epoch,
     input ctx_id_t                               i_rd_ctx,
     input logic         [  TAG_W-1:0]            i_rd_tag,
     input logic         [  SET_W-1:0]            i_rd_set,
     input logic                                  i_rd_half,
+    input logic                                  i_run_valid,
+    input slot_t                                 i_run_slot,
+    input logic         [  SLOTS-1:0]            i_cancel,
     input logic                                  i_maint_valid,
     input tc_maint_op_e                          i_maint_op,
     input ctx_id_t                               i_maint_ctx,
@@ -116,7 +120,8 @@ module saw_fv_tc_exclusive
   logic                      rready;
   logic                      rlast;
 
-  assign rd.stream  = i_rd_stream;
+  assign rd.slot    = i_rd_slot;
+  assign rd.epoch   = i_rd_epoch;
   assign rd.ctx     = i_rd_ctx;
   assign rd.addr    = {line_of(i_rd_tag, i_rd_set), i_rd_half};
   assign maint.op   = i_maint_op;
@@ -132,6 +137,9 @@ module saw_fv_tc_exclusive
       .i_rd             (rd),
       .o_rsp_valid      (rsp_valid),
       .o_rsp            (rsp),
+      .i_run_valid      (i_run_valid),
+      .i_run_slot       (i_run_slot),
+      .i_cancel         (i_cancel),
       .i_slot_base_valid(i_slot_valid),
       .i_slot_base      (slot_base),
       .i_ctx_cfg        (ctx_cfg),
@@ -208,8 +216,9 @@ module saw_fv_tc_exclusive
         assume (i_maint_valid && (maint == maint_last_r));
       end
       if (i_rd_valid) begin
-        assume (32'(i_rd_stream) < TC_STREAMS);
+        assume (32'(i_rd_slot) < TC_STREAMS);
       end
+      assume (32'(i_run_slot) < TC_STREAMS);
       if (i_maint_valid) begin
         assume (i_maint_op != TCM_PURGE);
       end
@@ -322,6 +331,56 @@ module saw_fv_tc_exclusive
   logic queue_ok;
   logic touch_ok;
   logic pipe_ok;
+  logic addr_ok;
+
+  // Every line address held in the cache lies in the modelled sets, and
+  // every template base starts a set group. Purge state 2 is PURGE_PROBE.
+  function automatic logic line_ok(input line_addr_t line);
+    return line[TC_SET_W-1:SET_W] == '0;
+  endfunction
+
+  function automatic logic base_ok(input line_addr_t line);
+    return line[TC_SET_W-1:0] == '0;
+  endfunction
+
+  always_comb begin
+    addr_ok = 1'b1;
+    for (int m = 0; m < TC_MSHRS; m++) begin
+      addr_ok = addr_ok && line_ok(u_tc.u_mshr.line_r[m]);
+    end
+    for (int e = 0; e < ORDER_DEPTH; e++) begin
+      addr_ok = addr_ok && ((u_tc.g_order[0].u_order.state_r[e] == ENT_ERROR) ||
+                            line_ok(line_addr_t'(u_tc.g_order[0].u_order.addr_r[e] >> 1)));
+      addr_ok = addr_ok && ((u_tc.g_order[1].u_order.state_r[e] == ENT_ERROR) ||
+                            line_ok(line_addr_t'(u_tc.g_order[1].u_order.addr_r[e] >> 1)));
+      addr_ok = addr_ok && ((u_tc.g_order[2].u_order.state_r[e] == ENT_ERROR) ||
+                            line_ok(line_addr_t'(u_tc.g_order[2].u_order.addr_r[e] >> 1)));
+    end
+    addr_ok = addr_ok &&
+        (!needs_lookup(u_tc.u_lookup.s1_r.kind) || line_ok(line_addr_t'(u_tc.u_lookup.s1_r.line)));
+    addr_ok = addr_ok &&
+        (!needs_lookup(u_tc.u_lookup.s2_r.kind) || line_ok(line_addr_t'(u_tc.u_lookup.s2_r.line)));
+    addr_ok = addr_ok && (!u_tc.u_skid.out_valid_r ||
+                          line_ok(line_addr_t'(u_tc.u_skid.out_data_r[$bits(beat_addr_t)-1:1])));
+    addr_ok = addr_ok && (!u_tc.u_skid.skid_valid_r ||
+                          line_ok(line_addr_t'(u_tc.u_skid.skid_data_r[$bits(beat_addr_t)-1:1])));
+    addr_ok = addr_ok && base_ok(u_tc.u_maint.run_base_r) &&
+        (u_tc.u_maint.run_next_r <= TOUCH_CNT_W'(TMPL_LINES));
+    addr_ok = addr_ok && base_ok(u_tc.u_maint.wait_base_r) && base_ok(u_tc.u_maint.maint_r.base);
+    addr_ok = addr_ok && base_ok(u_tc.u_maint.purge_base_r) && base_ok(
+        u_tc.u_maint.request_base_r) && (u_tc.u_maint.purge_next_r <= TOUCH_CNT_W'(TMPL_LINES)) &&
+        ((u_tc.u_maint.purge_state_r != 2'd2) ||
+         (u_tc.u_maint.purge_next_r < TOUCH_CNT_W'(TMPL_LINES)));
+    for (int c = 0; c < NUM_CTX; c++) begin
+      addr_ok = addr_ok && base_ok(u_tc.u_maint.old_base_r[c]);
+    end
+    for (int i = 0; i < RETRY_DEPTH; i++) begin
+      if (i < int'(u_tc.u_maint.u_retry.count_r)) begin
+        addr_ok = addr_ok &&
+            line_ok(u_tc.u_maint.u_retry.mem_r[2'(u_tc.u_maint.u_retry.rd_ptr_r+2'(i))]);
+      end
+    end
+  end
 
   always_comb begin
     queue_ok = 1'b1;
@@ -435,6 +494,7 @@ module saw_fv_tc_exclusive
       a_gone_queued : assert (queue_ok);
       a_gone_touch : assert (touch_ok);
       a_gone_pipeline : assert (pipe_ok);
+      a_addr_range : assert (addr_ok);
     end
   end
 

@@ -1268,6 +1268,14 @@ module tb_tc;
     check(dut.u_props.gone_checks != 0, "invalidated contexts never checked against held lines");
     $display("tb_tc: preemption bound checked %0d times, %0d with extra misses",
              dut.u_preempt.checks, dut.u_preempt.extra_checks);
+    $display("tb_tc: preemption invariants checked %0d, %0d and %0d times before, during and after",
+             dut.u_preempt.before_checks, dut.u_preempt.preempt_checks, dut.u_preempt.after_checks);
+    $display("tb_tc: LRU equivalence checked on %0d lookups and %0d full-set victims",
+             dut.u_props.lru_checks, dut.u_props.victim_checks);
+    check(dut.u_props.lru_checks != 0 && dut.u_props.victim_checks != 0,
+          "LRU equivalence never checked on a held or full stack");
+    check(dut.u_preempt.before_checks != 0 && dut.u_preempt.preempt_checks != 0 &&
+          dut.u_preempt.after_checks != 0, "preemption invariants never checked in some phase");
     $display("tb_tc: %0d hits and %0d misses observed", hits_seen, misses_seen);
     $display("tb_tc: %0d passed, %0d failed", passed, failed);
     $finish;

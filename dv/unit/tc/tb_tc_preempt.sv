@@ -22,15 +22,15 @@ module tb_tc_preempt
   // ---------------------------------------------------------------------------
   // Accesses seen by the cache
   // ---------------------------------------------------------------------------
-  // The bench never overlaps two accesses of one set, so a miss can be
-  // applied to the copy at once, ahead of its fill.
+  // A miss is applied to the copy at its lookup, ahead of its fill. The
+  // trace sections of the bench never overlap two accesses of one set.
   logic       access;
   logic       dut_hit;
   ctx_id_t    access_ctx;
   line_addr_t access_line;
   tc_set_t    access_set;
 
-  assign access = ((saw_tc.u_lookup.s2_r.kind == OP_READ) ||
+  assign access = (((saw_tc.u_lookup.s2_r.kind == OP_READ) && !saw_tc.u_lookup.cancel2) ||
                    (saw_tc.u_lookup.s2_r.kind == OP_TOUCH)) && !saw_tc.u_lookup.abort2 &&
       !saw_tc.u_lookup.o_touch_retry;
   assign dut_hit = saw_tc.u_lookup.hit;
@@ -127,6 +127,273 @@ module tb_tc_preempt
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Mirror of the replacement state
+  // ---------------------------------------------------------------------------
+  // The invariants of the proof relate the cache to a second copy that takes
+  // the cache's own hits and installs as they reach the replacement state, as
+  // the proof's copies do, and skips those of the preempting context while
+  // the preemption lasts. Its extra misses count installs of the preempted
+  // context that the mirror hits. An invalidate, or an access of a third
+  // context during or after the preemption, ends the comparison until the
+  // next reset.
+  logic    mirror_valid [TC_SETS] [TC_WAYS];
+  key_t    mirror_key   [TC_SETS] [TC_WAYS];
+  int      mirror_age   [TC_SETS] [TC_WAYS];
+  int      mirror_extra [TC_SETS];
+  int      mirror_touch [TC_SETS];
+  key_t    mirror_seen  [TC_SETS] [$];
+  logic    event_valid;
+  logic    event_install;
+  key_t    event_key;
+  tc_set_t event_set;
+  logic    event_skip;
+  logic    lost;
+  logic    in_sync_r;
+  logic    settle_r;
+  tc_set_t settle_set_r;
+
+  assign event_valid = saw_tc.u_lookup.u_repl.i_access;
+  assign event_install = saw_tc.u_lookup.install;
+  assign event_key = '{ctx: saw_tc.u_lookup.s2_r.ctx, line: line_addr_t'(saw_tc.u_lookup.s2_r.line)};
+  assign event_set = saw_tc.u_lookup.set2;
+  assign event_skip = i_preempt && (event_key.ctx == i_preempt_ctx);
+
+  assign lost = saw_tc.u_lookup.u_repl.i_flash || saw_tc.u_lookup.u_repl.i_inval ||
+      (event_valid && i_preempt && (event_key.ctx != i_preempt_ctx)) ||
+      (event_valid && i_resume && (event_key.ctx != i_resume_ctx));
+
+  function automatic int mirror_victim(input tc_set_t set, input ctx_id_t ctx);
+    int best;
+    int best_key;
+    best     = 0;
+    best_key = -1;
+    for (int w = 0; w < TC_WAYS; w++) begin
+      int key;
+      if (!mirror_valid[set][w]) begin
+        return w;
+      end
+      key = mirror_age[set][w] + ((mirror_key[set][w].ctx != ctx) ? TC_WAYS : 0);
+      if (key > best_key) begin
+        best     = w;
+        best_key = key;
+      end
+    end
+    return best;
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < TC_SETS; s++) begin
+        for (int w = 0; w < TC_WAYS; w++) begin
+          mirror_valid[s][w] = 1'b0;
+          mirror_age[s][w]   = w;
+        end
+        mirror_extra[s] = 0;
+        mirror_touch[s] = 0;
+        mirror_seen[s].delete();
+      end
+      in_sync_r    <= 1'b1;
+      settle_r     <= 1'b0;
+      settle_set_r <= '0;
+    end else begin
+      if (event_valid && event_skip) begin
+        logic known;
+        known = 1'b0;
+        for (int n = 0; n < mirror_seen[event_set].size(); n++) begin
+          if (mirror_seen[event_set][n] == event_key) begin
+            known = 1'b1;
+          end
+        end
+        if (!known) begin
+          mirror_seen[event_set].push_back(event_key);
+          mirror_touch[event_set]++;
+        end
+      end
+      if (event_valid && !event_skip) begin
+        logic hit;
+        int   way;
+        hit = 1'b0;
+        way = 0;
+        for (int w = 0; w < TC_WAYS; w++) begin
+          if (mirror_valid[event_set][w] && (mirror_key[event_set][w] == event_key)) begin
+            hit = 1'b1;
+            way = w;
+          end
+        end
+        if (!hit) begin
+          way = mirror_victim(event_set, event_key.ctx);
+          mirror_valid[event_set][way] = 1'b1;
+          mirror_key[event_set][way] = event_key;
+        end
+        for (int w = 0; w < TC_WAYS; w++) begin
+          if (mirror_age[event_set][w] < mirror_age[event_set][way]) begin
+            mirror_age[event_set][w]++;
+          end
+        end
+        mirror_age[event_set][way] = 0;
+        if (i_resume) begin
+          mirror_extra[event_set] += int'(event_install) - int'(!hit);
+        end
+      end
+      in_sync_r    <= in_sync_r && !lost;
+      settle_r     <= event_valid;
+      settle_set_r <= event_set;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Invariants of the proof
+  // ---------------------------------------------------------------------------
+  // The lines of a context other than the preempting one are, in the cache,
+  // the youngest of its lines in the mirror and in the same order. The lines
+  // missing from the cache number no more than the lines touched, and after
+  // the resumption the extra misses shrink that gap.
+  function automatic tag_entry_t tag_at(input tc_set_t set, input int way);
+    case (way)
+      0:       return saw_tc.u_lookup.g_tag[0].u_tag.mem_r[set];
+      1:       return saw_tc.u_lookup.g_tag[1].u_tag.mem_r[set];
+      2:       return saw_tc.u_lookup.g_tag[2].u_tag.mem_r[set];
+      3:       return saw_tc.u_lookup.g_tag[3].u_tag.mem_r[set];
+      4:       return saw_tc.u_lookup.g_tag[4].u_tag.mem_r[set];
+      5:       return saw_tc.u_lookup.g_tag[5].u_tag.mem_r[set];
+      6:       return saw_tc.u_lookup.g_tag[6].u_tag.mem_r[set];
+      default: return saw_tc.u_lookup.g_tag[7].u_tag.mem_r[set];
+    endcase
+  endfunction
+
+  function automatic tag_entry_t mirror_tag(input tc_set_t set, input int way);
+    tc_line_t line;
+    line = tc_line_t'(mirror_key[set][way].line);
+    return '{ctx: mirror_key[set][way].ctx, tag: line.tag};
+  endfunction
+
+  logic check;
+  logic phase_before;
+  logic consistent_ok;
+  logic same_ok;
+  logic prefix_ok;
+  logic touched_ok;
+  logic gap_ok;
+  int   gap_now;
+  int   extra_set;
+  int   touched_set;
+
+  assign check = i_rst_n && in_sync_r && settle_r;
+  assign phase_before = !i_preempt && !i_resume;
+
+  always_comb begin
+    tc_set_t    set;
+    logic       dut_valid [TC_WAYS];
+    tag_entry_t dut_tag   [TC_WAYS];
+    int         dut_age   [TC_WAYS];
+    tag_entry_t dut_list   [TC_WAYS];
+    tag_entry_t mirror_list[TC_WAYS];
+    int         dut_count;
+    int         mirror_count;
+    logic       other_left;
+
+    set           = settle_set_r;
+    consistent_ok = 1'b1;
+    same_ok       = 1'b1;
+    prefix_ok     = 1'b1;
+    touched_ok    = 1'b1;
+    gap_ok        = 1'b1;
+    gap_now       = 0;
+    extra_set     = mirror_extra[set];
+    touched_set   = mirror_touch[set];
+    other_left    = 1'b0;
+
+    for (int w = 0; w < TC_WAYS; w++) begin
+      dut_valid[w] = saw_tc.u_lookup.u_repl.valid_r[set][w];
+      dut_tag[w]   = tag_at(set, w);
+      dut_age[w]   = int'(saw_tc.u_lookup.u_repl.age_r[set][w]);
+      if (dut_valid[w] && (dut_tag[w].ctx != i_preempt_ctx)) begin
+        other_left = 1'b1;
+      end
+    end
+
+    // Ages a permutation, owners in the tags, one way per tag
+    for (int w = 0; w < TC_WAYS; w++) begin
+      if (dut_valid[w] && (saw_tc.u_lookup.u_repl.owner_r[set][w] != dut_tag[w].ctx)) begin
+        consistent_ok = 1'b0;
+      end
+      for (int v = w + 1; v < TC_WAYS; v++) begin
+        if (dut_age[v] == dut_age[w]) begin
+          consistent_ok = 1'b0;
+        end
+        if (dut_valid[v] && dut_valid[w] && (dut_tag[v] == dut_tag[w])) begin
+          consistent_ok = 1'b0;
+        end
+      end
+    end
+
+    // Equal before the preemption
+    for (int w = 0; w < TC_WAYS; w++) begin
+      if ((dut_valid[w] != mirror_valid[set][w]) || (dut_age[w] != mirror_age[set][w]) ||
+          (dut_valid[w] && (dut_tag[w] != mirror_tag(set, w)))) begin
+        same_ok = 1'b0;
+      end
+    end
+
+    // Prefix and gap of every context that the preemption can cost lines
+    for (int c = 0; c < NUM_CTX; c++) begin
+      logic watched;
+      watched = i_preempt ? (ctx_id_t'(c) != i_preempt_ctx) : (ctx_id_t'(c) == i_resume_ctx);
+      if (watched && !phase_before) begin
+        dut_count    = 0;
+        mirror_count = 0;
+        for (int a = 0; a < TC_WAYS; a++) begin
+          for (int w = 0; w < TC_WAYS; w++) begin
+            if (dut_valid[w] && (dut_age[w] == a) && (dut_tag[w].ctx == ctx_id_t'(c))) begin
+              dut_list[dut_count] = dut_tag[w];
+              dut_count++;
+            end
+            if (mirror_valid[set][w] && (mirror_age[set][w] == a) &&
+                (mirror_key[set][w].ctx == ctx_id_t'(c))) begin
+              mirror_list[mirror_count] = mirror_tag(set, w);
+              mirror_count++;
+            end
+          end
+        end
+        if (dut_count > mirror_count) begin
+          prefix_ok = 1'b0;
+        end else begin
+          for (int k = 0; k < dut_count; k++) begin
+            if (dut_list[k] != mirror_list[k]) begin
+              prefix_ok = 1'b0;
+            end
+          end
+        end
+        if (mirror_count - dut_count > gap_now) begin
+          gap_now = mirror_count - dut_count;
+        end
+      end
+    end
+
+    // A touched line is gone from the cache only once no other line is left
+    if (i_preempt) begin
+      for (int n = 0; n < mirror_seen[set].size(); n++) begin
+        logic     present;
+        tc_line_t line;
+        line    = tc_line_t'(mirror_seen[set][n].line);
+        present = 1'b0;
+        for (int w = 0; w < TC_WAYS; w++) begin
+          if (dut_valid[w] && (dut_tag[w] == tag_entry_t'{ctx: mirror_seen[set][n].ctx,
+                                                          tag: line.tag})) begin
+            present = 1'b1;
+          end
+        end
+        if (!present && other_left) begin
+          touched_ok = 1'b0;
+        end
+      end
+      gap_ok = gap_now <= touched_set;
+    end else if (i_resume) begin
+      gap_ok = (extra_set >= 0) && (extra_set + gap_now <= touched_set);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
   a_extra_bounded :
@@ -135,14 +402,41 @@ module tb_tc_preempt
   a_resume_own :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_preempt && i_resume));
 
-  // Checks made and checks with an extra miss, read by the bench at the end
+  a_copy_consistent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) settle_r |-> consistent_ok);
+
+  a_same_before :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check && phase_before |-> same_ok);
+
+  a_prefix_preempt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   check && i_preempt |-> prefix_ok && touched_ok);
+
+  a_gap_preempt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check && i_preempt |-> gap_ok);
+
+  a_prefix_after :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check && i_resume |-> prefix_ok);
+
+  a_gap_after :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check && i_resume |-> gap_ok);
+
+  // Checks made, read by the bench at the end
   int unsigned checks = 0;
   int unsigned extra_checks = 0;
+  int unsigned before_checks = 0;
+  int unsigned preempt_checks = 0;
+  int unsigned after_checks = 0;
 
   always @(posedge i_clk) begin
     if (i_rst_n && counted) begin
       checks++;
       extra_checks += int'(extra_now > 0);
+    end
+    if (check) begin
+      before_checks  += int'(phase_before);
+      preempt_checks += int'(i_preempt);
+      after_checks   += int'(i_resume);
     end
   end
 
