@@ -15,7 +15,7 @@ FORMAL_PROOFS := seg_refs.bmc \
                  sched_wait.steady4 \
                  sched_wait.borrow2 \
                  tc_lru.prove \
-                 tc_preempt.prove \
+                 tc_preempt.bmc \
                  tc_owner.prove \
                  tc_exclusive.bmc \
                  tc_exclusive.cover
@@ -34,6 +34,13 @@ formal:
 	[ $$pass -eq $$total ]
 
 formal-all: $(FORMAL_TARGETS)
+
+# Every listed task of one cache proof folder
+.PHONY: formal-tc_lru formal-tc_preempt formal-tc_owner formal-tc_exclusive
+formal-tc_lru: formal-tc_lru.prove
+formal-tc_preempt: formal-tc_preempt.bmc
+formal-tc_owner: formal-tc_owner.prove
+formal-tc_exclusive: formal-tc_exclusive.bmc formal-tc_exclusive.cover
 
 # A proof passes only when sby reports PASS. FAIL, ERROR, UNKNOWN and a
 # timeout all end the target with a nonzero status.

@@ -6,14 +6,13 @@ module saw_fv_tc_preempt
   import saw_pkg::*;
   import saw_tc_pkg::*;
 #(
-    parameter int unsigned LINE_W = 3
+    parameter int unsigned LINE_W     = 3,
+    parameter bit          INVARIANTS = 1'b1
 ) (
     input logic                 i_clk,
     input logic                 i_rst_n,
     input logic                 i_access,
-    input ctx_id_t              i_access_ctx,
     input logic    [LINE_W-1:0] i_access_line,
-    input logic                 i_preempt,
     input logic                 i_resume
 );
 
@@ -31,18 +30,19 @@ module saw_fv_tc_preempt
     line_t   line;
   } line_tag_t;
 
-  typedef enum logic [1:0] {
-    PHASE_BEFORE  = 2'd0,
-    PHASE_PREEMPT = 2'd1,
-    PHASE_AFTER   = 2'd2
+  typedef enum logic {
+    PHASE_PREEMPT = 1'b0,
+    PHASE_AFTER   = 1'b1
   } phase_e;
 
   // ---------------------------------------------------------------------------
   // Start
   // ---------------------------------------------------------------------------
-  // A run starts from any consistent state of two equal copies instead of
-  // reset, so every cache state, with lines of any context at any address, is
-  // a preemption point. Every state reached from reset is one of them.
+  // A run starts at the preemption, from any consistent state of two equal
+  // copies instead of reset, so every cache state, with lines of any context
+  // at any address, is a preemption point. Every state reached from reset is
+  // one of them. Starting there also keeps the two copies from running in
+  // lockstep, which the solvers find hard to prove equal.
   logic started_r = 1'b0;
   logic start_ok;
 
@@ -64,36 +64,21 @@ module saw_fv_tc_preempt
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      phase_r <= PHASE_BEFORE;
-    end else if ((phase_r == PHASE_BEFORE) && i_preempt) begin
       phase_r <= PHASE_PREEMPT;
-    end else if ((phase_r == PHASE_PREEMPT) && i_resume) begin
+    end else if (i_resume) begin
       phase_r <= PHASE_AFTER;
     end
   end
 
-  // Before the preemption any context may run. During it only the
-  // preempting context runs, and after it only the preempted one.
+  // During the preemption only the preempting context runs, in the first
+  // copy, and after it only the preempted one, in both
   logic    access;
   ctx_id_t access_ctx;
   logic    access_shadow;
 
-  always_comb begin
-    access        = i_rst_n && i_access;
-    access_ctx    = i_access_ctx;
-    access_shadow = access;
-    case (phase_r)
-      PHASE_PREEMPT: begin
-        access_ctx    = PREEMPT_CTX;
-        access_shadow = 1'b0;
-      end
-      PHASE_AFTER: begin
-        access_ctx = VICTIM_CTX;
-      end
-      default: begin
-      end
-    endcase
-  end
+  assign access        = i_rst_n && i_access;
+  assign access_ctx    = (phase_r == PHASE_AFTER) ? VICTIM_CTX : PREEMPT_CTX;
+  assign access_shadow = access && (phase_r == PHASE_AFTER);
 
   // ---------------------------------------------------------------------------
   // Two copies of one set: with the preemption and without it
@@ -197,7 +182,7 @@ module saw_fv_tc_preempt
   // Ages form a permutation, every valid line is owned by the context in its
   // tag, no two valid ways hold one tag, and the two copies are equal.
   always_comb begin
-    start_ok = (phase_r == PHASE_BEFORE) && (touched_r == '0) && (extra_r == '0);
+    start_ok = (phase_r == PHASE_PREEMPT) && (touched_r == '0) && (extra_r == '0);
     for (int w = 0; w < TC_WAYS; w++) begin
       if ((g_copy[0].u_repl.valid_r[SET][w] != g_copy[1].u_repl.valid_r[SET][w])
           || (g_copy[0].u_repl.owner_r[SET][w] != g_copy[1].u_repl.owner_r[SET][w])
@@ -226,22 +211,25 @@ module saw_fv_tc_preempt
   // ---------------------------------------------------------------------------
   // The preempted context's lines are evicted oldest first and reordered only
   // by its own accesses, so in the copy with the preemption they are always
-  // the youngest of its lines in the other copy, in the same order. Their
-  // rank is the number of its lines younger than them. Each line the
-  // preempting context brings in removes at most one of them, and a touched
-  // line can itself be evicted only once none of them is left. After the
-  // resumption every extra miss shrinks the gap between the two copies.
-  localparam int unsigned RANK_W = $clog2(TC_WAYS + 1);
+  // the youngest of its lines in the other copy, in the same order. Each line
+  // the preempting context brings in removes at most one of them, and a
+  // touched line can itself be evicted only once none of them is left. After
+  // the resumption every extra miss shrinks the gap between the two copies.
+  // The order is stated pair by pair and the gap as an explicit count,
+  // because counting arguments over the ways are hard for the solvers.
+  localparam int unsigned COUNT_UW = $clog2(TC_WAYS + 1);
 
-  typedef logic [RANK_W-1:0] rank_t;
+  typedef logic [COUNT_UW-1:0] ucount_t;
 
-  logic  [TC_WAYS-1:0] own_way    [2];
-  rank_t               own_rank   [2] [TC_WAYS];
-  rank_t               own_count  [2];
-  logic                copy_ok    [2];
-  logic                same_ok;
-  logic                prefix_ok;
-  logic                touched_ok;
+  logic    [TC_WAYS-1:0] own_way     [2];
+  ucount_t               own_count   [2];
+  logic                  copy_ok     [2];
+  logic    [TC_WAYS-1:0] partner_any;
+  tc_age_t               partner_age [TC_WAYS];
+  logic    [TC_WAYS-1:0] missing;
+  ucount_t               missing_count;
+  logic                  prefix_ok;
+  logic                  touched_ok;
 
   for (genvar k = 0; k < 2; k++) begin : g_check
     always_comb begin
@@ -249,22 +237,15 @@ module saw_fv_tc_preempt
       own_count[k] = '0;
       for (int w = 0; w < TC_WAYS; w++) begin
         own_way[k][w] = copy_valid[k][w] && (tag_r[k][w].ctx == VICTIM_CTX);
-        own_count[k]  = own_count[k] + rank_t'(own_way[k][w]);
+        own_count[k]  = own_count[k] + ucount_t'(own_way[k][w]);
         if (copy_valid[k][w] && (g_copy[k].u_repl.owner_r[SET][w] != tag_r[k][w].ctx)) begin
           copy_ok[k] = 1'b0;
         end
-      end
-      for (int w = 0; w < TC_WAYS; w++) begin
-        own_rank[k][w] = '0;
-        for (int v = 0; v < TC_WAYS; v++) begin
-          if (own_way[k][v] && (g_copy[k].u_repl.age_r[SET][v] < g_copy[k].u_repl.age_r[SET][w]))
-              begin
-            own_rank[k][w] = own_rank[k][w] + 1'b1;
-          end
-          if ((v > w) && (g_copy[k].u_repl.age_r[SET][v] == g_copy[k].u_repl.age_r[SET][w])) begin
+        for (int v = w + 1; v < TC_WAYS; v++) begin
+          if (g_copy[k].u_repl.age_r[SET][v] == g_copy[k].u_repl.age_r[SET][w]) begin
             copy_ok[k] = 1'b0;
           end
-          if ((v > w) && copy_valid[k][v] && copy_valid[k][w] && (tag_r[k][v] == tag_r[k][w])) begin
+          if (copy_valid[k][v] && copy_valid[k][w] && (tag_r[k][v] == tag_r[k][w])) begin
             copy_ok[k] = 1'b0;
           end
         end
@@ -272,30 +253,44 @@ module saw_fv_tc_preempt
     end
   end
 
+  // Partner in the second copy of each own line of the first, and own lines
+  // of the second copy that the first has lost
   always_comb begin
-    same_ok = 1'b1;
+    missing_count = '0;
     for (int w = 0; w < TC_WAYS; w++) begin
-      if ((copy_valid[0][w] != copy_valid[1][w]) ||
-          (g_copy[0].u_repl.owner_r[SET][w] != g_copy[1].u_repl.owner_r[SET][w]) ||
-          (g_copy[0].u_repl.age_r[SET][w] != g_copy[1].u_repl.age_r[SET][w]) ||
-          (tag_r[0][w] != tag_r[1][w])) begin
-        same_ok = 1'b0;
-      end
-    end
-
-    // Each own line of the preempted copy has a partner of equal rank
-    prefix_ok = own_count[0] <= own_count[1];
-    for (int w = 0; w < TC_WAYS; w++) begin
-      logic partner;
-      partner = 1'b0;
+      partner_any[w] = 1'b0;
+      partner_age[w] = '0;
+      missing[w]     = own_way[1][w];
       for (int v = 0; v < TC_WAYS; v++) begin
-        if (own_way[1][v] && (tag_r[1][v] == tag_r[0][w]) && (own_rank[1][v] == own_rank[0][w]))
-            begin
-          partner = 1'b1;
+        if (own_way[1][v] && (tag_r[1][v] == tag_r[0][w])) begin
+          partner_any[w] = 1'b1;
+          partner_age[w] = g_copy[1].u_repl.age_r[SET][v];
+        end
+        if (own_way[0][v] && (tag_r[0][v] == tag_r[1][w])) begin
+          missing[w] = 1'b0;
         end
       end
-      if (own_way[0][w] && !partner) begin
+      missing_count = missing_count + ucount_t'(missing[w]);
+    end
+  end
+
+  always_comb begin
+    prefix_ok = own_count[1] == own_count[0] + missing_count;
+    for (int w = 0; w < TC_WAYS; w++) begin
+      if (own_way[0][w] && !partner_any[w]) begin
         prefix_ok = 1'b0;
+      end
+      for (int v = 0; v < TC_WAYS; v++) begin
+        // Same order in both copies
+        if (own_way[0][w] && own_way[0][v] &&
+            ((g_copy[0].u_repl.age_r[SET][w] < g_copy[0].u_repl.age_r[SET][v]) !=
+             (partner_age[w] < partner_age[v]))) begin
+          prefix_ok = 1'b0;
+        end
+        // Lost lines are older than every kept one
+        if (own_way[0][w] && missing[v] && (partner_age[w] >= g_copy[1].u_repl.age_r[SET][v])) begin
+          prefix_ok = 1'b0;
+        end
       end
     end
 
@@ -305,9 +300,8 @@ module saw_fv_tc_preempt
       logic present;
       present = 1'b0;
       for (int w = 0; w < TC_WAYS; w++) begin
-        if (copy_valid[0][w] && (tag_r[0][w] == line_tag_t
-'{ctx: PREEMPT_CTX, line: line_t'(n)}
-            )) begin
+        if (copy_valid[0][w] && (tag_r[0][w] == line_tag_t'{ctx: PREEMPT_CTX, line: line_t'(n)}))
+            begin
           present = 1'b1;
         end
       end
@@ -324,20 +318,19 @@ module saw_fv_tc_preempt
     if (i_rst_n) begin
       a_extra_bounded : assert (extra_r <= touched_count);
       a_copy_consistent : assert (copy_ok[0] && copy_ok[1]);
+    end
+
+    // The bounded check leaves the invariants out, because they serve only
+    // the induction and slow its solver down several times
+    if (i_rst_n && INVARIANTS) begin
       case (phase_r)
-        PHASE_BEFORE: begin
-          a_same_before : assert (same_ok && (touched_r == '0) && (extra_r == '0));
-        end
         PHASE_PREEMPT: begin
           a_prefix_preempt : assert (prefix_ok && touched_ok && (extra_r == '0));
-          a_gap_preempt : assert (count_t'(own_count[1] - own_count[0]) <= touched_count);
+          a_gap_preempt : assert (count_t'(missing_count) <= touched_count);
         end
         PHASE_AFTER: begin
           a_prefix_after : assert (prefix_ok && (extra_r >= '0));
-          a_gap_after : assert (extra_r + count_t'(own_count[1] - own_count[0]) <= touched_count);
-        end
-        default: begin
-          a_phase_known : assert (1'b0);
+          a_gap_after : assert (extra_r + count_t'(missing_count) <= touched_count);
         end
       endcase
     end

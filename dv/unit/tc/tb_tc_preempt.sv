@@ -261,10 +261,12 @@ module tb_tc_preempt
     endcase
   endfunction
 
-  function automatic tag_entry_t mirror_tag(input tc_set_t set, input int way);
-    tc_line_t line;
-    line = tc_line_t'(mirror_key[set][way].line);
-    return '{ctx: mirror_key[set][way].ctx, tag: line.tag};
+  function automatic tag_entry_t key_tag(input key_t key);
+    return '{ctx: key.ctx, tag: key.line[$bits(line_addr_t)-1:TC_SET_W]};
+  endfunction
+
+  function automatic tag_entry_t mirror_tag(input tc_set_t set, input tc_way_t way);
+    return key_tag(mirror_key[set][way]);
   endfunction
 
   logic check;
@@ -291,8 +293,13 @@ module tb_tc_preempt
     int         dut_count;
     int         mirror_count;
     logic       other_left;
+    logic       present;
 
     set           = settle_set_r;
+    dut_count     = 0;
+    mirror_count  = 0;
+    dut_list      = '{default: '0};
+    mirror_list   = '{default: '0};
     consistent_ok = 1'b1;
     same_ok       = 1'b1;
     prefix_ok     = 1'b1;
@@ -302,6 +309,7 @@ module tb_tc_preempt
     extra_set     = mirror_extra[set];
     touched_set   = mirror_touch[set];
     other_left    = 1'b0;
+    present       = 1'b0;
 
     for (int w = 0; w < TC_WAYS; w++) begin
       dut_valid[w] = saw_tc.u_lookup.u_repl.valid_r[set][w];
@@ -330,7 +338,7 @@ module tb_tc_preempt
     // Equal before the preemption
     for (int w = 0; w < TC_WAYS; w++) begin
       if ((dut_valid[w] != mirror_valid[set][w]) || (dut_age[w] != mirror_age[set][w]) ||
-          (dut_valid[w] && (dut_tag[w] != mirror_tag(set, w)))) begin
+          (dut_valid[w] && (dut_tag[w] != mirror_tag(set, tc_way_t'(w))))) begin
         same_ok = 1'b0;
       end
     end
@@ -350,7 +358,7 @@ module tb_tc_preempt
             end
             if (mirror_valid[set][w] && (mirror_age[set][w] == a) &&
                 (mirror_key[set][w].ctx == ctx_id_t'(c))) begin
-              mirror_list[mirror_count] = mirror_tag(set, w);
+              mirror_list[mirror_count] = mirror_tag(set, tc_way_t'(w));
               mirror_count++;
             end
           end
@@ -373,13 +381,9 @@ module tb_tc_preempt
     // A touched line is gone from the cache only once no other line is left
     if (i_preempt) begin
       for (int n = 0; n < mirror_seen[set].size(); n++) begin
-        logic     present;
-        tc_line_t line;
-        line    = tc_line_t'(mirror_seen[set][n].line);
         present = 1'b0;
         for (int w = 0; w < TC_WAYS; w++) begin
-          if (dut_valid[w] && (dut_tag[w] == tag_entry_t'{ctx: mirror_seen[set][n].ctx,
-                                                          tag: line.tag})) begin
+          if (dut_valid[w] && (dut_tag[w] == key_tag(mirror_seen[set][n]))) begin
             present = 1'b1;
           end
         end

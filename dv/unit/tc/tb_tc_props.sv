@@ -49,6 +49,10 @@ module tb_tc_props
     endcase
   endfunction
 
+  function automatic tag_entry_t line_tag(input line_addr_t line, input ctx_id_t ctx);
+    return '{ctx: ctx, tag: line[$bits(line_addr_t)-1:TC_SET_W]};
+  endfunction
+
   always_comb begin
     unique_ok = 1'b1;
     owner_ok  = 1'b1;
@@ -169,11 +173,12 @@ module tb_tc_props
 
   // The set changed last cycle, and every set after a flash
   always_comb begin
-    model_ok = 1'b1;
+    logic line_valid;
+    model_ok   = 1'b1;
+    line_valid = 1'b0;
     for (int s = 0; s < TC_SETS; s++) begin
       if (flash_r || (tc_set_t'(s) == change_set_r)) begin
         for (int w = 0; w < TC_WAYS; w++) begin
-          logic line_valid;
           line_valid = saw_tc.u_lookup.u_repl.valid_r[s][w];
           if ((line_valid != model_valid[s][w]) || (line_valid && (
               (saw_tc.u_lookup.u_repl.owner_r[s][w] != model_owner[s][w]) ||
@@ -257,7 +262,7 @@ module tb_tc_props
   logic       lru_full;
   logic       lru_held;
   int         lru_pos;
-  tc_line_t   lru_last;
+  tag_entry_t lru_last;
   logic       state_ok;
 
   assign lookup = (((saw_tc.u_lookup.s2_r.kind == OP_READ) && !saw_tc.u_lookup.cancel2) ||
@@ -279,7 +284,7 @@ module tb_tc_props
         lru_pos  = k;
       end
     end
-    lru_last = tc_line_t'(lru_line[set][TC_WAYS-1]);
+    lru_last = line_tag(lru_line[set][TC_WAYS-1], lru_ctx[set]);
   end
 
   always @(posedge i_clk) begin
@@ -336,22 +341,22 @@ module tb_tc_props
   // The valid ways of an alone set are the youngest, and the way of age k
   // holds stack entry k
   always_comb begin
-    tc_set_t set;
+    tc_set_t    set;
+    int         age;
+    tag_entry_t entry;
     set      = change_set_r;
     state_ok = 1'b1;
+    age      = 0;
+    entry    = '0;
     if (lru_alone[set]) begin
       for (int w = 0; w < TC_WAYS; w++) begin
-        int         age;
-        tag_entry_t entry;
-        tc_line_t   line;
         age   = int'(saw_tc.u_lookup.u_repl.age_r[set][w]);
         entry = tag_at(set, w);
-        line  = tc_line_t'(lru_line[set][age]);
         if (saw_tc.u_lookup.u_repl.valid_r[set][w] != (age < lru_depth[set])) begin
           state_ok = 1'b0;
         end
         if (saw_tc.u_lookup.u_repl.valid_r[set][w] &&
-            ((entry.ctx != lru_ctx[set]) || (entry.tag != line.tag))) begin
+            (entry != line_tag(lru_line[set][age], lru_ctx[set]))) begin
           state_ok = 1'b0;
         end
       end
@@ -400,8 +405,7 @@ module tb_tc_props
   a_victim_equal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    saw_tc.u_lookup.install && lru_applies && lru_full
-                   |-> tag_at(saw_tc.u_lookup.set2, int'(saw_tc.u_lookup.victim))
-                       == tag_entry_t'{ctx: lru_ctx[saw_tc.u_lookup.set2], tag: lru_last.tag});
+                   |-> tag_at(saw_tc.u_lookup.set2, int'(saw_tc.u_lookup.victim)) == lru_last);
 
   a_state_equal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) change_r |-> state_ok);
