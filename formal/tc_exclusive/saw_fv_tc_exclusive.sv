@@ -332,6 +332,25 @@ module saw_fv_tc_exclusive
   logic touch_ok;
   logic pipe_ok;
   logic addr_ok;
+  logic range_ok;
+
+  // Every slot and stream number held in the cache names one of the slots
+  function automatic logic slot_ok(input logic [1:0] slot);
+    return 32'(slot) < TC_STREAMS;
+  endfunction
+
+  always_comb begin
+    range_ok = slot_ok(u_tc.u_replay_arb.last_r) && slot_ok(u_tc.run_slot_r);
+    for (int m = 0; m < TC_MSHRS; m++) begin
+      range_ok = range_ok && slot_ok(u_tc.u_mshr.stream_r[m]);
+    end
+    range_ok = range_ok && (!has_stream(u_tc.u_lookup.s1_r.kind) || slot_ok(u_tc.u_lookup.s1_r.stream));
+    range_ok = range_ok && (!has_stream(u_tc.u_lookup.s2_r.kind) || slot_ok(u_tc.u_lookup.s2_r.stream));
+    range_ok = range_ok && (!u_tc.u_skid.out_valid_r ||
+                            slot_ok(u_tc.u_skid.out_data_r[$bits(tc_req_t)-1-:2]));
+    range_ok = range_ok && (!u_tc.u_skid.skid_valid_r ||
+                            slot_ok(u_tc.u_skid.skid_data_r[$bits(tc_req_t)-1-:2]));
+  end
 
   // Every line address held in the cache lies in the modelled sets, and
   // every template base starts a set group. Purge state 2 is PURGE_PROBE.
@@ -495,6 +514,7 @@ module saw_fv_tc_exclusive
       a_gone_touch : assert (touch_ok);
       a_gone_pipeline : assert (pipe_ok);
       a_addr_range : assert (addr_ok);
+      a_slot_range : assert (range_ok);
     end
   end
 

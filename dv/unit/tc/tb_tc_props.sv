@@ -245,6 +245,30 @@ module tb_tc_props
   end
 
   // ---------------------------------------------------------------------------
+  // Slot numbers
+  // ---------------------------------------------------------------------------
+  logic range_ok;
+
+  function automatic logic slot_ok(input logic [1:0] slot);
+    return 32'(slot) < TC_STREAMS;
+  endfunction
+
+  always_comb begin
+    range_ok = slot_ok(saw_tc.u_replay_arb.last_r) && slot_ok(saw_tc.run_slot_r);
+    for (int m = 0; m < TC_MSHRS; m++) begin
+      range_ok = range_ok && slot_ok(saw_tc.u_mshr.stream_r[m]);
+    end
+    range_ok = range_ok && (!has_stream(saw_tc.u_lookup.s1_r.kind) ||
+                            slot_ok(saw_tc.u_lookup.s1_r.stream));
+    range_ok = range_ok && (!has_stream(saw_tc.u_lookup.s2_r.kind) ||
+                            slot_ok(saw_tc.u_lookup.s2_r.stream));
+    range_ok = range_ok && (!saw_tc.u_skid.out_valid_r ||
+                            slot_ok(saw_tc.u_skid.out_data_r[$bits(tc_req_t)-1-:2]));
+    range_ok = range_ok && (!saw_tc.u_skid.skid_valid_r ||
+                            slot_ok(saw_tc.u_skid.skid_data_r[$bits(tc_req_t)-1-:2]));
+  end
+
+  // ---------------------------------------------------------------------------
   // LRU stack of a context alone in its set
   // ---------------------------------------------------------------------------
   // A set counts as alone from the time it holds no valid line while every
@@ -386,6 +410,9 @@ module tb_tc_props
 
   a_gone_pipeline :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pipe_ok);
+
+  a_slot_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) range_ok);
 
   a_one_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) model_ok);
