@@ -25,8 +25,11 @@ Target                 Action
 ``synth``              synthesis and timing of every unit, then the summary
 ``synth-unit-<name>``  synthesis and timing of ``saw_<name>``, then its summary
 ``synth-summary``      the summary of the reports already present
+``chain-timing``       timing of the chains between the units of
+                       ``CHAIN_UNITS`` across their netlists (section 5.2)
 ``pnr``                the stock flow to the final layout for every unit in
                        ``PNR_UNITS``, with the sign-off timing at both corners
+``gate``               the gate-level runs of section 7
 =====================  ==========================================================
 
 The summary (``syn/synth_summary.py``) prints the cells, area, worst setup
@@ -105,26 +108,28 @@ on the shared build machine.
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 Unit       Copies  Cells      Area (um2)   Macros  Slack    Reg-reg  Time      Memory
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
-saw_sched  1       9,357      1,080        0       801      1,539    0.6 min   0.2 GB
-saw_q      1       17,479     2,540        0       1,136    1,605    0.6 min   0.2 GB
-saw_regs   1       17,513     2,320        0       1,189    1,960    0.9 min   0.2 GB
+saw_sched  1       9,330      1,079        0       721      1,457    0.5 min   0.2 GB
+saw_q      1       17,327     2,522        0       1,113    1,585    0.7 min   0.2 GB
+saw_regs   1       17,838     2,336        0       1,452    1,907    0.7 min   0.2 GB
 saw_fault  1       416        57           0       1,450    2,374    0.1 min   0.2 GB
 saw_stat   1       67,801     8,486        0       1,568    2,003    2.4 min   0.3 GB
 saw_frac   1       30,784     4,199        0       1,251    1,554    1.2 min   0.2 GB
 saw_cap    4       60,410     7,999        0       1,125    1,399    2.5 min   0.3 GB
-saw_seg    1       59,331     94,750       32      912      1,362    39 min    0.8 GB
+saw_seg    1       61,852     94,998       32      936      1,394    13 min    0.8 GB
 saw_norm   1       295,796    39,436       0       739      739      24 min    1.3 GB
 saw_xcor   1       818,327    93,156       0       1,013    1,591    21 min    12.8 GB
-saw_ctx    1       104,394    13,638       0       772      1,420    10 min    1.0 GB
+saw_ctx    1       105,177    13,625       0       583      1,024    7.3 min   1.0 GB
 saw_tc     1       290,985    61,073       8       1,025    1,025    38 min    3.0 GB
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 
-The units hold 1,953,823 cells and 352,730 um2, with ``saw_cap`` counted
+The units hold 1,957,273 cells and 352,962 um2, with ``saw_cap`` counted
 four times and the 40 macros included, and the worst setup slack of the block
-is 739 ps in ``saw_norm``. ``make synth-summary`` prints these totals. The
-runs of ``saw_tc``, ``saw_sched``, ``saw_q``, ``saw_regs`` and ``saw_cap``
-were made last, on the final RTL of those units, and the run of ``saw_tc``
-took 38 minutes, 90 % of it in ABC.
+is 583 ps in ``saw_ctx``. ``make synth-summary`` prints these totals when the
+reports of every unit are present. The rows of ``saw_sched``, ``saw_q``,
+``saw_regs``, ``saw_fault``, ``saw_ctx`` and ``saw_seg`` were taken again
+with ``make synth-flow-<name>`` after the changes of section 5.2, and
+``saw_fault`` came out unchanged. The other rows are older, and the run of
+``saw_tc`` took 38 minutes, 90 % of it in ABC.
 
 No synthesized unit has a failing path, and every one keeps more than 400 ps.
 The area of ``saw_seg`` includes its 32 macros (2,752 um2 each). The figures
@@ -171,18 +176,24 @@ them start at an input port, because inputs arrive at a fifth of the cycle.
 =========  ==========================  ===================================  ========
 Unit       Start                       End                                  Slack
 =========  ==========================  ===================================  ========
+saw_ctx    ``i_res``                   ``u_context.o_last``                 583 ps
+saw_sched  ``i_pulse``                 ``o_pick_valid``                     721 ps
 saw_norm   ``u_search.o_rec``          ``u_peak.u_peak_cmp.parts_b_r``      739 ps
 saw_norm   final slot (merged flop)    ``u_finish.m1_side_part_r``          756 ps
 saw_norm   ``group_valid_r``           ``u_search.part_r``                  777 ps
 saw_norm   ``i_ref``                   ``u_ref_energy.square_r``            780 ps
-saw_ctx    ``i_cpl_credit``            ``o_desc_ready``                     772 ps
-saw_sched  ``i_pulse``                 ``o_rewind_ctx``                     801 ps
-saw_seg    ``i_site_flush``            ``last_pick_r``                      912 ps
+saw_seg    ``i_site_flush``            ``last_pick_r``                      936 ps
+saw_q      ``i_cpl_reserve``           ``u_cpl.alloc_r``                    1,113 ps
 saw_cap    ``i_site_rst``              ``seq_r``                            1,125 ps
-saw_q      ``i_cpl_reserve``           ``u_cpl.alloc_r``                    1,136 ps
-saw_regs   ``i_swap_pending``          ``o_restart_req``                    1,189 ps
 saw_frac   ``i_target_urgent``         ``o_rd``                             1,251 ps
+saw_regs   ``i_site_abort``            ``o_restart_req``                    1,452 ps
 =========  ==========================  ===================================  ========
+
+The worst path of ``saw_ctx`` runs from the pulse result through the retire
+of the active job into the last-pulse flag of each context, about 30 cells
+deep. The path of ``saw_sched`` is its allowed path from the offers to the
+pick check (microarchitecture document, section 3.12), which takes 897 ps of
+its 1,618 ps.
 
 The worst path of ``saw_norm`` runs from the phase record through the
 selection of the reference energy by slot and phase into the partial
@@ -217,50 +228,92 @@ more than 1,000 ps before wire load.
 Every unit is timed against the port budgets of section 2, so a path that
 passes combinationally through one unit, from a register of one neighbour to
 a register of another, is covered by the synthesis of that unit alone. Two
-such paths in a row are not, and the unit reports do not show them. The
-chains found in the unit reports and the RTL are listed in the following
-table with the change made to each. ``make comb-paths`` lists every path from
-an input to an output of a unit and compares it with the allowed paths of the
-microarchitecture document (section 3.12).
+such paths in a row form a chain, which the unit reports do not show.
+``make comb-paths`` lists every path from an input to an output of each unit
+with Yosys, joins the paths through the nets of ``saw_top``, and fails on a
+path or chain that the microarchitecture document (section 3.12) does not
+list. On the default build it reports 12 units, 80 paths and 3 chains, and
+takes about 45 s of CPU time.
 
-=====================================  ==============================================
-Chain                                  Change
-=====================================  ==============================================
-saw_q ``credit_r``, saw_ctx            removed: saw_ctx registers the ring-room flags
-``o_sched_ready``, saw_sched           and the site enables of its offers, so only
-``o_pick_valid``, saw_ctx job table    the pick check of saw_sched remains between
-                                       registers of saw_ctx
-saw_ctx ``o_sched_pulse``, saw_sched   removed: ``o_rewind_valid``, ``o_rewind_ctx``
-``o_rewind_ctx``, saw_ctx rewind       and the demote strobe are registered
-saw_xcor ``o_ld_valid``, saw_seg       removed: a skid register behind the write
-``o_wr_ready``, saw_cap write drain    register takes a write granted during a load,
-                                       so the grant no longer waits for the loader
-saw_fault ``o_site_abort``, saw_q      removed: the descriptor offer is the buffer
-``o_desc_valid``, saw_ctx              register, and saw_ctx refuses a site in reset
-``o_desc_ready``, saw_q
-saw_tc ``o_swap_pending`` or saw_fault removed: the SITE_CTRL write is decoded
-``o_site_abort``, saw_regs             without the error checks, which never refuse
-``o_reset_req``, saw_fault             it, so the path starts at registers of
-``o_halt``, saw_regs site registers    saw_regs
-saw_xcor ``o_frac_beat_index``,        kept, with 618 ps in saw_frac and 1,000 ps in
-saw_frac ``o_beat_full``, saw_xcor     saw_xcor, while saw_frac is reworked
+The chains found in the unit reports and the RTL are listed in the following
+table with the change made to each and the way it was measured. A removed
+chain was measured by ``make comb-paths``, which finds no path through the
+unit named in the third column, and by the tests in that column, which were
+run on the changed RTL and pass.
+
+=====================================  ==========================================  ==========================================
+Chain                                  Change                                      Measurement
+=====================================  ==========================================  ==========================================
+saw_q ``credit_r``, saw_ctx            removed: saw_ctx registers the ring-room    no path to ``o_sched_ready`` of saw_ctx,
+``o_sched_ready``, saw_sched           flags and the site enables of its offers,   ``make test-unit-ctx``, ``test-unit-q``,
+``o_pick_valid``, saw_ctx job table    so only the pick check of saw_sched         ``test-unit-sched``, and the top-level
+                                       remains between registers of saw_ctx        ``ring_full``, ``site_enable``,
+                                                                                   ``isolation`` and ``rt_sites``
+saw_ctx ``o_sched_pulse``, saw_sched   removed: ``o_rewind_valid``,                no path to the rewind and demote outputs
+``o_rewind_ctx``, saw_ctx rewind       ``o_rewind_ctx`` and the demote strobe are  of saw_sched, ``make test-unit-sched``
+                                       registered                                  and the top-level ``preempt_next``,
+                                                                                   ``isolation`` and ``rt_sites``
+saw_xcor ``o_ld_valid``, saw_seg       removed: a skid register behind the write   ``o_wr_ready`` of saw_seg depends on
+``o_wr_ready``, saw_cap write drain    register takes a write granted during a     ``i_wr_valid`` only,
+                                       load, so the grant no longer waits for the  ``make test-unit-seg`` and the top-level
+                                       loader                                      ``four_ports`` and ``throughput``
+saw_fault ``o_site_abort``, saw_q      removed: the descriptor offer is the        no path to ``o_desc_valid`` of saw_q,
+``o_desc_valid``, saw_ctx              buffer register, and saw_ctx refuses a      ``make test-unit-q``, ``test-unit-ctx``
+``o_desc_ready``, saw_q                site in reset                               and the top-level ``site_reset``
+saw_tc ``o_swap_pending`` or           removed: the SITE_CTRL write is decoded     no path to ``o_reset_req`` of saw_regs,
+saw_fault ``o_site_abort``, saw_regs   without the error checks, which never       ``make test-unit-regs``,
+``o_reset_req``, saw_fault             refuse it, so the path starts at registers  ``test-unit-fault`` and the top-level
+``o_halt``, saw_regs site registers    of saw_regs                                 ``site_reset`` and ``site_enable``
+saw_xcor ``o_frac_beat_index``,        kept                                        1,047 ps by ``make chain-timing``
+saw_frac ``o_beat_full``, saw_xcor
 ``o_frac_stop``, saw_frac ``data_r``
-saw_xcor ``o_frac_target_*``,          as above
+saw_xcor ``o_frac_target_*``,          kept                                        959 ps by ``make chain-timing``
 saw_frac ``o_switch_ready``,
-saw_xcor ``o_frac_switch_*``, saw_frac
-=====================================  ==============================================
+saw_xcor ``o_frac_switch_*``,
+saw_frac ``data_r``
+``i_rst_n``, saw_xcor                  kept as a false path, because the strobe    not timed, since the reset is not timed
+``o_frac_target_valid``, saw_frac      is low in the first cycle after reset and   before placement
+``o_switch_ready``, saw_xcor           the far end takes its reset values when
+``o_frac_switch_*``, saw_frac          the reset is asserted
+=====================================  ==========================================  ==========================================
 
-The descriptor chain and the reset-request chain (fourth and fifth rows) were
-found by ``make comb-paths``. The second of them is the site-control path of
-the microarchitecture document (section 3.11). The path from ``o_abandon_ctx`` of saw_ctx, a
-register, through saw_xcor to saw_frac passes through one unit and is allowed
-with 1,000 ps. The last two chains share one cycle between the two units and
-are not timed until the block is laid out as a whole.
+The descriptor chain and the reset-request chain were found by
+``make comb-paths``, and the reset chain of the last row by its chain check.
+The path from ``o_abandon_ctx`` of saw_ctx, a register, through saw_xcor to
+saw_frac passes through one unit and is allowed with 1,000 ps.
 
-The synthesis results of section 4 and the paths of section 5.1 were taken
-before these changes and have not been repeated. The worst path of
-``saw_sched`` then ran from ``i_pulse`` to ``o_rewind_ctx``, which now ends at
-a register.
+The registers added by these changes keep the cycle figures of the
+specification. The tests named in the table pass, and the figures were
+measured again on the same RTL, as listed in the following table.
+
+====================================  ==========  ==========  ======================================
+Figure                                Limit       Measured    Make target
+====================================  ==========  ==========  ======================================
+real-time latency over own work       2,112       467         ``make test-top-default-isolation``
+with 1, 2 and 3 real-time sites       k x 2,048   1,592,      ``make test-top-default-rt_sites``
+                                      + 64        2,616,
+                                                  3,128
+last MAC to result (D is 45 stages)   64          41          ``make test-unit-xnorm``
+exhaustive pulse                      512         512         ``make test-unit-xnorm``
+coarse-then-fine pulse                176         172         ``make test-unit-xnorm``
+preemption point to first MAC         16          1           ``make test-unit-xcor``
+correlator busy, warm cache           85 %        99.9 %      ``make test-top-default-throughput``
+====================================  ==========  ==========  ======================================
+
+``make chain-timing`` joins the synthesized netlists of ``saw_xcor`` and
+``saw_frac`` of the default build, taken from ``make synth-flow-xcor`` and
+``make synth-flow-frac``, in a top generated from the connections of
+``saw_top`` (``syn/chain_top.py``), and times them in one OpenSTA run at the
+slow corner with the clock of ``syn/constraint.sdc``. It reports the worst
+chain for every output of the first unit and fails on a missing netlist, on
+no chain and on negative slack. Both chains meet timing before placement and
+wire load. In the beat chain 303 ps are spent in saw_frac and 392 ps in
+saw_xcor, within their budgets of 618 ps and 1,000 ps. The switch chain
+spends 154 ps and 352 ps. Both end in the phase buffers of saw_frac, which
+take 863 ps from the last output of saw_xcor. The netlist of saw_xcor is
+mapped with the ABC area script and neither netlist is resized, so the figures
+are somewhat pessimistic. The run takes about 10 minutes of CPU time, mostly
+in the path searches of the 850,000 cells.
 
 6. Layout
 =========
@@ -293,21 +346,86 @@ the 64 KiB data array of ``saw_tc`` have the same size in every build, so
 these two units stay far above 40,000 cells, and the reduced size they need
 for layout is not defined yet.
 
-7. Not Run
+7. Gate-Level Simulation
+========================
+
+The synthesized netlists of ``saw_fault``, ``saw_sched`` and ``saw_q`` are
+simulated under their own unit testbenches with the platform's RVT
+standard-cell models, at zero delay. ``make gate`` synthesizes a unit again
+when its netlist is missing or older than its sources, and then runs each
+unit in four steps (``make gate-<name>`` runs one).
+
+#. The unit testbench runs in Verilator on the RTL and must pass. A trace
+   module bound to the unit (``dv/gate/saw_<name>_trace.sv``) writes the
+   value of every port at every rising edge.
+#. The same testbench runs in Verilator on the netlist, which sits in a shell
+   with the unit's own module name and port list (``dv/gate/saw_<name>.sv``),
+   and must pass as well.
+#. The two traces must be equal in every cycle and every port bit. Both runs
+   start every flop from zero, because random start values are drawn from the
+   generator of the testbench and would change its stimulus.
+#. Icarus drives the netlist with the inputs of the RTL trace
+   (``dv/gate/tb_gate.sv``), with every flop and input unknown at the start.
+   From the first cycle with reset released after a reset edge, every output
+   must be known and equal to the output of the RTL in the same cycle.
+
+The benches use unpacked structures, which Icarus does not compile, so they
+run in Verilator, which has no unknown values. The unknown-value check is
+therefore made by the replay. The unit benches and the synthesized netlists
+must use the parameters of the default build, which the target checks
+against the file lists. The replay covers every cycle of the RTL run, the
+resets in mid-run included (``GATE_CYCLES`` can cut it short). The target
+fails on a missing netlist, cell model or tool, a failing bench, a
+difference between the traces, an unknown or differing output in the
+replay, or a replay with no cycle after reset. The results are given in the
+following table.
+
+=========  ======  =====  ==========  =========  ======  ========  ======
+Unit       Cells   Flops  Checks      Cycles     Traces  Unknown   Result
+=========  ======  =====  ==========  =========  ======  ========  ======
+saw_fault  416     72     1,884,896   63,747     equal   0         pass
+saw_sched  9,330   755    24,213      2,413,374  equal   4         fail
+saw_q      17,327  3,178  1,796,699   86,348     equal   86,343    fail
+=========  ======  =====  ==========  =========  ======  ========  ======
+
+Checks are the passing checks of the unit testbench, the same on the RTL and
+on the netlist, and cycles the length of each trace. Unknown is the number of
+cycles after reset in which the replay saw an unknown output. No replay found
+a known output that differs from the RTL. The table was measured with
+``make gate`` on the netlists of one run of the flow, whose cell counts differ
+slightly from those of section 4.
+
+``saw_sched`` leaves ``o_offer_ctx`` and ``o_disp`` unknown in the first four
+cycles after reset, while ``o_offer_valid`` and ``o_disp_valid`` are known
+and low. Both are data registers without reset, which the house rules allow,
+so the failure concerns data outputs only.
+
+``saw_q`` keeps its ring pointers (``o_dq_cons`` and ``o_cq_prod``), its read
+address channel (``o_mq_arvalid``, ``o_mq_arid``, ``o_mq_araddr``) and, in
+most cycles, ``o_site_quiet`` unknown after reset. Synthesis merged the
+synchronous reset of the consumer index ``u_fetch.cons_r`` into its
+next-state logic, which under reset reduces to NOT (Q OR NOT Q). That is 0
+for either value of a real flop but stays unknown in simulation while Q is
+unknown, so the reset never clears the start value. The netlist equals the
+RTL in two-state logic, but the check from X fails until the reset reaches
+these flops without passing through their own outputs.
+
+8. Not Run
 ==========
 
 The following were not run for this document.
 
 * ``make synth`` was not run as one command. Each unit was run with
-  ``make synth-unit-<name>``, one at a time, and ``make synth-summary``
-  added up the reports.
+  ``make synth-unit-<name>`` or ``make synth-flow-<name>``, one at a time,
+  and the totals of section 4 were added up from rows of runs made at
+  different times.
 * No layout was made, so nothing after placement, clock tree synthesis or
   routing is known, and hold is not yet checked.
 * The small, mid and large builds were not synthesized.
-* The two chains of section 5.2 that remain were not timed across the units.
-* The units changed for section 5.2 (``saw_sched``, ``saw_ctx``, ``saw_seg``,
-  ``saw_q`` and ``saw_regs``) were not synthesized again.
-* The synthesized netlist was not simulated in Icarus. That run will use the
-  platform's Verilog model of ``fakeram7_256x256``, whose read data turns
-  unknown in a cycle without enable, while the model behind ``saw_ram_sp``
-  holds it until the next read.
+* The chains of section 5.2 were timed across the units before placement
+  only, and the reset chain was not timed.
+* Only ``saw_fault``, ``saw_sched`` and ``saw_q`` were simulated at gate
+  level, with zero delays. No top-level test has run on a netlist. A netlist
+  with macros will need the platform's Verilog model of ``fakeram7_256x256``,
+  whose read data turns unknown in a cycle without enable, while the model
+  behind ``saw_ram_sp`` holds it until the next read.
