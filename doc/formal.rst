@@ -36,13 +36,13 @@ sched_wait.borrow2    saw_sched  wait bound and debt limit    2 sites, 8-cycle  
                                  with real-time borrowing     pulses, Q of 16
 tc_lru.prove          saw_tc     LRU equivalence without      1 set, 8 ways,         smtbmc    unbounded     pass
                                  preemption                   1 context, 16 lines    yices     k-induction
-tc_preempt.shared     saw_tc     extra misses after a         1 set, 8 ways,         smtbmc    bounded, 5    fails
-                                 preemption                   4 contexts, 32 lines   yices
-tc_preempt.bmc        saw_tc     as above, no reuse of        1 set, 8 ways,         smtbmc    bounded, 5    pass
-                                 another context's line       4 contexts, 32 lines   yices
+tc_preempt.bmc        saw_tc     extra misses after a         1 set, 8 ways,         smtbmc    bounded, 5    pass
+                                 preemption, from any         4 contexts, 8 lines    yices
+                                 preemption point             each
 tc_owner.prove        saw_tc     exclusive ownership,         2 sets, 8 ways,        abc pdr   unbounded     pass
-                                 replacement state            4 contexts, 16 lines
-tc_exclusive.bmc      saw_tc     exclusive ownership, whole   8 sets, 8 ways,        abc bmc3  bounded, 16   pass
+                                 replacement state            4 contexts, 8 lines
+                                                              each
+tc_exclusive.bmc      saw_tc     exclusive ownership, whole   32 sets, 8 ways,       abc bmc3  bounded, 16   pass
                                  cache                        4 contexts, 4 MSHRs
 tc_exclusive.cover    saw_tc     reachability of the          as above               smtbmc    cover, 16     pass
                                  ownership cases                                     yices
@@ -54,12 +54,12 @@ tc_exclusive.cover    saw_tc     reachability of the          as above          
 ``make formal`` runs every proof of the table in parallel, one job per core,
 prints one line per proof with its status and time, and fails when any proof
 fails, errors or ends undecided. One proof runs alone with its own target, for
-example ``make formal-tc_owner.prove``. Each proof leaves its SymbiYosys folder
-and log in ``build/formal/``, and a failing proof leaves its counterexample as
-``engine_0/trace.vcd`` in that folder, and a failed induction step leaves
-``engine_0/trace_induct.vcd``. The scheduler proofs take 5 to 20 minutes
-each. The failing proof ``tc_preempt.shared`` stays in the set until the
-specification or the design is changed (section 5.3).
+example ``make formal-tc_owner.prove``, and the listed proofs of one cache
+folder run together, for example ``make formal-tc_preempt``. Each proof
+leaves its SymbiYosys folder and log in ``build/formal/``, and a failing proof
+leaves its counterexample as ``engine_0/trace.vcd`` in that folder, and a
+failed induction step leaves ``engine_0/trace_induct.vcd``. The scheduler
+proofs take 5 to 20 minutes each.
 
 3. Window Buffer
 ================
@@ -300,10 +300,12 @@ need invariants over the abandon and demotion paths that are not written yet.
 
 The replacement proofs drive ``saw_tc_repl`` at its real size of 8 ways. All
 accesses go to one set (two in ``tc_owner``), the other sets stay unused, and
-the harness keeps the tag of each way in place of the tag RAM. A lookup hits
-when a valid way holds the tag and site of the request, and a miss installs
-the line at the victim. The build has two sites of two contexts each
-(``SAW_NUM_PORTS=2``, ``SAW_NUM_CTX=4``).
+the harness keeps the tag of each way in place of the tag RAM. As in the
+cache, a tag holds the line and its owning context, a lookup hits only a valid
+way whose tag names the line and the requesting context, and a miss installs
+the line at the victim for the requester. The build has two sites of two
+contexts each (``SAW_NUM_PORTS=2``, ``SAW_NUM_CTX=4``), and the set index skew
+plays no part in a one-set harness.
 
 5.2 LRU Equivalence
 -------------------
@@ -326,46 +328,76 @@ a_state_equal    the valid ways are the youngest, and the way of age k holds
 5.3 Preemption Bound
 --------------------
 
-``saw_fv_tc_preempt`` runs two copies of the set. Before the preemption both
-see the same accesses, from context 0 or context 1 of the same site, so the
-two contexts can share lines. During the preemption only the first copy sees
-accesses, all from context 1. After it both copies see the same accesses, all
-from context 0. The assertion ``a_extra_bounded`` states that the misses of
-context 0 after the preemption in the first copy exceed those in the second by
+``saw_fv_tc_preempt`` runs two copies of the set and starts at the
+preemption, from any consistent state of two equal copies instead of reset. In
+that state the ages form a permutation, every valid line is owned by the
+context in its tag, and no two valid ways hold one tag. Lines of all four
+contexts may be present, and one line address may be held by several
+contexts at once, so every cache state is a preemption point. During the
+preemption only the first copy sees accesses, all from context 1. After the
+resumption both copies see the same accesses, all from context 0. Lines are 8
+per context. The assertion ``a_extra_bounded`` states that the misses of
+context 0 after the resumption in the first copy exceed those in the second by
 no more than the number of distinct lines context 1 accessed during the
-preemption, hits included. Instead of reset, a run starts from any consistent
-state of two equal copies (ages a permutation, valid lines distinct and owned by
-a context of their own site, lines of the other site included), so every cache
-state is a preemption point within the depth of 5 cycles. A PDR proof from
-reset did not finish in 25 minutes.
+preemption, hits included. It holds for every line, with no assumption on
+which lines context 0 reuses. ``a_copy_consistent`` states that both copies
+stay consistent.
 
-The bound fails when context 0 reuses a line that another context owns when
-the preemption starts (``tc_preempt.shared``). The following table traces the
-shortest case, which starts from a full set.
+The proof in the proof set is bounded at 5 cycles. It checks every run of up
+to four accesses from any preemption point, for example two accesses of the
+preempting context followed by two of the preempted one, and it passes in 2
+to 4 minutes. The start states cover every state reachable from reset, but
+a longer run is not checked. Each further cycle took the solver several times
+longer than the one before, and a run to 7 cycles was stopped after its sixth
+cycle had been open for 10 minutes.
 
-=======  ======================================================================
-Step     Event
-=======  ======================================================================
-start    context 1 owns line 3, context 0 owns seven lines, line 11 oldest
-1        context 1 preempts and accesses line 10, which evicts line 11
-2        context 0 accesses line 11: a miss, one more than without the
-         preemption, and its victim is the oldest line of another context,
-         line 3
-3        context 0 accesses line 3: a miss, where the run without the
-         preemption hits, so the extra misses are 2 against 1 line accessed
-=======  ======================================================================
+The harness also carries the invariants that would make the bound inductive.
+They are listed in the following table and are asserted only when the
+parameter ``INVARIANTS`` is set, which the bounded task clears.
 
-``tc_preempt.bmc`` (``PRIVATE=1``) assumes that after the preemption context 0
-accesses such a line only if context 1 accessed it during the preemption. This
-keeps the sharing case of the specification, a line taken over by the
-preempting context.
+=================  ===========================================================
+Assertion          Statement
+=================  ===========================================================
+a_prefix_preempt,  the lines of context 0 in the first copy are the youngest
+a_prefix_after     of its lines in the second copy, in the same order, and the
+                   lines of context 0 in the second copy number those of the
+                   first plus those missing from it. During the preemption a
+                   touched line of context 1 is missing from the first copy
+                   only when no line of context 0 is left there
+a_gap_preempt      the lines of context 0 missing from the first copy number
+                   no more than the lines touched
+a_gap_after        after the resumption, the extra misses plus the lines of
+                   context 0 still missing number no more than the lines
+                   touched
+=================  ===========================================================
 
-The cache testbench replays the shortest case as a directed trace section,
-with the expected hits, misses and victims from the reference model. It checks
-that the extra misses on lines the preempted context owned stay within the
-one line the preempting context brought in, and that the line the other
-context owned misses exactly once more than in the run without the
-preemption (``make test-unit-tc``).
+Worked by hand, each step of this argument covers one access, so induction
+at depth 1 should close, but the solvers did not decide that step. The
+unbounded attempts and their outcome are listed in the following table. Each
+was stopped by hand and none is a pass.
+
+==================================  ================  ========================
+Attempt                             Engine            Stopped after
+==================================  ================  ========================
+ranks of the own lines, depth 2     smtbmc yices      7 minutes, step open
+ranks of the own lines, depth 1     smtbmc yices      15 minutes, step open
+ranks of the own lines, depth 1     smtbmc boolector  2 minutes, step open
+ranks of the own lines              abc PDR           5 minutes, frame 3
+pairwise order and counts, depth 1  smtbmc yices      5 minutes, step open
+pairwise order and counts, depth 1  smtbmc boolector  14 minutes, step open
+pairwise order and counts, depth 1  smtbmc bitwuzla   14 minutes, step open
+==================================  ================  ========================
+
+The first formulation stated the order by the rank of each line, the number of
+its own lines younger than it. The second states the order pair by pair and
+the gap as an explicit count, which made the first steps of a bounded check
+about ten times faster but did not close the step. Both ask the solver to
+relate two copies that are equal only through constraints, and to count lines
+across eight ways, and the age permutation makes that count a pigeonhole
+argument. An earlier form of the harness that ran both copies in lockstep
+before the preemption was slower still, so it starts at the preemption now.
+The unbounded tasks are kept as ``tc_preempt.prove`` and ``tc_preempt.pdr``
+and are not in the proof set.
 
 5.4 Exclusive Ownership
 -----------------------
@@ -378,23 +410,129 @@ properties are listed in the following table.
 =================  ============================================================
 Assertion          Statement
 =================  ============================================================
-a_one_owner        a valid line has one owner, its last accessor, which is a
-                   context of the site in the line's tag
-a_unique_tag       no two valid ways of a set hold the same tag and site
+a_one_owner        a valid line has one owner, the context that brought it in,
+                   which is the context named in its tag
+a_hit_own          a hit is on a line of the requesting context
+a_unique_tag       no two valid ways of a set hold the same line and owner
 a_flushed_clean    from a flash invalidate of a site or context until its next
                    access, no valid line is owned by it, including a line
-                   accessed in the cycle of the flash
+                   installed in the cycle of the flash
 =================  ============================================================
 
 ``saw_fv_tc_exclusive`` checks the same ownership through the whole of
-``saw_tc``, with its lookup pipeline, miss registers, merges, touches, swaps
-and purges. Reads use four tags in sets 0 to 7, and every template starts at
-set 0. The RAM wrappers are cut points, the tag RAMs are modelled in the
-harness with the wrapper's timing, and fills return with any response code.
-Its properties are ``a_unique_tag``, ``a_owner_site``, ``a_gone_lines`` (no
-valid line owned by a context or site from its flash until a read of it enters
-the lookup or a touch of it is accepted) and ``a_gone_requests`` (no miss
-register still requests for such a context).
+``saw_tc``, with its lookup pipeline, skewed set index, miss registers,
+merges, touches, swaps, purges, per-slot read order and cancels. Reads use
+four tags in address sets 0 to 7 from all four contexts and any of the three
+slots, with either epoch, and the running slot and the cancel lines are free
+in every cycle. Each context's copies therefore fall into its own eight sets
+of the index, and every template starts at set 0. The RAM wrappers are cut
+points, the tag RAMs are modelled in the harness with the wrapper's timing
+over the 32 sets in use, and fills return with any response code. Its
+properties are ``a_unique_tag``, ``a_owner_site`` (a valid line is owned by
+the context in its tag and lies in a set in use), ``a_gone_lines`` (no valid
+line owned by a context or site from its flash until a read of it enters the
+lookup or a touch of it is accepted) and ``a_gone_requests`` (no miss
+register still requests for such a context). For induction it also asserts
+that no queued read outside the error state, no running, held or waiting
+touch and no unaborted read, replay or touch in the lookup pipeline belongs
+to such a context (``a_gone_queued``, ``a_gone_touch``, ``a_gone_pipeline``),
+that every line address held in a miss register, an order queue, the lookup
+pipeline, the read buffer or the touch and purge state lies in the modelled
+sets (``a_addr_range``), that every slot number held in the read buffer, the
+lookup pipeline, the miss registers and the replay arbiter names one of the
+three slots (``a_slot_range``), and that a pending
+address phase names a miss register that waits for it while the bursts the
+harness sees open are exactly those of the registers taking data, with equal
+beat counts (``a_fill_state``). The first of these reads the entry states of
+the order queues.
+
+The whole-cache proof is bounded at 16 cycles and takes about 3 minutes. In
+16 cycles a read can miss, take a miss register, send its address, receive
+four beats and be installed, with a flash invalidate, a cancel, a touch or a
+swap at any point, but a second fill of the same line does not fit. Two
+attempts at an unbounded proof were made on the same harness, the ``prove``
+and ``pdr`` tasks of its sby file, and neither closed. They are listed in the
+following table.
+
+==================================  ============  ============================
+Attempt                             Engine        Outcome
+==================================  ============  ============================
+k-induction, depth 6, invariants    smtbmc yices  base case passes, step fails
+a_gone_* and a_addr_range                         on a replay arbiter holding
+                                                  slot 3, which does not
+                                                  exist
+as above with a_slot_range          smtbmc yices  step fails on a pending
+                                                  address phase that names a
+                                                  free miss register, whose
+                                                  stale request bit of an
+                                                  invalidated context comes
+                                                  alive again
+as above with a_fill_state          smtbmc yices  step fails on a_fill_state
+                                                  itself after 12 minutes
+PDR with a_gone_* and a_addr_range  abc pdr       stopped after 25 minutes in
+                                                  frame 9
+==================================  ============  ============================
+
+Each failed step starts from a state that no run from reset reaches, and each
+needs one more invariant that ties two parts of the cache together. The
+harness has about 15,700 flops, and the invariants still missing include the
+fill registers against the harness's bursts, the order queue entries against
+their miss registers, the install pair against its register, and the touch,
+purge and retry state against the templates. Writing them was not finished.
+The induction and PDR runs were made on the cache before the fetch of queued
+reads from the order queues was added, and the bounded proof and the cover
+were run again after it.
+
+5.5 Properties in Simulation
+----------------------------
+
+Every property of the cache harnesses also runs as concurrent SVA in the
+cache unit testbench, bound to ``saw_tc`` (``make test-unit-tc``). The
+testbench counts the checks it makes and fails when a group was never
+exercised. The counterparts are listed in the following table.
+
+=====================  =====================  =================================
+Harness property       Testbench assertion    Checked on
+=====================  =====================  =================================
+a_hit_equal,           a_hit_equal,           a set that since it was last
+a_evict_equal,         a_evict_equal,         empty has held lines of one
+a_victim_equal,        a_victim_equal,        context only and lost none to a
+a_state_equal          a_state_equal          probe, against a plain LRU stack
+                                              of that context
+a_extra_bounded        a_extra_bounded        each lookup of the resumed
+                                              context in the trace sections
+                                              with a preemption
+a_copy_consistent      a_copy_consistent,     the set of every access and
+                       a_owner_tag,           install
+                       a_unique_tag
+a_prefix_*, a_gap_*    a_prefix_*, a_gap_*,   the set of every access until
+                       a_same_before          an invalidate, against a copy
+                                              fed with the cache's own hits
+                                              and installs that skips the
+                                              preempting context and equals
+                                              the cache before a preemption
+a_one_owner            a_one_owner            the set of every change and
+                                              every set after a flash,
+                                              against a model of valid bits
+                                              and installers
+a_hit_own              a_hit_own              every hit
+a_unique_tag,          a_unique_tag,          every install
+a_owner_site           a_owner_tag
+a_flushed_clean,       a_gone_lines           every cycle, per context
+a_gone_lines
+a_gone_requests,       a_gone_requests,       every cycle
+a_gone_queued,         a_gone_queued,
+a_gone_touch,          a_gone_touch,
+a_gone_pipeline,       a_gone_pipeline,
+a_slot_range,          a_slot_range,
+a_fill_state           a_fill_state
+=====================  =====================  =================================
+
+``a_addr_range`` and ``a_tag_sets`` of the whole-cache harness state that the
+harness keeps to its reduced address space, and have no counterpart in the
+full-size testbench. The testbench form of ``a_fill_state`` checks the
+pending address phase only, because the burst part relates the cache to the
+harness's own memory model.
 
 6. Limits
 =========
@@ -407,9 +545,11 @@ The proofs do not cover the items below.
 - Sites whose credit is smaller than one exhaustive pulse (section 4.1).
 - The wait bound and the debt limit with real-time borrowing beyond the depth
   of ``borrow2``, in larger builds, and with preemption (section 4.4).
-- The preemption bound when the preempted context reuses a line that another
-  context owned at the preemption, which fails (section 5.3).
+- The skewed set index of the cache in the one-set replacement proofs, which
+  take it as given (section 5.1).
 - Segments that come round the free list a second time in the bounded proof of
   the window buffer.
+- The preemption bound for runs longer than 5 cycles from the preemption
+  point (section 5.3). The unit testbench checks it on longer runs.
 - The whole cache beyond 16 cycles, for example a second fill of a line whose
-  first fill was dropped by a purge.
+  first fill was dropped by a purge (section 5.4).

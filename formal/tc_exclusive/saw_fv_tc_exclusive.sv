@@ -333,6 +333,19 @@ module saw_fv_tc_exclusive
   logic pipe_ok;
   logic addr_ok;
   logic range_ok;
+  logic fill_ok;
+
+  // A pending address phase names a register waiting for it, and the bursts
+  // the harness sees open are those of the registers taking data, with the
+  // same beat count
+  always_comb begin
+    fill_ok = !u_tc.u_mshr.ar_valid_r ||
+        (u_tc.u_mshr.state_r[u_tc.u_mshr.ar_idx_r] == MSHR_ADDR);
+    for (int m = 0; m < TC_MSHRS; m++) begin
+      fill_ok = fill_ok && (burst_open_r[m] == (u_tc.u_mshr.state_r[m] == MSHR_DATA));
+      fill_ok = fill_ok && (!burst_open_r[m] || (burst_beat_r[m] == u_tc.u_mshr.beat_r[m]));
+    end
+  end
 
   // Every slot and stream number held in the cache names one of the slots
   function automatic logic slot_ok(input logic [1:0] slot);
@@ -340,7 +353,7 @@ module saw_fv_tc_exclusive
   endfunction
 
   always_comb begin
-    range_ok = slot_ok(u_tc.u_replay_arb.last_r) && slot_ok(u_tc.run_slot_r);
+    range_ok = slot_ok(u_tc.u_replay_arb.last_r);
     for (int m = 0; m < TC_MSHRS; m++) begin
       range_ok = range_ok && slot_ok(u_tc.u_mshr.stream_r[m]);
     end
@@ -515,6 +528,7 @@ module saw_fv_tc_exclusive
       a_gone_pipeline : assert (pipe_ok);
       a_addr_range : assert (addr_ok);
       a_slot_range : assert (range_ok);
+      a_fill_state : assert (fill_ok);
     end
   end
 

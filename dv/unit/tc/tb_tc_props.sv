@@ -254,7 +254,7 @@ module tb_tc_props
   endfunction
 
   always_comb begin
-    range_ok = slot_ok(saw_tc.u_replay_arb.last_r) && slot_ok(saw_tc.run_slot_r);
+    range_ok = slot_ok(saw_tc.u_replay_arb.last_r);
     for (int m = 0; m < TC_MSHRS; m++) begin
       range_ok = range_ok && slot_ok(saw_tc.u_mshr.stream_r[m]);
     end
@@ -413,6 +413,11 @@ module tb_tc_props
 
   a_slot_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) range_ok);
+
+  a_fill_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   saw_tc.u_mshr.ar_valid_r |->
+                   saw_tc.u_mshr.state_r[saw_tc.u_mshr.ar_idx_r] == MSHR_ADDR);
 
   a_one_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) model_ok);
