@@ -21,6 +21,7 @@ FORMAL_CI   := seg_refs.bmc \
                sched_wait.sites2 \
                sched_wait.steady2 \
                tc_lru.prove \
+               tc_preempt.bmc \
                tc_owner.prove \
                tc_exclusive.bmc \
                tc_exclusive.cover
@@ -31,7 +32,6 @@ FORMAL_SLOW := sched_wait.steady3 \
                sched_wait.borrow2_induct \
                tc_preempt.prove \
                tc_preempt.pdr \
-               tc_preempt.bmc \
                tc_exclusive.prove \
                tc_exclusive.pdr
 
@@ -98,6 +98,13 @@ formal-list:
 	@echo "ci: $(FORMAL_CI)"
 	@echo "slow: $(FORMAL_SLOW)"
 	@echo "unlisted: $(FORMAL_UNLISTED)"
+
+# Every listed task of one cache proof folder
+.PHONY: formal-tc_lru formal-tc_preempt formal-tc_owner formal-tc_exclusive
+formal-tc_lru: formal-tc_lru.prove
+formal-tc_preempt: formal-tc_preempt.bmc
+formal-tc_owner: formal-tc_owner.prove
+formal-tc_exclusive: formal-tc_exclusive.bmc formal-tc_exclusive.cover
 
 # -----------------------------------------------------------------------------
 # One proof
