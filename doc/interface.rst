@@ -800,8 +800,8 @@ claim answer and release of one segment    the claim is applied first, then the 
 release and site flush of one segment      the segment is freed once
 cache install and read of one set and way  the read already matched returns the old data, or
                                            is replayed after the install, and never mixes the two
-two misses to one line, one context       merged into one fill
-two misses to one line, two contexts      two fills, one line for each context
+two misses to one line, one context        merged into one fill
+two misses to one line, two contexts       two fills, one line for each context
 register write and job acceptance          the job latches the value held before the write
 statistics update and register read        the read returns the value before the update
 completion write and CQ_PROD               CQ_PROD and the interrupt change only after the

@@ -129,46 +129,60 @@ are far past 40,000 cells.
 Each line names a missing feature, a failing test or a missed target, with its
 reason.
 
-- `make test-top-default-site_abort` and `make test-top-default-site_capture`
-  fail. A job abort or a site reset frees the next correlator slot in the
-  middle of a pulse, a pulse with an uncached template takes it, and its fills
-  delay a running pulse of another site that is itself waiting on fills by 62
-  to 70 cycles, against one lag group (review row P12).
-- `make test-top-default-cold_neighbour_slow` fails. With 1,500-cycle
-  template fills on other sites, a real-time pulse switched into a slot after
-  an abandon waits behind the abandoned pulse's queued template reads, so a
-  job with a resident template is demoted with RT_OVERRUN and takes 4,101
-  cycles against 3,648 (review row P14).
-- `make formal-tc_preempt.shared` fails by design of the policy. It checks the
-  plan's preemption bound including lines that another context owned when the
-  preemption began, which Selfish-LRU cannot meet. The bound of the
-  specification, section 9.2, excludes them and passes as `tc_preempt.bmc`.
+- `make test-top-default-site_abort` fails. A watchdog abort invalidates the
+  template lines of its context, so the next job of that context runs its
+  first pulse cold, and the pulses of other sites queued behind it finish up
+  to 254 cycles later than without the fault, against one lag group (review
+  row P12). The stall cycles are charged to the faulty site, but the
+  scheduler does not yet take the correlator from a stalled background pulse
+  while other sites wait, as it does for a waiting real-time job (row P13).
+- The cache preemption bound of the specification, section 9.2, is proved
+  from any consistent state at the preemption point to a depth of 5 cycles
+  only (`make formal-tc_preempt`, in CI). Its induction and PDR tasks
+  (`formal-tc_preempt.prove`, `formal-tc_preempt.pdr`) stay undecided.
+- Exclusive ownership through the whole cache is proved to a depth of 16
+  cycles only (`make formal-tc_exclusive`). k-induction fails on unreachable
+  states for want of invariants on the fill and order registers, and PDR was
+  undecided after 25 minutes.
+- The segment proofs are unbounded only at 8 segments
+  (`make formal-seg_refs.prove8`). The same induction at 16 segments did not
+  finish in 30 minutes, and the full 256 segments are proved to a depth of 7
+  cycles (`make formal-seg_refs.bmc`).
 - The wait bound and debt limit with real-time borrowing are proved
-  unbounded (`formal-sched_wait.borrow2_induct`) only on a build of two sites
-  with one context each and a Q of 16, at nominal pulse work without
-  preemption or stalls. That proof takes about 15 CPU minutes and runs in
-  `make formal-slow`, outside the CI set.
+  unbounded (`make formal-sched_wait.borrow2_induct`) only on a build of two
+  sites with one context each and a Q of 16, at nominal pulse work. That
+  proof takes about 15 CPU minutes and runs in `make formal-slow`, outside
+  CI, with the other proofs of the slow set (doc/formal.rst gives their last
+  results). The borrowing checks bound into the scheduler bench see real-time
+  work in only 456 cycles.
 - The debt limit of the specification, section 8.4, holds at nominal pulse
   work. Stall and recompute cycles are charged to the site and deepen it.
-- `make formal` is not called by the CI rule yet. Its CI set took 10.8 CPU
-  minutes with FORMAL_JOBS=2 and fails, because the harness of
-  `tc_exclusive.bmc` and `tc_exclusive.cover` does not elaborate against the
-  current saw_tc (no member `stream` in `tc_req_t`).
-- No proof of the cache preemption bound fits the CI set. `tc_preempt.prove`
-  was undecided after 15 minutes and `tc_preempt.bmc` took over 3 minutes for
-  its second step, so both run in `make formal-slow`.
-- Coverage is not part of CI and is not measured yet.
-- The segment proofs are unbounded only at 8 segments
-  (`formal-seg_refs.prove8`). The same induction at 16 segments did not
-  finish in 30 minutes, and the full 256 segments are proved to a depth of 7
-  cycles (`formal-seg_refs.bmc`).
-- The fairness runs over 10^6 cycles take about 5 minutes of CPU each and run
-  outside CI. CI measures the shares over 250,000 cycles with weights of at
-  least 48.
-- The isolation test has not been run in the W = 128 build.
-- `make pnr`, the gate-level check in Icarus and the timing of paths that
-  chain through several units have not been run. The reduced sizes at which
-  saw_xcor and saw_tc can be laid out are not defined.
-- A clean-clone `.ci/run` took 11 minutes on eight cores, with other work
-  on the machine, against an aim of ten minutes on four cores. It needs about
-  an hour of CPU time.
+- At the top level a context holds at most one line of its template per set,
+  so no top-level test tells Selfish-LRU victims from plain LRU. The victim
+  order is checked by the cache unit bench, its proofs and the model's
+  self-test.
+- Mutant M16 is proven equivalent on a reduced cache of the same RTL (8 sets
+  and 4 contexts). The proof at full size does not finish.
+- CI measures shares over 10^6 cycles in one run
+  (`make test-top-default-fair4_skewed_long`). The other runs over 10^6
+  cycles are outside CI, and the other share runs in CI span 250,000 cycles.
+- In the large build, windows that arrive on four ports at once, 40 beats
+  apart, exceed the one row write per cycle of the window buffer and are
+  dropped with CAP_DROP_DRAIN, as the specification allows. The large-build
+  real-time tests space their bursts 80 beats apart.
+- `make gate` fails for saw_q. From unknown start values in Icarus, its ring
+  pointers, read address channel and `o_site_quiet` stay unknown after reset,
+  because synthesis folds the reset of the consumer index into logic that
+  reads NOT (Q OR NOT Q). The netlist equals the RTL in every cycle in
+  two-state simulation. Only saw_fault, saw_sched and saw_q are simulated at
+  gate level, at zero delay.
+- Two chains between saw_frac and saw_xcor remain, through `o_beat_full` and
+  `o_switch_ready`. They meet timing with 1,047 and 959 ps before placement
+  (`make chain-timing`). The reset chain through `o_frac_target_valid` is a
+  false path and is not timed.
+- saw_tc was not synthesized again after its read fetch was added. The
+  search for the oldest waiting read feeds the issue multiplexer in the same
+  cycle.
+- LAYOUT_ISSUE
+- COVERAGE_ISSUE
+- CI_ISSUE
