@@ -813,17 +813,32 @@ and line 43                    branch  left through ``return``, which Verilator
                                        counts 178 x 1,024 more calls than its
                                        other arm, one per set and way of each
                                        site invalidate
-``saw_sched.sv`` line 366      branch  abandon of the current real-time job
-                                       rather than one in flight, not reached
-``saw_sched.sv`` line 455      branch  hold count saturated in a cycle with a
-                                       trigger or an eviction, not reached
-``saw_sched.sv`` line 528      branch  a pulse end of a context with no pulse
-                                       in flight, not reached
-``saw_sched.sv`` line 604      line    a real-time wait held at Q, not reached
 =============================  ======  =========================================
 
-The four scheduler points have no directed test yet, and whether each can be
-reached has not been worked out.
+Four points of ``saw_sched.sv`` that the set missed are reached by directed
+cases of the scheduler bench, added after the run. They are listed in the
+following table.
+
+===============================  ======================================  ======================
+Point                            Reached by                              Case
+===============================  ======================================  ======================
+abandon of the job that holds    a waiting job passes its limit while a  test_rt_abandon_phase,
+the real-time turn (line 366)    stalling job of another site still has  test_rt_limit_disabled
+                                 pulses to dispatch
+hold count at its limit in the   the limit is passed in the 32nd cycle   test_rt_limit_disabled
+cycle of an abandon (line 455)   of a background pulse that resumed
+                                 while dispatch is disabled
+pulse end of a context with no   the abandoned job's pulse ends before   test_rt_abandon_phase,
+pulse in flight (line 528)       the abandon reaches the correlator      test_rt_limit_disabled
+real-time wait held at Q         a real-time job ready for more than Q   test_rt_wait_disabled
+(line 604)                       while dispatch is disabled
+===============================  ======================================  ======================
+
+The two sweeps make the second job ready one cycle later on each pass, so
+that one pass meets the cycle named in the table. With these cases the
+instrumented scheduler bench alone (``make test-unit-sched COVERAGE=1``)
+reaches 64 of 65 line points and 104 of 108 branch points of saw_sched. The
+points it leaves were hit by the top-level runs of the set above.
 
 The site invalidate sweep and the touch and swap cases of the template cache
 bench (``tb_tc_races.svh``) were written for points that the CI set missed.

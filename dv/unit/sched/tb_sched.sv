@@ -950,6 +950,153 @@ module tb_sched;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Abandon of the real-time turn holder at every phase of its pulses
+  // ---------------------------------------------------------------------------
+  // Job A runs more coarse-then-fine pulses than fit in Q once its stalls are
+  // counted, so it still holds the real-time turn with pulses left when job B
+  // of another site reaches its limit. B becomes ready a little later on each
+  // pass, which moves the abandon across the end of A's running pulse. The
+  // correlator can then report the end of a pulse that the scheduler has
+  // already given up.
+  task automatic test_rt_abandon_phase(input int stall_a, input int first, input int passes);
+    const int PULSES_A = 11;
+    const int PULSES_B = 3;
+    int a;
+    int b;
+    int wait_b;
+    int worst;
+    if (NUM_SITES < 2) return;
+    a = 1 * CTX_PER_SITE + 1 % CTX_PER_SITE;
+    b = (NUM_SITES > 2 ? 2 : 0) * CTX_PER_SITE + 1 % CTX_PER_SITE;
+    worst = 0;
+    for (int k = 0; k < passes; k++) begin
+      reset_all();
+      for (int s = 0; s < NUM_SITES; s++) backlog(s * CTX_PER_SITE);
+      run(2000);
+      add_job(a, PULSES_A, 1, 1, stall_a);
+      avail[a] = PULSES_A;
+      run(first + k);
+      add_job(b, PULSES_B, 1, 0, 0);
+      avail[b] = PULSES_B;
+      run(6000);
+      wait_b = t_first_mac[b] - t_ready[b];
+      if (wait_b > worst) worst = wait_b;
+      check(t_first_mac[b] >= 0, "waiting real-time job started");
+      check(wait_b <= QUANTUM, $sformatf("phase %0d: waited %0d", first + k, wait_b));
+      check(t_demote[b] < 0 && n_rewind[b] == 0, "waiting job kept real-time");
+      check(t_demote[a] >= 0, "job over Q of occupancy demoted or abandoned");
+      check(n_rewind[a] <= 1, "turn holder abandoned at most once");
+      for (int i = 0; i < 60 && (done_count[a] != PULSES_A || done_count[b] != PULSES_B); i++) begin
+        run(1000);
+      end
+      check(done_count[b] == PULSES_B && rt_dispatch_count[b] == PULSES_B,
+            "waiting job ran every pulse as real-time");
+      check(done_count[a] == PULSES_A, $sformatf("phase %0d: demoted job unfinished", first + k));
+    end
+    $display("tb_sched: abandon phases %0d to %0d (stall %0d): worst wait %0d cycles", first,
+             first + passes - 1, stall_a, worst);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Wait limit reached while dispatch is disabled
+  // ---------------------------------------------------------------------------
+  // Job A, which stalls on every pulse, holds the real-time turn when dispatch
+  // is disabled after its tenth pulse. Its pulses drain and the background
+  // pulse they suspended resumes, while job B of another site waits. B passes
+  // its limit with A still holding the turn, so A is abandoned and demoted.
+  // B becomes ready a little later on each pass, which moves the abandon
+  // across the resumed background pulse.
+  task automatic test_rt_limit_disabled(input int first, input int passes);
+    const int PULSES_A = 11;
+    const int PULSES_B = 3;
+    int a;
+    int b;
+    int n;
+    int t_enable;
+    if (NUM_SITES < 2) return;
+    a = 1 * CTX_PER_SITE + 1 % CTX_PER_SITE;
+    b = (NUM_SITES > 2 ? 2 : 0) * CTX_PER_SITE + 1 % CTX_PER_SITE;
+    for (int k = 0; k < passes; k++) begin
+      reset_all();
+      for (int s = 0; s < NUM_SITES; s++) backlog(s * CTX_PER_SITE);
+      run(2000);
+      add_job(a, PULSES_A, 1, 1, 20);
+      avail[a] = PULSES_A;
+      wait (t_ready[a] >= 0);
+      run(first + k);
+      add_job(b, PULSES_B, 1, 0, 0);
+      avail[b] = PULSES_B;
+      wait (rt_dispatch_count[a] == 10);
+      global_enable = 0;
+      run(2);
+      n = log_site.size();
+      check(t_first_mac[b] < 0, "waiting job had not started when dispatch was disabled");
+      wait (cycle > t_ready[b] + QUANTUM + 200);
+      check(log_site.size() == n, "no dispatch while disabled");
+      check(t_demote[a] >= 0 && n_rewind[a] == 1,
+            "turn holder abandoned and demoted once the waiting job passed its limit");
+      check(t_demote[b] < 0 && n_rewind[b] == 0, "waiting job kept real-time");
+      t_enable = cycle;
+      global_enable = 1;
+      run(2000);
+      check(t_first_mac[b] >= 0 && t_first_mac[b] - t_enable <= 64, $sformatf(
+            "offset %0d: first MAC %0d after enable", first + k, t_first_mac[b] - t_enable));
+      for (int i = 0; i < 60 && (done_count[a] != PULSES_A || done_count[b] != PULSES_B); i++) begin
+        run(1000);
+      end
+      check(done_count[b] == PULSES_B && rt_dispatch_count[b] == PULSES_B,
+            "waiting job ran every pulse as real-time");
+      check(done_count[a] == PULSES_A, "abandoned job finished as background work");
+    end
+    $display("tb_sched: wait limit while disabled: offsets %0d to %0d passed", first,
+             first + passes - 1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Real-time job ready while dispatch is disabled for longer than Q
+  // ---------------------------------------------------------------------------
+  // The job becomes ready once the correlator has drained. Nothing stands in
+  // front of it, so the long wait abandons and demotes nothing, and the job
+  // runs as real-time once dispatch is enabled.
+  task automatic test_rt_wait_disabled();
+    const int PULSES = 3;
+    int c;
+    int n;
+    int strobes;
+    int t_enable;
+    reset_all();
+    for (int s = 0; s < NUM_SITES; s++) backlog(s * CTX_PER_SITE);
+    run(3000);
+    global_enable = 0;
+    run(2);
+    n = log_site.size();
+    wait (!disp_valid && !next_slot.valid && !run_slot.valid && !susp_slot.valid);
+    run(2);
+    c = ((NUM_SITES > 1) ? 1 : 0) * CTX_PER_SITE + 2 % CTX_PER_SITE;
+    add_job(c, PULSES, 1, 0, 0);
+    avail[c] = PULSES;
+    strobes  = 0;
+    for (int i = 0; i < QUANTUM + 600; i++) begin
+      @(posedge clk);
+      if (rewind_valid || demote_valid) strobes++;
+    end
+    check(log_site.size() == n, "no dispatch while disabled");
+    check(t_ready[c] >= 0 && cycle - t_ready[c] > QUANTUM, "real-time job ready for over Q");
+    check(t_first_mac[c] < 0, "no MAC of the real-time job while disabled");
+    check(strobes == 0, "no abandon or demotion while disabled");
+    t_enable = cycle;
+    global_enable = 1;
+    run(4000);
+    $display("tb_sched: real-time job ready while disabled: first MAC %0d cycles after enable",
+             t_first_mac[c] - t_enable);
+    check(t_first_mac[c] >= 0 && t_first_mac[c] - t_enable <= 64,
+          "real-time job starts at once after enable");
+    check(t_demote[c] < 0 && n_rewind[c] == 0, "job ready while disabled kept real-time");
+    check(done_count[c] == PULSES && rt_dispatch_count[c] == PULSES,
+          "job ready while disabled ran every pulse as real-time");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -977,6 +1124,9 @@ module tb_sched;
     test_rt_sparse(100, 0);
     test_rt_sparse(250, 1);
     test_demotion();
+    test_rt_abandon_phase(108, 16, 24);
+    test_rt_limit_disabled(0, 44);
+    test_rt_wait_disabled();
     test_enable_and_reset();
 
     $display("tb_sched: %0d passed, 0 failed", passed);
