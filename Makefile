@@ -207,9 +207,11 @@ coverage-report:
 # -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
-# The mutant builds stay plain when CI runs with COVERAGE=1
+# The mutant builds stay plain when CI runs with COVERAGE=1. A variable set on
+# the command line also reaches the environment, so both are cleared.
 mutants:
-	@MAKEFLAGS='$(filter-out COVERAGE=%,$(MAKEFLAGS))' $(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants $(MUTANT_FLAGS)
+	@COVERAGE=0 MAKEFLAGS='$(filter-out COVERAGE=%,$(MAKEFLAGS))' \
+	  $(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants $(MUTANT_FLAGS)
 
 -include formal/formal.mk
 -include syn/synth.mk
