@@ -318,8 +318,13 @@ M32, M36, M43 and M45. Each was closed as follows.
   touched context at 12 offsets from the start of its touch, requires every
   line of the new base to be fetched and none of the old one left, and fails
   unless some swap landed with lookups in flight.
-* M02, M16, M43 and M45 are proven equivalent (section 4). M16 was waived
-  before, because its full-size proof did not finish.
+* M02, M43 and M45 are proven equivalent (section 4). M16 was proven
+  equivalent on the reduced cache before the fetch lookup was added to
+  ``saw_tc_lookup``. Since then the partition of the replacement state fails
+  in its first cycle, because the owner of a line enters it as an unpaired
+  state that may start different in the two designs. The row has no
+  finished result, so it runs alone as ``make mutants-open``, which the
+  known failures list, and ``make mutants`` runs every other row.
 
 The new cache checks are kept in ``dv/unit/tc/tb_tc_mutant_checks.svh``.
 

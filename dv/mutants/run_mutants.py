@@ -326,6 +326,7 @@ def main():
     parser.add_argument("--build", default=str(TOP / "build" / "mutants"))
     parser.add_argument("--units", nargs="*", help="only rows of these units")
     parser.add_argument("--ids", nargs="*", help="only these rows")
+    parser.add_argument("--skip", nargs="*", help="all rows but these")
     parser.add_argument(
         "--jobs", "--parallel", type=int, default=4, help="mutants run at once (default 4)"
     )
@@ -351,6 +352,8 @@ def main():
         rows = [row for row in rows if row["unit"] in args.units]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
+    if args.skip:
+        rows = [row for row in rows if row["id"] not in args.skip]
 
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)

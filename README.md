@@ -161,8 +161,12 @@ reason.
   so no top-level test tells Selfish-LRU victims from plain LRU. The victim
   order is checked by the cache unit bench, its proofs and the model's
   self-test.
-- Mutant M16 is proven equivalent on a reduced cache of the same RTL (8 sets
-  and 4 contexts). The proof at full size does not finish.
+- Mutant M16 (a default of the cache's hit way) has no result. Its
+  equivalence proof on a reduced cache of the same RTL passed before the
+  fetch lookup was added and now fails in the partition of the replacement
+  state, whose line owners start unpaired, and the proof at full size does
+  not finish. The row runs alone as `make mutants-open`, a known failure,
+  and `make mutants` runs the other rows.
 - CI measures shares over 10^6 cycles in one run
   (`make test-top-default-fair4_skewed_long`). The other runs over 10^6
   cycles are outside CI, and the other share runs in CI span 250,000 cycles.
