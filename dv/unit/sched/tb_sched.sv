@@ -140,6 +140,7 @@ module tb_sched;
   int        n_rewind         [  NUM_CTX];
   int        rt_occ           [  NUM_CTX];
   int        rt_occ_at_demote [  NUM_CTX];
+  int        rt_disp_at_demote[  NUM_CTX];
   int        job_started      [  NUM_CTX];
   int        occ_site         [NUM_SITES];
   int        log_site         [        $];
@@ -393,6 +394,7 @@ module tb_sched;
         if (rt_live[c]) begin
           t_demote[c] = cycle;
           rt_occ_at_demote[c] = rt_occ[c];
+          rt_disp_at_demote[c] = rt_dispatch_count[c];
         end
         rt_live[c] = 0;
       end
@@ -1053,6 +1055,72 @@ module tb_sched;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Real-time job left without room and without a pulse in flight
+  // ---------------------------------------------------------------------------
+  // The first pulse of job A stalls and the rest run at nominal speed, so its
+  // occupancy ends close to Q with one pulse left. The stall grows by a cycle
+  // on each pass, so on one of them the room rule forbids that pulse as
+  // real-time work while no pulse of A is in the correlator to take its
+  // occupancy to Q. A must be demoted and finish as background work, and every
+  // backlogged site must keep its wait bound, counted here in the nominal work
+  // dispatched to other sites between two pulses of the site.
+  task automatic test_rt_no_room(input int first, input int passes);
+    const int PULSES = 11;
+    int a;
+    int t0;
+    int bound;
+    int waited[NUM_SITES];
+    int worst[NUM_SITES];
+    if (NUM_SITES < 2) return;
+    a = 1 * CTX_PER_SITE + 1 % CTX_PER_SITE;
+    for (int k = 0; k < passes; k++) begin
+      reset_all();
+      for (int s = 0; s < NUM_SITES; s++) backlog(s * CTX_PER_SITE);
+      run(2000);
+      t0 = log_site.size();
+      add_job(a, PULSES, 1, 1, first + k);
+      avail[a] = PULSES;
+      wait (rt_dispatch_count[a] == 1);
+      stall[a] = 0;
+      for (int i = 0; i < 30 && done_count[a] != PULSES; i++) run(1000);
+
+      $display("tb_sched: no room (first stall %0d): %0d of %0d pulses, occupancy %0d", first + k,
+               done_count[a], PULSES, rt_occ[a]);
+      check(t_demote[a] >= 0, $sformatf(
+            "first stall %0d: real-time job at occupancy %0d not demoted", first + k, rt_occ[a]));
+      check(rt_occ_at_demote[a] <= QUANTUM + 2, "demoted by Q cycles of occupancy");
+      check(n_rewind[a] == 0, "demotion without a waiter does not abandon");
+      check(done_count[a] == PULSES, $sformatf(
+            "first stall %0d: %0d of %0d pulses finished", first + k, done_count[a], PULSES));
+      check(rt_dispatch_count[a] + bg_dispatch_count[a] == PULSES, "every pulse dispatched once");
+      check(rt_dispatch_count[a] == rt_disp_at_demote[a], "no real-time pulse after demotion");
+
+      for (int s = 0; s < NUM_SITES; s++) begin
+        waited[s] = 0;
+        worst[s]  = 0;
+      end
+      for (int i = t0; i < log_site.size(); i++) begin
+        for (int s = 0; s < NUM_SITES; s++) begin
+          if (s != log_site[i]) begin
+            waited[s] += (log_ctx[i] == a) ? PULSE_WORK_CF : PULSE_WORK_EXH;
+            if (waited[s] > worst[s]) worst[s] = waited[s];
+          end else begin
+            waited[s] = 0;
+          end
+        end
+      end
+      for (int s = 0; s < NUM_SITES; s++) begin
+        bound = (NUM_SITES - 1) * (2 * QUANTUM + PULSE_WORK_EXH);
+        for (int t = 0; t < NUM_SITES; t++) begin
+          if (t != s) bound += CREDIT_UNIT * int'(weight[t]) + PULSE_WORK_EXH;
+        end
+        check(worst[s] <= bound, $sformatf(
+              "site %0d waited %0d cycles of work, bound %0d", s, worst[s], bound));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Real-time job ready while dispatch is disabled for longer than Q
   // ---------------------------------------------------------------------------
   // The job becomes ready once the correlator has drained. Nothing stands in
@@ -1126,6 +1194,7 @@ module tb_sched;
     test_demotion();
     test_rt_abandon_phase(108, 16, 24);
     test_rt_limit_disabled(0, 44);
+    test_rt_no_room(276, 20);
     test_rt_wait_disabled();
     test_enable_and_reset();
 
