@@ -316,6 +316,7 @@ module saw_sched
   logic [NUM_CTX-1:0] rt_waiting;
   logic [NUM_CTX-1:0] due;
   logic [NUM_CTX-1:0] over;
+  logic [NUM_CTX-1:0] no_room;
   logic               trigger;
   logic [  CTX_W-1:0] waiter;
   logic [  CTX_W-1:0] blocker;
@@ -329,7 +330,11 @@ module saw_sched
           (ready_v[c] || (flight_rt_r[c] != '0));
       due[c] = rt_waiting[c] &&
                (32'(wait_r[c]) >= QUANTUM - ((flight_rt_r[c] != '0) ? LEAD_SHORT : LEAD_LONG));
-      over[c] = i_rt[c] && rt_started_r[c] && (32'(occ_r[c]) >= QUANTUM);
+      // Occupancy counts only while a pulse is in flight, so a job left
+      // without room and without a pulse would never reach Q.
+      no_room[c] = is_cur[c] && !cur_room && (flight_rt_r[c] == '0) &&
+                   !(pick_valid_r && (pick_ctx_r == CTX_W'(c)));
+      over[c] = i_rt[c] && rt_started_r[c] && ((32'(occ_r[c]) >= QUANTUM) || no_room[c]);
     end
   end
 
@@ -740,8 +745,12 @@ module saw_sched
 `ifndef SYNTHESIS
   localparam int unsigned WAIT_W = 24;
 
-  logic        [WAIT_W-1:0] wait_work_r[NUM_SITES];
+  logic        [WAIT_W-1:0] wait_work_r   [NUM_SITES];
   int unsigned              credit_sum;
+  logic                     rt_turn_stuck;
+
+  assign rt_turn_stuck = cur_valid_r && i_rt[cur_ctx_r] && rt_started_r[cur_ctx_r] && !cur_room &&
+                         (flight_rt_r[cur_ctx_r] == '0) && !(pick_valid_r && pick_cur_r);
 
   // Work dispatched to other sites between two turns of a backlogged site,
   // counted at nominal pulse work so that cache stalls do not stretch it.
@@ -808,6 +817,11 @@ module saw_sched
   a_turn_needs_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    cur_valid_r && !ready_v[cur_ctx_r] && !trigger |=> !cur_valid_r);
+
+  // The real-time turn is never held for long without room and without a pulse
+  a_rt_turn_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   rt_turn_stuck ##1 rt_turn_stuck ##1 rt_turn_stuck |=> !rt_turn_stuck);
 
   a_one_abandon :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trigger |-> blocker != waiter);
