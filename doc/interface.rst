@@ -547,7 +547,9 @@ pulses occupy the correlator, switch, stall and recompute cycles included, and
 never the time spent waiting for windows. A real-time job dispatches a further
 pulse only while its occupancy plus the nominal work of its pulses already
 dispatched stays below Q, so a job that runs at nominal speed leaves at most
-one pulse to finish when it is demoted. A job admitted as real-time with a
+one pulse to finish when it is demoted. A job that holds the turn while this
+rule forbids its next pulse and none of its pulses is in flight is demoted at
+once, because its occupancy cannot grow further. A job admitted as real-time with a
 resident template is never abandoned or demoted when at most one other site
 has real-time work.
 
