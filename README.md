@@ -157,6 +157,15 @@ reason.
   work in only 456 cycles.
 - The debt limit of the specification, section 8.4, holds at nominal pulse
   work. Stall and recompute cycles are charged to the site and deepen it.
+- Three scheduler weaknesses were found by probes and by reading, and have no
+  test in the suite. While dispatch is disabled for more than Q cycles with
+  two real-time jobs ready, the first admitted job is abandoned as soon as
+  dispatch is enabled, and `a_rt_wait_limit` fails. While dispatch is
+  disabled, a waiting real-time job evicts the next background pulse and
+  abandons the running one after 32 cycles, although that pulse reaches
+  lag-group boundaries. A real-time job that gives up the turn to wait for a
+  window and wins it back dispatches without the room check, so it may run
+  past Q by one pulse (found by reading only).
 - At the top level a context holds at most one line of its template per set,
   so no top-level test tells Selfish-LRU victims from plain LRU. The victim
   order is checked by the cache unit bench, its proofs and the model's
