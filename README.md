@@ -114,7 +114,12 @@ Each figure below names the make target that measured it.
 | coarse-then-fine pulse | 160 + T_CF, T_CF at most 16 | 172 (T_CF 13) | `make test-unit-xnorm` |
 | last MAC to records | 64 | 45 (41 to the result) | `make test-unit-xnorm` |
 | preemption point to first MAC | 16 | 1 | `make test-unit-xcor` |
-| worst setup slack at the slow corner before placement, every unit | 0 ps | 739 ps (saw_norm) | `make synth-unit-<name>`, then `make synth-summary` |
+| worst setup slack at the slow corner before placement, every unit | 0 ps | 583 ps (saw_ctx) | `make synth-unit-<name>`, then `make synth-summary` |
+| chains between saw_frac and saw_xcor, before placement | 0 ps | 1,047 and 959 ps | `make chain-timing` |
+| layout of saw_fault, saw_sched, saw_regs and saw_q: worst setup and hold slack at WC and BC, DRC, unrouted nets | 0 ps, 0, 0 | setup 627 ps, hold 3 ps, 0 DRC, 0 unrouted (doc/implementation.rst, section 6) | `make pnr-<entry>`, then `make pnr-summary` |
+| gate-level netlists of saw_fault and saw_sched from unknown start values: outputs unknown after reset, mismatches with the RTL | 0 | 0 and 0 | `make gate` |
+| line and branch coverage, every unit | 90 % | 97.2 % worst (saw_sched branches), every cover item of the test plan hit | `make ci` (or `make coverage`), then `make coverage-report` |
+| mutants killed or proven equivalent | every row | 42 of 43, M16 open | `make mutants`, `make mutants-open` |
 
 Synthesis of the default build, unit by unit because the whole block does
 not fit one run in 24 GiB, gives 1,953,823 cells and 352,730 um2, with saw_cap
@@ -196,6 +201,14 @@ reason.
 - saw_tc was not synthesized again after its read fetch was added. The
   search for the oldest waiting read feeds the issue multiplexer in the same
   cycle.
-- LAYOUT_ISSUE
-- COVERAGE_ISSUE
+- Only saw_fault, saw_sched, saw_regs and saw_q are laid out, and saw_sched
+  on its RTL before the reset of its offer register and the demotion of a job
+  without room. saw_frac and saw_seg at full size, saw_cap, saw_stat and
+  saw_ctx, and the submodules of saw_xcor, saw_norm and saw_tc were not laid
+  out for lack of machine time (doc/implementation.rst, section 6).
+- Verilator 5.052 does not count an `if` arm that leaves a function through
+  `return`, so three such points of saw_norm_side and saw_tc_repl count as
+  uncovered although they are reached. The displacement path of
+  saw_xcor_seq (a second preemption with the suspended slot taken) appears
+  unreachable, and its cover bin is excluded with that reason.
 - CI_ISSUE
