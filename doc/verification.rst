@@ -646,13 +646,15 @@ mutants                             1      1,500 s   43 rows, M16 proof, 184 s
 lint and elab                       2      110 s     elab, 80 s
 ==================================  =====  ========  ===========================
 
-The total is about 4,400 s, so the CI set needs at least 9 minutes on eight
-cores and 18 minutes on four. A whole clean-clone run of ``.ci/run`` with an
-empty HOME, the isolation, corner-case and site runs included, took 10 minutes
-41 seconds on eight cores while a synthesis and a proof ran beside it. The isolation, corner-case and site runs of the
-CI set are not included. The mutant figure was measured with ``make mutants``
-on the 43 rows of the mutant table, two at a time and with an empty compiler
-cache, as section 6.4 of the mutant table document gives. Sharing the runtime saves about 13 s per model and
+The table was measured on the plain build before the proofs, the path check
+and the coverage build joined CI, and its total is about 4,400 s. The whole
+CI of ``.ci/run``, from a clean clone with an empty HOME and with the
+simulations built with coverage, the proofs, the path check and the coverage
+report, took 7,372 s of CPU time (123 minutes) and 21 minutes 37 seconds on
+eight cores, while a layout and other work ran beside it. Of that, the proofs
+took 1,221 s. The mutant figure of the table was measured with ``make
+mutants`` on the 43 rows of the mutant table, two at a time and with an empty
+compiler cache, as section 6.4 of the mutant table document gives. Sharing the runtime saves about 13 s per model and
 bench, and the cache about half of each mutant build. Every accuracy pulse
 count of section 4.1 fits in CI. The accuracy stimulus already keeps the
 correlator about 85 % busy, so it was not packed tighter.

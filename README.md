@@ -118,8 +118,21 @@ Each figure below names the make target that measured it.
 | chains between saw_frac and saw_xcor, before placement | 0 ps | 1,047 and 959 ps | `make chain-timing` |
 | layout of saw_fault, saw_sched, saw_regs, saw_q and the miss registers of saw_tc: worst setup and hold slack at WC and BC, DRC, unrouted nets | 0 ps, 0, 0 | setup 627 ps, hold 3 ps, 0 DRC, 0 unrouted (doc/implementation.rst, section 6) | `make pnr-<entry>`, then `make pnr-summary` |
 | gate-level netlists of saw_fault and saw_sched from unknown start values: outputs unknown after reset, mismatches with the RTL | 0 | 0 and 0 | `make gate` |
-| line and branch coverage, every unit | 90 % | 97.2 % worst (saw_sched branches), every cover item of the test plan hit | `make ci` (or `make coverage`), then `make coverage-report` |
+| line and branch coverage, every unit | 90 % | 99.1 % line (saw_norm) and 99.2 % branch (saw_tc) worst, every cover item of the test plan hit | `make ci` (or `make coverage`), then `make coverage-report` |
 | mutants killed or proven equivalent | every row | 42 of 43, M16 open | `make mutants`, `make mutants-open` |
+
+The coverage of each unit in the CI set, merged over the unit and top-level
+runs by `make coverage-report` after `make ci`, is given below.
+
+| Unit | Line | Branch | Unit | Line | Branch |
+|------|------|--------|------|------|--------|
+| saw_cap | 65/65 | 106/106 | saw_q | 53/53 | 60/60 |
+| saw_seg | 51/51 | 98/98 | saw_regs | 146/146 | 68/68 |
+| saw_frac | 43/43 | 76/76 | saw_sched | 65/65 | 108/108 |
+| saw_xcor | 72/72 | 120/120 | saw_stat | 23/23 | 22/22 |
+| saw_norm | 106/107 | 153/154 | saw_fault | 23/23 | 24/24 |
+| saw_tc | 177/178 | 258/260 | saw_ctx | 58/58 | 122/122 |
+| common | 12/12 | 32/32 | | | |
 
 Synthesis of the default build, unit by unit because the whole block does
 not fit one run in 24 GiB, gives 1,953,823 cells and 352,730 um2, with saw_cap
@@ -212,4 +225,8 @@ reason.
   uncovered although they are reached. The displacement path of
   saw_xcor_seq (a second preemption with the suspended slot taken) appears
   unreachable, and its cover bin is excluded with that reason.
-- CI_ISSUE
+- A clean-clone `.ci/run` with an empty HOME took 21 minutes 37 seconds
+  and 123 CPU minutes (7,198 s user, 174 s system) on eight cores, with a
+  layout and other work beside it, against a limit of 150 CPU minutes. The
+  proofs took 20 CPU minutes of it. The time on two cores has not been
+  measured.
