@@ -374,6 +374,7 @@ sched@default     11,079  1,203       45 %   627       86       1,161     38    
 regs@default      21,549  2,643       34 %   1,034     41       1,475     20       0    0         39 min
 q@default         20,033  2,760       44 %   984       3        1,470     3        0    0         35 min
 tc_mshr@default   15,159  2,032       42 %   819       39       1,192     20       0    0         24 min
+xcor_seq@default  1,583   199         48 %   1,030     36       1,356     23       0    0         5 min
 ================  ======  ==========  =====  ========  =======  ========  =======  ===  ========  ======
 
 Every layout of the table passes. ``saw_sched`` was laid out before two later
@@ -383,7 +384,8 @@ counted from a register clock. Its sign-off timing was run again on the same
 layout with the SDC of the tree, which gives the row above. The other three
 rows were laid out from the RTL and the SDC of the tree. ``tc_mshr`` holds the
 miss registers of the cache alone, so the lookup, the replacement state, the
-tag arrays and the data macros of ``saw_tc`` are not in it. The hold slack of
+tag arrays and the data macros of ``saw_tc`` are not in it, and ``xcor_seq``
+holds the sequencer of ``saw_xcor`` without its window rows and MAC array. The hold slack of
 ``saw_q`` is 3 ps at both corners after the hold repair of the flow.
 
 The first attempt at ``saw_q`` and ``saw_frac`` stopped in clock tree
@@ -391,8 +393,8 @@ synthesis, where the hold repair reached the buffer limit of the flow on
 some 2,900 endpoints, all fed from inputs, and the first attempt at
 ``saw_regs`` stopped at pin placement. Both led to the changes described
 above. The second attempt at ``saw_frac`` and the entries ``seg``, ``cap``,
-``stat``, ``ctx@small``, ``xcor_seq``, ``xcor_win``, ``norm_finish``,
-``norm_peak`` and ``tc_repl`` were not run, for lack of machine
+``stat``, ``ctx@small``, ``xcor_win``, ``norm_finish``, ``norm_peak`` and
+``tc_repl`` were not run, for lack of machine
 time, so their routing, hold and DRC are not known. The routing time of
 ``saw_seg`` with its 32 macros, ``saw_cap`` and ``saw_stat``, each near
 60,000 cells, is expected to be two hours or more.

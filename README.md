@@ -116,7 +116,7 @@ Each figure below names the make target that measured it.
 | preemption point to first MAC | 16 | 1 | `make test-unit-xcor` |
 | worst setup slack at the slow corner before placement, every unit | 0 ps | 583 ps (saw_ctx) | `make synth-unit-<name>`, then `make synth-summary` |
 | chains between saw_frac and saw_xcor, before placement | 0 ps | 1,047 and 959 ps | `make chain-timing` |
-| layout of saw_fault, saw_sched, saw_regs, saw_q and the miss registers of saw_tc: worst setup and hold slack at WC and BC, DRC, unrouted nets | 0 ps, 0, 0 | setup 627 ps, hold 3 ps, 0 DRC, 0 unrouted (doc/implementation.rst, section 6) | `make pnr-<entry>`, then `make pnr-summary` |
+| layout of saw_fault, saw_sched, saw_regs, saw_q, the miss registers of saw_tc and the sequencer of saw_xcor: worst setup and hold slack at WC and BC, DRC, unrouted nets | 0 ps, 0, 0 | setup 627 ps, hold 3 ps, 0 DRC, 0 unrouted (doc/implementation.rst, section 6) | `make pnr-<entry>`, then `make pnr-summary` |
 | gate-level netlists of saw_fault and saw_sched from unknown start values: outputs unknown after reset, mismatches with the RTL | 0 | 0 and 0 | `make gate` |
 | line and branch coverage, every unit | 90 % | 99.1 % line (saw_norm) and 99.2 % branch (saw_tc) worst, every cover item of the test plan hit | `make ci` (or `make coverage`), then `make coverage-report` |
 | mutants killed or proven equivalent | every row | 42 of 43, M16 open | `make mutants`, `make mutants-open` |
@@ -214,12 +214,13 @@ reason.
 - saw_tc was not synthesized again after its read fetch was added. The
   search for the oldest waiting read feeds the issue multiplexer in the same
   cycle.
-- Only saw_fault, saw_sched, saw_regs, saw_q and the miss registers of
-  saw_tc (`tc_mshr`) are laid out, and saw_sched on its RTL before the reset
-  of its offer register and the demotion of a job without room. saw_frac and
-  saw_seg at full size, saw_cap, saw_stat, saw_ctx, the other submodules of
-  saw_tc and those of saw_xcor and saw_norm were not laid out for lack of
-  machine time (doc/implementation.rst, section 6).
+- Only saw_fault, saw_sched, saw_regs, saw_q, the miss registers of saw_tc
+  (`tc_mshr`) and the sequencer of saw_xcor (`xcor_seq`) are laid out, and
+  saw_sched on its RTL before the reset of its offer register and the
+  demotion of a job without room. saw_frac and saw_seg at full size, saw_cap,
+  saw_stat, saw_ctx and the other submodules of saw_tc, saw_xcor and
+  saw_norm were not laid out for lack of machine time (doc/implementation.rst,
+  section 6).
 - Verilator 5.052 does not count an `if` arm that leaves a function through
   `return`, so three such points of saw_norm_side and saw_tc_repl count as
   uncovered although they are reached. The displacement path of
