@@ -437,7 +437,7 @@ following table.
 Unit       Cells   Flops  Checks      Cycles     Traces  Unknown   Result
 =========  ======  =====  ==========  =========  ======  ========  ======
 saw_fault  416     72     1,884,896   63,747     equal   0         pass
-saw_sched  9,330   755    24,213      2,413,374  equal   0         pass
+saw_sched  9,330   755    36,964      3,535,602  equal   0         pass
 saw_q      17,327  3,178  1,796,699   86,348     equal   86,343    fail
 =========  ======  =====  ==========  =========  ======  ========  ======
 
@@ -450,8 +450,9 @@ slightly from those of section 4.
 
 ``saw_sched`` left ``o_offer_ctx`` and ``o_disp`` unknown in the first four
 cycles after reset, because the offer register had no reset. It is now
-cleared in reset, and the row above is the run after that change. The cell
-and flop counts of the row are those of the run before it.
+cleared in reset, and the row above is the run on the current RTL, with the
+cases added to the unit testbench since. The cell and flop counts of the row
+are those of the first run.
 
 ``saw_q`` keeps its ring pointers (``o_dq_cons`` and ``o_cq_prod``), its read
 address channel (``o_mq_arvalid``, ``o_mq_arid``, ``o_mq_araddr``) and, in
