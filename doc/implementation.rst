@@ -393,8 +393,8 @@ synthesis, where the hold repair reached the buffer limit of the flow on
 some 2,900 endpoints, all fed from inputs, and the first attempt at
 ``saw_regs`` stopped at pin placement. Both led to the changes described
 above. The second attempt at ``saw_frac`` and the entries ``seg``, ``cap``,
-``stat``, ``ctx@small``, ``xcor_win``, ``norm_finish``, ``norm_peak`` and
-``tc_repl`` were not run, for lack of machine
+``stat``, ``ctx@small``, ``xcor_win``, ``norm_finish`` and ``tc_repl`` were
+not run, and ``norm_peak@small`` was stopped in detailed routing, for lack of machine
 time, so their routing, hold and DRC are not known. The routing time of
 ``saw_seg`` with its 32 macros, ``saw_cap`` and ``saw_stat``, each near
 60,000 cells, is expected to be two hours or more.
