@@ -37,5 +37,5 @@ set_input_delay -min $in_min -clock core_clock -reference_pin $ref_pin $inputs
 set_output_delay -max $out_max -clock core_clock -reference_pin $ref_pin [all_outputs]
 set_output_delay -min $out_min -clock core_clock -reference_pin $ref_pin [all_outputs]
 
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 4 [all_outputs]
