@@ -770,6 +770,91 @@ class saw_tb_host;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Scheduling around a dispatch stop
+  // ---------------------------------------------------------------------------
+  // Span of every matching job from the later of its READY_CYCLE and a mark.
+  // A nonzero lead requires the job to have been ready that many cycles before
+  // the mark, so that the run shows the case it was written for.
+  function automatic void span_from(word_t mask, word_t value, int mark, longint unsigned least,
+                                    longint unsigned limit, longint unsigned lead);
+    bit any;
+    word_t from;
+    longint unsigned took;
+    any = 0;
+    foreach (board.jobs[i]) begin
+      if ((board.jobs[i].tag & mask) != value) continue;
+      any  = 1;
+      from = word_t'(time_marks[mark]);
+      if (board.jobs[i].ready_cycle - from < 32'h8000_0000) from = board.jobs[i].ready_cycle;
+      took = 64'(board.jobs[i].done_cycle - from);
+      $display(
+          "tb_top %s: job %h on site %0d ready %0d, mark %0d at %0d, done %0d, %0d cycles from the later (%0d to %0d)",
+          test, board.jobs[i].tag, board.jobs[i].site, board.jobs[i].ready_cycle, mark,
+          time_marks[mark], board.jobs[i].done_cycle, took, least, limit);
+      check(took >= least && took <= limit, $sformatf(
+            "job %h took %0d cycles from the later of ready and mark %0d, outside %0d to %0d",
+            board.jobs[i].tag, took, mark, least, limit));
+      if (lead != 0) begin
+        check(longint'(time_marks[mark]) - longint'(board.jobs[i].ready_cycle) >= longint'(lead),
+              $sformatf("job %h ready at %0d, not %0d cycles before mark %0d at %0d",
+                        board.jobs[i].tag, board.jobs[i].ready_cycle, lead, mark,
+                        time_marks[mark]));
+      end
+    end
+    if (!any) check_fail($sformatf("no job records %h under %h to time", value, mask));
+  endfunction
+
+  // A pulse record written before a mark
+  function automatic void posted_by(int site, word_t tag, int index, int mark);
+    foreach (board.record_log[i]) begin
+      if (board.record_log[i].site != site || board.record_log[i].tag != tag ||
+          board.record_log[i].word0[7:0] != REC_PULSE ||
+          int'(board.record_log[i].word6[31:16]) != index)
+        continue;
+      $display("tb_top %s: site %0d pulse %h index %0d written at %0d, mark %0d at %0d", test,
+               site, tag, index, board.record_log[i].posted, mark, time_marks[mark]);
+      check(board.record_log[i].posted < time_marks[mark], $sformatf(
+            "site %0d pulse %h index %0d written at %0d, not before mark %0d at %0d", site, tag,
+            index, board.record_log[i].posted, mark, time_marks[mark]));
+      return;
+    end
+    check_fail($sformatf("no pulse record %h index %0d of site %0d", tag, index, site));
+  endfunction
+
+  // Cycles taken from a backlogged site between two marks: the sum over its
+  // consecutive pulse records of the spacing beyond one pulse of work
+  function automatic void taken_from(int site, int first_mark, int last_mark,
+                                     longint unsigned work, longint unsigned least,
+                                     longint unsigned most);
+    longint unsigned previous;
+    longint unsigned total;
+    longint unsigned spacing;
+    int unsigned count;
+    bit any;
+    any   = 0;
+    total = 0;
+    count = 0;
+    foreach (board.record_log[i]) begin
+      if (board.record_log[i].site != site || board.record_log[i].word0[7:0] != REC_PULSE ||
+          board.record_log[i].posted < time_marks[first_mark] ||
+          board.record_log[i].posted > time_marks[last_mark])
+        continue;
+      if (any) begin
+        spacing = board.record_log[i].posted - previous;
+        if (spacing > work) total += spacing - work;
+        count++;
+      end
+      previous = board.record_log[i].posted;
+      any = 1;
+    end
+    $display("tb_top %s: site %0d lost %0d cycles over %0d pulse spacings between marks %0d and %0d, expected %0d to %0d",
+             test, site, total, count, first_mark, last_mark, least, most);
+    check(count > 0 && total >= least && total <= most, $sformatf(
+          "site %0d lost %0d cycles over %0d pulse spacings, outside %0d to %0d", site, total,
+          count, least, most));
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Script runner
   // ---------------------------------------------------------------------------
   task run_script(string file);
@@ -1086,6 +1171,20 @@ class saw_tb_host;
           longint limit;
           rc = $fscanf(fd, "%d %h %h %h %d %d %d", a, b, c, d, e, faulty_mark, limit);
           disturbance(int'(a), b[31:0], c[31:0], d[31:0], int'(e), faulty_mark, limit);
+        end
+        "SPANFROM": begin
+          logic [63:0] lead;
+          rc = $fscanf(fd, "%h %h %d %d %d %d", a, b, c, d, e, lead);
+          span_from(a[31:0], b[31:0], int'(c), d, e, lead);
+        end
+        "POSTBY": begin
+          rc = $fscanf(fd, "%d %h %d %d", a, b, c, d);
+          posted_by(int'(a), b[31:0], int'(c), int'(d));
+        end
+        "TAKEN": begin
+          logic [63:0] most;
+          rc = $fscanf(fd, "%d %d %d %d %d %d", a, b, c, d, e, most);
+          taken_from(int'(a), int'(b), int'(c), d, e, most);
         end
         "END": break;
         default: begin

@@ -10,6 +10,7 @@ LINE_BYTES = 64
 PHASE_TAGS = (0x60000000, 0x61000000)
 PHASE_MASK = 0xFF000000
 SITE_MASK = 0xFFFF0000
+BOTH_PHASES_SITE_MASK = 0xF0FF0000
 RING_OFFSETS = (0x0000, 0x4000, 0x8000)
 MEM_LATENCY = 20
 OBSERVED_SPACING = 2400
@@ -17,6 +18,8 @@ SLOW_EXTRA = 3000
 RESET_LIMIT = 20000
 CLEAN = 0
 FAULTY = 1
+RT_SITE = 2
+RT_BEATS = (750, 7150, 7500, 12050, 12450)
 
 
 # =============================================================================
@@ -66,9 +69,9 @@ def template_base(sc, site, ctx):
         g.TMPL_STRIDE
 
 
-def add_job(sc, phase, site, ctx, pulses, serial, watchdog=0):
+def add_job(sc, phase, site, ctx, pulses, serial, watchdog=0, rt=False):
     """A descriptor whose records this module expects itself."""
-    words = sm.encode_descriptor(ctx, pulses, False, True, watchdog,
+    words = sm.encode_descriptor(ctx, pulses, rt, True, watchdog,
                                  tag_of(phase, site, serial, ctx))
     sc.cmd("DESC", site, *["%x" % w for w in words])
     job = g.Job(site, ctx, words, sc.build)
@@ -104,7 +107,11 @@ def expect(sc, job, windows, status=sm.JOB_OK, pulses=g.REQUIRED,
                         int(pulses[index] == g.REQUIRED)))
     if record == g.FORBIDDEN:
         counts = [0, 0, 0, 0]
-    words = sm.encode_job_record(job.ctx, job.tag, status, done=counts[0],
+    admitted = job.rt_requested and sm.rt_admitted(sc.build, job.pulses,
+                                                   state.mode)
+    words = sm.encode_job_record(job.ctx, job.tag, status,
+                                 rt_overrun=job.rt_requested and not admitted,
+                                 rt=admitted, done=counts[0],
                                  passed=counts[1], failed=counts[2],
                                  invalid=counts[3])
     sc.expect(job.site, words, [MASK32] * 4 + [0, 0, MASK32, 0x7FFFFFFF],
@@ -161,11 +168,12 @@ def observed_sites(sc, plans, sites, count, offset=600):
         plans[site] = Plan(sc, site, centres)
 
 
-def observed_jobs(sc, phase, plans, sites):
+def observed_jobs(sc, phase, plans, sites, rt_sites=()):
     """One single-pulse job per window, so each DONE_CYCLE times one pulse."""
     jobs = {}
     for site in sites:
-        jobs[site] = [add_job(sc, phase, site, 0, 1, serial)
+        jobs[site] = [add_job(sc, phase, site, 0, 1, serial,
+                              rt=site in rt_sites)
                       for serial in range(len(plans[site].windows))]
         sc.kick(site)
     return jobs
@@ -482,8 +490,12 @@ def test_site_enable(sc):
         finish(sc, observed + [victim], {victim: (2, 2)})
 
 
-def test_site_abort(sc):
-    """A poisoned job and a watchdog expiry abort only their own jobs."""
+def site_abort(sc, rt_beats=None):
+    """A poisoned job and a watchdog expiry abort only their own jobs.
+
+    With rt_beats, observed site 2 runs a single-pulse real-time job for
+    each of its windows, which arrive at those beats, around the aborts.
+    """
     build = sc.build
     victim = 1
     observed = [0, 2, 3]
@@ -493,6 +505,11 @@ def test_site_abort(sc):
     sc.cycles = count * OBSERVED_SPACING + 60000
     plans = {}
     observed_sites(sc, plans, observed, count)
+    rt_sites = []
+    if rt_beats:
+        rt_sites = [RT_SITE]
+        plans[RT_SITE] = Plan(sc, RT_SITE, [beat * sm.LANES + 3
+                                            for beat in rt_beats])
     plans[victim] = Plan(sc, victim, g.pulse_centres(5, spacing))
     windows = plans[victim].windows
     contexts = {site: [0] for site in observed}
@@ -507,7 +524,7 @@ def test_site_abort(sc):
                    g.RESP_SLVERR)
             sc.cmd("ERRALLOW", victim)
         bring_up(sc, phase, plans, contexts)
-        jobs = observed_jobs(sc, phase, plans, observed)
+        jobs = observed_jobs(sc, phase, plans, observed, rt_sites)
         steady = add_job(sc, phase, victim, 0, 5, 1)
         first = add_job(sc, phase, victim, 1, 2, 2)
         second = add_job(sc, phase, victim, 1, 2, 3)
@@ -554,6 +571,27 @@ def test_site_abort(sc):
         sc.read(sm.reg_site(victim, "ERR_CAUSE"), 0)
         sc.read(sm.reg_global("FAULT"), 0, (1 << build.ports) - 1)
         finish(sc, observed + [victim], {victim: (5, 5)})
+
+    if rt_sites:
+        sc.note("every real-time job of both runs within L_RT")
+        sc.cmd("RTBOUND", "%x" % BOTH_PHASES_SITE_MASK,
+               "%x" % (PHASE_TAGS[CLEAN] | RT_SITE << 16), build.w_exh,
+               sm.QUANTUM + sm.DRAIN_MAX, 2 * len(rt_beats), 0)
+
+
+def test_site_abort(sc):
+    site_abort(sc)
+
+
+def test_site_abort_rt(sc):
+    """Each abort of site_abort meets a real-time job of another site.
+
+    The aborts of the victim come about 950, 7,300 and 12,300 cycles after
+    the streams start (the first poisoned fill, the second, and the watchdog),
+    so a real-time window arrives shortly before each and a second one shortly
+    after the last two.
+    """
+    site_abort(sc, RT_BEATS)
 
 
 def site_halt(sc, cause):
@@ -721,6 +759,7 @@ TESTS = {
     "site_pair": test_site_pair,
     "site_enable": test_site_enable,
     "site_abort": test_site_abort,
+    "site_abort_rt": test_site_abort_rt,
     "site_desc_error": test_site_desc_error,
     "site_cpl_error": test_site_cpl_error,
     "site_capture": test_site_capture,

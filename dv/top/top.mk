@@ -83,8 +83,9 @@ EXTRA_RUNS := large/accuracy default/accuracy mid/accuracy \
               large/fair_equal_long large/fair_skewed_long mid/fair_skewed_long
 
 # Isolation and fairness, cache and scheduling corner cases, site
-# containment, contexts that share a template, and runs written for cover
-# items. One share run spans the 10^6 cycles of the requirement.
+# containment, contexts that share a template, runs written for cover items,
+# and dispatch stops and the real-time room. One share run spans the 10^6
+# cycles of the requirement.
 ISOLATION_RUNS := default/fair4_skewed_long large/isolation large/rt_sites \
                   large/fair_equal large/fair_skewed mid/fair_equal \
                   mid/fair_skewed default/isolation default/fair3_equal \
@@ -97,13 +98,16 @@ CORNER_RUNS    := default/swap_prefetch default/cold_neighbour_slow \
                   default/cold_single_slow default/rt_evict default/rt_admit \
                   default/cap_faults default/ring_full
 SITE_RUNS      := default/site_lines default/site_pair default/site_enable \
-                  default/site_abort default/site_desc_error \
-                  default/site_cpl_error default/site_capture
+                  default/site_abort default/site_abort_rt \
+                  default/site_desc_error default/site_cpl_error \
+                  default/site_capture
 CACHE_RUNS     := default/isolation_shared default/throughput_shared \
                   default/cache_preempt default/cache_swap_sibling
 COVER_RUNS     := default/site_each
+SCHED_RUNS     := default/dispatch_rt_wait default/dispatch_bg_pulse \
+                  default/rt_room_return
 CI_RUNS        := $(ISOLATION_RUNS) $(CI_RUNS) $(CORNER_RUNS) $(SITE_RUNS) \
-                  $(CACHE_RUNS) $(COVER_RUNS)
+                  $(CACHE_RUNS) $(COVER_RUNS) $(SCHED_RUNS)
 
 SOURCES := $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv dv/top/*.sv dv/top/*.svh dv/top/files.f) \
            $(if $(RT_NAMES),$(wildcard dv/cover/saw_cov*))
