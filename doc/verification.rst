@@ -247,6 +247,27 @@ isolation_shared      as isolation with the         as isolation                
 site_each             each site reset in turn with  every record of the other sites,    containment
                       queued pulses while the       SEG_USED 0, the reset site's jobs
                       other three wait on windows   on fresh rings exact
+site_abort_rt         as site_abort, with single-   as site_abort, the real-time        containment
+                      pulse real-time jobs on       records included, and L_RT
+                      site 2 around the aborts
+dispatch_rt_wait      CTRL.ENABLE clear for Q +     both jobs RT without RT_OVERRUN,    real-time bounds
+                      1,000 cycles while two sites  L_RT with k of 1 from the later of
+                      hold ready real-time jobs,    ready and the enable, each job
+                      once before and once after    ready for Q before it, every
+                      the first has started, two    record
+                      sites backlogged
+dispatch_bg_pulse     CTRL.ENABLE clear for 1,500   the pulse running at each stop      real-time bounds
+                      cycles while a background     written before the enable, the
+                      pulse runs, once as started   real-time jobs RT within L_RT of
+                      and once resumed after a      the enable, every record
+                      preemption, and a real-time
+                      window commits
+rt_room_return        a three-pulse real-time job   no room for its third pulse after   real-time bounds
+                      whose windows come one at a   the second, which therefore runs
+                      time, its second pulse        as background: site 1 at most one
+                      stalled on one slow line of   lag group later than in a run
+                      a new template, beside a      without the third window,
+                      backlogged site               RT_OVERRUN set, every record
 ====================  ============================  ==================================  ==================
 
 The specification does not give the order in which misses are issued, so
@@ -254,6 +275,26 @@ the cache tests compare the fills of each step, between marks in the script,
 as a set against the model's misses of that step. A fill carries no context,
 so the copies of one template are told apart by the step in which they are
 filled.
+
+The specification says of CTRL.ENABLE only that the scheduler dispatches
+while it is set. The dispatch tests take a stop to end no pulse already
+dispatched, so that a running pulse reaches its boundaries and ends, and
+take the wait limit and L_RT of a job that became ready during a stop to
+count from the write that sets ENABLE again. Both jobs of dispatch_rt_wait
+have resident templates and one other real-time site each, so neither may
+be abandoned or demoted.
+
+rt_room_return gives the room rule of the specification, section 8.3, its
+case. The real-time job runs its first pulse on an idle correlator, and its
+second pulse waits on a line whose fill is 650 cycles slower than the
+others, so that pulse stalls for more than 650 cycles less one phase of
+prefetch. Two pulses of work and that stall put the occupancy above
+Q - W_EXH. The testbench sums the spacing of site 1's pulse records beyond
+W_EXH up to the third window. The sum holds the second pulse's occupancy and
+any recompute of site 1, and it must lie between Q - 2 x W_EXH and
+Q - W_EXH - 16, which keeps the occupancy below Q. Site 0 has a weight of 8
+against 232 for site 1, so that the demoted third pulse cannot take a turn
+while site 1 is backlogged.
 
 A context holds at most one line of its template in a set, so the expected
 fills of these tests are the same under plain LRU, and the ownership bit of
@@ -602,6 +643,15 @@ site_desc_error       pass     486 checks
 site_cpl_error        pass     471 checks
 site_capture          fail     300 checks, 2 failed, another site's running
                                pulse delayed 62 cycles
+site_abort_rt         fail     519 checks, 6 failed, a real-time job of site 2
+                               930 cycles later than without the fault, sites
+                               0 and 3 254 cycles later
+dispatch_rt_wait      pass     185 checks, both stops, every job real-time,
+                               worst 3,132 cycles from the enable against 3,648
+dispatch_bg_pulse     pass     117 checks, each running pulse written 991 and
+                               692 cycles before the enable
+rt_room_return        fail     201 checks, 19 failed, the third pulse runs as
+                               real-time and site 1 is 536 cycles later
 cache_preempt         pass     244 checks, each of the 64 evicted lines of the
                                preempted copy refilled once, at most one fill
                                per set, real-time job 577 cycles against 2,624
@@ -616,9 +666,10 @@ isolation_shared      pass     1,475 checks, 120 real-time jobs, worst 467
 ====================  =======  ===================================================
 
 The rows from default/isolation on are the default build and were measured
-in a clean-clone run of ``.ci/run``, except the fairness row and the four
-rows from cache_preempt on, which were measured run by run with the
-context-skewed set index (``make test-top-default-<test>``).
+in a clean-clone run of ``.ci/run``, except the fairness row and the rows
+from site_abort_rt on, which were measured run by run
+(``make test-top-default-<test>``), the four cache rows with the
+context-skewed set index.
 
 The mid and large rows were measured run by run (``make -f dv/top/top.mk
 build/test``), and the accuracy figures of the parted builds come from

@@ -823,9 +823,9 @@ class saw_tb_host;
 
   // Cycles taken from a backlogged site between two marks: the sum over its
   // consecutive pulse records of the spacing beyond one pulse of work
-  function automatic void taken_from(int site, int first_mark, int last_mark,
-                                     longint unsigned work, longint unsigned least,
-                                     longint unsigned most);
+  function automatic void taken_from(int site, word_t mask, word_t value, int first_mark,
+                                     int last_mark, longint unsigned work,
+                                     longint unsigned least, longint unsigned most);
     longint unsigned previous;
     longint unsigned total;
     longint unsigned spacing;
@@ -836,12 +836,17 @@ class saw_tb_host;
     count = 0;
     foreach (board.record_log[i]) begin
       if (board.record_log[i].site != site || board.record_log[i].word0[7:0] != REC_PULSE ||
+          (board.record_log[i].tag & mask) != value ||
           board.record_log[i].posted < time_marks[first_mark] ||
           board.record_log[i].posted > time_marks[last_mark])
         continue;
       if (any) begin
         spacing = board.record_log[i].posted - previous;
-        if (spacing > work) total += spacing - work;
+        if (spacing > work) begin
+          total += spacing - work;
+          $display("tb_top %s: site %0d pulse records %0d cycles apart, written at %0d", test, site,
+                   spacing, board.record_log[i].posted);
+        end
         count++;
       end
       previous = board.record_log[i].posted;
@@ -1182,9 +1187,11 @@ class saw_tb_host;
           posted_by(int'(a), b[31:0], int'(c), int'(d));
         end
         "TAKEN": begin
+          logic [63:0] mask;
+          logic [63:0] value;
           logic [63:0] most;
-          rc = $fscanf(fd, "%d %d %d %d %d %d", a, b, c, d, e, most);
-          taken_from(int'(a), int'(b), int'(c), d, e, most);
+          rc = $fscanf(fd, "%d %h %h %d %d %d %d %d", a, mask, value, b, c, d, e, most);
+          taken_from(int'(a), mask[31:0], value[31:0], int'(b), int'(c), d, e, most);
         end
         "END": break;
         default: begin

@@ -319,24 +319,26 @@ def test_rt_room_return(sc):
     wins the turn back when that pulse's window commits.
 
     Site 0 runs a three-pulse real-time job whose windows arrive one at a
-    time, so it gives up the turn after each pulse. A template swap before
-    its second pulse makes that pulse stall on one slow line, so that after
-    two pulses its occupancy lies between Q - W_EXH and Q. Its third pulse
-    then has no room: the job must be demoted when it wins the turn back,
-    and the pulse runs as background work, which site 0's small weight and
-    large debt hold back. Site 1 is backlogged throughout. The run is made
-    twice from a global reset, the first time without the third window, and
-    site 1's records may come no more than one lag group later in the second
-    run.
+    time, so it gives up the turn after each pulse. Its first pulse runs on
+    an idle correlator with a resident template. A template swap before its
+    second pulse makes that pulse stall on one slow line for more than
+    SLOW_LINE_EXTRA less one phase of prefetch, so that after two pulses the
+    occupancy lies between Q - W_EXH and Q. Its third pulse then has no
+    room: the job must be demoted when it wins the turn back, and the pulse
+    runs as background work, which site 0's small weight and debt hold back
+    while site 1 stays backlogged. The run is made twice from a global
+    reset, the first time without the third window, and site 1's records
+    may come no more than one lag group later in the second run.
     """
     build = sc.build
     rt_site, busy = 0, 1
     weights = (8, 232, 8, 8)
-    rt_beats = (2000, 3600, 6500)
+    rt_beats = (400, 3600, 7000)
     swap_cycle = 3400
-    room_cycle = 5600
+    room_cycle = 6400
+    busy_start = 1500
     clean_end = 5000
-    busy_end = 11000
+    busy_end = 12000
     busy_spacing = 500
     preload = 6
     base_old = SCHED_REGION
@@ -351,8 +353,8 @@ def test_rt_room_return(sc):
     files_rt = [sc.stream_file(rt_site, stream_rt, "_clean",
                                end_beat=clean_end),
                 sc.stream_file(rt_site, stream_rt)]
-    busy_centres = g.pulse_centres(preload, BURST_GAP)
-    beat = 64 + preload * BURST_GAP + busy_spacing
+    busy_centres = g.pulse_centres(preload, BURST_GAP, first_beat=busy_start)
+    beat = busy_start + preload * BURST_GAP + busy_spacing
     while beat < busy_end:
         busy_centres.append(beat * sm.LANES + 3)
         beat += busy_spacing
@@ -409,12 +411,14 @@ def test_rt_room_return(sc):
 
         busy_tag = tags[phase] | busy << 16
         sc.cmd("WAITTAG", "%x" % SITE_TAG_MASK, "%x" % busy_tag, sc.cycles)
-        sc.note("site 1 lost between Q - W_EXH and Q to two real-time "
-                "pulses, allowing for a recompute and a switch each")
-        sc.cmd("TAKEN", busy, phase, ROOM_MARK + phase, build.w_exh,
-               sm.QUANTUM - build.w_exh + 2 * (3 * build.group_cycles +
-                                               sm.SWITCH_MAX),
-               sm.QUANTUM)
+        sc.note("the second real-time pulse took from site 1 what leaves "
+                "the job, with a first pulse of W_EXH and a switch, between "
+                "Q - W_EXH and Q")
+        sc.cmd("TAKEN", busy, "%x" % SITE_TAG_MASK, "%x" % busy_tag, phase,
+               ROOM_MARK + phase, build.w_exh,
+               sm.QUANTUM - 2 * build.w_exh,
+               sm.QUANTUM - build.w_exh - sm.SWITCH_MAX)
+        sc.cmd("POSTBY", rt_site, "%x" % rt_job.tag, 1, ROOM_MARK + phase)
         corner.expect_job(sc, busy_job, windows_busy,
                           [[(template_busy, busy_id, 1)]] *
                           len(windows_busy), latched_busy)

@@ -175,15 +175,23 @@ reason.
   work in only 456 cycles.
 - The debt limit of the specification, section 8.4, holds at nominal pulse
   work. Stall and recompute cycles are charged to the site and deepen it.
-- Three scheduler weaknesses were found by probes and by reading, and have no
-  test in the suite. While dispatch is disabled for more than Q cycles with
-  two real-time jobs ready, the first admitted job is abandoned as soon as
-  dispatch is enabled, and `a_rt_wait_limit` fails. While dispatch is
-  disabled, a waiting real-time job evicts the next background pulse and
-  abandons the running one after 32 cycles, although that pulse reaches
-  lag-group boundaries. A real-time job that gives up the turn to wait for a
-  window and wins it back dispatches without the room check, so it may run
-  past Q by one pulse (found by reading only).
+- `make test-top-default-rt_room_return` fails. A real-time job that gives
+  up the turn to wait for a window and wins it back dispatches its next
+  pulse without the room check, so that pulse runs as real-time past Q and
+  delays the backlogged site by 536 cycles against one lag group.
+- `make test-top-default-site_abort_rt` fails. With real-time jobs of
+  another site around the victim's aborts, a real-time job of site 2 ends
+  930 cycles later than without the fault, and sites 0 and 3 254 cycles
+  later, against one lag group.
+- Two scheduler weaknesses found by probes are not reproduced at the top.
+  With dispatch disabled for more than Q cycles, the first admitted of two
+  ready real-time jobs was abandoned once dispatch was enabled, and a
+  waiting real-time job abandoned a background pulse that still reached
+  lag-group boundaries. `make test-top-default-dispatch_rt_wait` and
+  `make test-top-default-dispatch_bg_pulse` stop dispatch in these cases
+  and pass. The specification says of CTRL.ENABLE only that the scheduler
+  dispatches while it is set, and these tests count the wait limit and
+  L_RT of a job ready during a stop from the enable.
 - At the top level a context holds at most one line of its template per set,
   so no top-level test tells Selfish-LRU victims from plain LRU. The victim
   order is checked by the cache unit bench, its proofs and the model's
