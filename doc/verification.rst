@@ -261,7 +261,9 @@ dispatch_bg_pulse     CTRL.ENABLE clear for 1,500   the pulse running at each st
                       pulse runs, once as started   real-time jobs RT within L_RT of
                       and once resumed after a      the enable, every record
                       preemption, and a real-time
-                      window commits
+                      window commits, then the
+                      stop swept in 4-cycle steps
+                      across that commit
 rt_room_return        a three-pulse real-time job   no room for its third pulse after   real-time bounds
                       whose windows come one at a   the second, which therefore runs
                       time, its second pulse        as background: site 1 at most one
@@ -648,8 +650,10 @@ site_abort_rt         fail     519 checks, 6 failed, a real-time job of site 2
                                0 and 3 254 cycles later
 dispatch_rt_wait      pass     185 checks, both stops, every job real-time,
                                worst 3,132 cycles from the enable against 3,648
-dispatch_bg_pulse     pass     117 checks, each running pulse written 991 and
-                               692 cycles before the enable
+dispatch_bg_pulse     pass     223 checks, each running pulse written 564 to
+                               1,065 cycles before the enable, the sweep
+                               passing from a job ready in the stop to one
+                               dispatched before it
 rt_room_return        fail     201 checks, 19 failed, the third pulse runs as
                                real-time and site 1 is 536 cycles later
 cache_preempt         pass     244 checks, each of the 64 evicted lines of the

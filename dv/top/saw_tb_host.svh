@@ -786,7 +786,8 @@ class saw_tb_host;
       any  = 1;
       from = word_t'(time_marks[mark]);
       if (board.jobs[i].ready_cycle - from < 32'h8000_0000) from = board.jobs[i].ready_cycle;
-      took = 64'(board.jobs[i].done_cycle - from);
+      took = (board.jobs[i].done_cycle - from < 32'h8000_0000) ?
+          64'(board.jobs[i].done_cycle - from) : 0;
       $display(
           "tb_top %s: job %h on site %0d ready %0d, mark %0d at %0d, done %0d, %0d cycles from the later (%0d to %0d)",
           test, board.jobs[i].tag, board.jobs[i].site, board.jobs[i].ready_cycle, mark,

@@ -17,6 +17,9 @@ STOP_MARK = 0
 GO_MARK = 1
 ROOM_MARK = 10
 SLOW_LINE_EXTRA = 650
+SWEEP_DELAYS = tuple(range(16, 68, 4))
+SWEEP_BEATS = 200
+SWEEP_MARK = 20
 BACKLOGGED = (2, 3)
 BACKLOG_PULSES = 16
 BACKLOG_SPACING = 1200
@@ -198,21 +201,31 @@ def test_dispatch_bg_pulse(sc):
     bases_rt = {site: SCHED_REGION + 0x1000 * site
                 for site in (first_rt, second_rt)}
 
+    sweep = len(SWEEP_DELAYS)
+    sweep_splits = [k * SWEEP_BEATS for k in range(sweep)]
     centres = g.pulse_centres(1, 0, first_beat=20) + \
         g.pulse_centres(2, BURST_GAP, first_beat=split + 20) + \
-        g.pulse_centres(1, 0, first_beat=2 * split + 20)
+        g.pulse_centres(1, 0, first_beat=2 * split + 20) + \
+        g.pulse_centres(sweep, SWEEP_BEATS, first_beat=3 * split + 20)
     stream_bg, windows_bg, threshold_bg = corner.stream_for(
         sc, background, centres, g.SHAPES[background])
-    names_bg = corner.parts(sc, background, stream_bg, (split, 2 * split))
+    names_bg = corner.parts(sc, background, stream_bg, [split, 2 * split] +
+                            [3 * split + b for b in sweep_splits])
+    windows_sweep = windows_bg[4:]
+    windows_bg = windows_bg[:4]
     centres = g.pulse_centres(1, 0, first_beat=20) + \
         g.pulse_centres(1, 0, first_beat=split + 20)
     stream_rt, windows_rt, threshold_rt = corner.stream_for(
         sc, first_rt, centres, g.SHAPES[first_rt])
     names_rt = corner.parts(sc, first_rt, stream_rt, (split,))
+    centres = g.pulse_centres(1, 0, first_beat=20) + \
+        g.pulse_centres(sweep, SWEEP_BEATS, first_beat=split + 20)
     stream_late, windows_late, threshold_late = corner.stream_for(
-        sc, second_rt, g.pulse_centres(1, 0, first_beat=20),
-        g.SHAPES[second_rt])
-    sc.stream_file(second_rt, stream_late)
+        sc, second_rt, centres, g.SHAPES[second_rt])
+    names_late = corner.parts(sc, second_rt, stream_late,
+                              [split + b for b in sweep_splits])
+    windows_rts = windows_late[1:]
+    windows_late = windows_late[:1]
     template_bg = g.template_for(build, 28, g.SHAPES[background])
     id_bg = corner.add_template(sc, base_bg, template_bg)
     templates = {site: rt_template(sc, site, bases_rt[site])
@@ -221,9 +234,11 @@ def test_dispatch_bg_pulse(sc):
     sc.note("setup")
     sc.cmd("MEMCFG", 4, 30, 0, 0)
     g.global_setup(sc)
-    corner.site_setup(sc, background, threshold_bg)
-    corner.site_setup(sc, first_rt, threshold_rt)
-    corner.site_setup(sc, second_rt, threshold_late)
+    for site, threshold in ((background, threshold_bg),
+                            (first_rt, threshold_rt),
+                            (second_rt, threshold_late)):
+        sc.setup_site(site, threshold, build.win, build.win // 2,
+                      dq_entries=32, cq_entries=64)
     latched_bg = corner.configure(sc, background, BACKGROUND_CTX, base_bg)
     latched = {site: corner.configure(sc, site, RT_CTX, bases_rt[site])
                for site in (first_rt, second_rt)}
@@ -269,20 +284,43 @@ def test_dispatch_bg_pulse(sc):
     sc.cmd("WAIT", 150)
     dispatch(sc, False, STOP_MARK + 2)
     sc.cmd("WAIT", 500)
-    sc.cmd("SRC", second_rt, "stream%d.txt" % second_rt, 0)
+    corner.play(sc, second_rt, names_late[0])
     sc.cmd("WAIT", stopped - 500)
     dispatch(sc, True, GO_MARK + 2)
+    sc.cmd("WAITTAG", "%x" % g.MASK32, "%x" % resumed.tag, 20000)
+    sc.cmd("WAITTAG", "%x" % g.MASK32, "%x" % late.tag, 20000)
+
+    sc.note("the stop swept across the commit of a real-time window, each "
+            "time with a background pulse about 130 cycles in")
+    sweep_bg = []
+    sweep_rt = []
+    for k, delay in enumerate(SWEEP_DELAYS):
+        sweep_bg.append(sc.add_job(background, BACKGROUND_CTX, 1,
+                                   tag=0x6E000100 | k))
+        sweep_rt.append(sc.add_job(second_rt, RT_CTX, 1, rt=True,
+                                   tag=RT_TAG | second_rt << 16 | 0x100 | k))
+    sc.kick(background)
+    sc.kick(second_rt)
+    for k, delay in enumerate(SWEEP_DELAYS):
+        corner.play(sc, background, names_bg[3 + k])
+        sc.cmd("WAIT", 150)
+        corner.play(sc, second_rt, names_late[1 + k])
+        sc.cmd("WAIT", delay)
+        dispatch(sc, False, SWEEP_MARK + 2 * k)
+        sc.cmd("WAIT", stopped)
+        dispatch(sc, True, SWEEP_MARK + 2 * k + 1)
+        sc.cmd("WAITTAG", "%x" % g.MASK32, "%x" % sweep_rt[k].tag, 20000)
     for site, ctx in ((background, BACKGROUND_CTX), (first_rt, RT_CTX),
                       (second_rt, RT_CTX)):
         corner.job_idle(sc, site, ctx)
-    sc.cycles = 40000
+    sc.cycles = 100000
     sc.cmd("WAITREC", 20000)
 
     choice_bg = [(template_bg, id_bg, 1)]
     corner.expect_job(sc, warm, windows_bg[:1], [choice_bg], latched_bg)
     corner.expect_job(sc, running, windows_bg[1:3], [choice_bg] * 2,
                       latched_bg)
-    corner.expect_job(sc, resumed, windows_bg[3:], [choice_bg], latched_bg)
+    corner.expect_job(sc, resumed, windows_bg[3:4], [choice_bg], latched_bg)
     choice_rt = [(templates[first_rt][0], templates[first_rt][1], 1)]
     corner.expect_job(sc, stop_rt, windows_rt[:1], [choice_rt],
                       latched[first_rt], rt=True)
@@ -304,10 +342,19 @@ def test_dispatch_bg_pulse(sc):
     sc.cmd("SPANFROM", "%x" % g.MASK32, "%x" % late.tag, GO_MARK + 2, work,
            limit, 1)
     sc.cmd("DEADLINE", "%x" % g.MASK32, "%x" % preempting.tag, work, limit)
+    for k, (job, window) in enumerate(zip(sweep_bg, windows_sweep)):
+        corner.expect_job(sc, job, [window], [choice_bg], latched_bg)
+        sc.cmd("POSTBY", background, "%x" % job.tag, 0, SWEEP_MARK + 2 * k + 1)
+    choice_late = [(templates[second_rt][0], templates[second_rt][1], 1)]
+    for k, (job, window) in enumerate(zip(sweep_rt, windows_rts)):
+        corner.expect_job(sc, job, [window], [choice_late],
+                          latched[second_rt], rt=True)
+        sc.cmd("SPANFROM", "%x" % g.MASK32, "%x" % job.tag,
+               SWEEP_MARK + 2 * k + 1, 0, limit, 0)
     sc.check_idle([background, first_rt, second_rt])
-    sc.check_capture(background, 4, 4)
+    sc.check_capture(background, 4 + sweep, 4 + sweep)
     sc.check_capture(first_rt, 2, 2)
-    sc.check_capture(second_rt, 1, 1)
+    sc.check_capture(second_rt, 1 + sweep, 1 + sweep)
 
 
 # =============================================================================
