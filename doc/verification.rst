@@ -650,7 +650,7 @@ site_abort_rt         fail     519 checks, 6 failed, a real-time job of site 2
                                0 and 3 254 cycles later
 dispatch_rt_wait      pass     185 checks, both stops, every job real-time,
                                worst 3,132 cycles from the enable against 3,648
-dispatch_bg_pulse     pass     223 checks, each running pulse written 564 to
+dispatch_bg_pulse     pass     223 checks, each running pulse written 550 to
                                1,065 cycles before the enable, the sweep
                                passing from a job ready in the stop to one
                                dispatched before it

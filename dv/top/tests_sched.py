@@ -294,7 +294,7 @@ def test_dispatch_bg_pulse(sc):
             "time with a background pulse about 130 cycles in")
     sweep_bg = []
     sweep_rt = []
-    for k, delay in enumerate(SWEEP_DELAYS):
+    for k in range(sweep):
         sweep_bg.append(sc.add_job(background, BACKGROUND_CTX, 1,
                                    tag=0x6E000100 | k))
         sweep_rt.append(sc.add_job(second_rt, RT_CTX, 1, rt=True,
