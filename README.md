@@ -183,6 +183,11 @@ reason.
   another site around the victim's aborts, a real-time job of site 2 ends
   930 cycles later than without the fault, and sites 0 and 3 254 cycles
   later, against one lag group.
+- A probe at the top saw a background pulse that a real-time pulse preempted
+  about 290 cycles in end 512 cycles after the real-time pulse, as if rerun
+  from its start, where the specification, section 8.3, resumes it at the
+  first lag group of its phase. No test checks the cycles a preempted pulse
+  loses.
 - Two scheduler weaknesses found by probes are not reproduced at the top.
   With dispatch disabled for more than Q cycles, the first admitted of two
   ready real-time jobs was abandoned once dispatch was enabled, and a
