@@ -121,17 +121,19 @@ saw_seg    1       61,852     94,998       32      936      1,394    13 min    0
 saw_norm   1       295,796    39,436       0       739      739      24 min    1.3 GB
 saw_xcor   1       818,327    93,156       0       1,013    1,591    21 min    12.8 GB
 saw_ctx    1       105,177    13,625       0       583      1,024    7.3 min   1.0 GB
-saw_tc     1       290,985    61,073       8       1,025    1,025    38 min    3.0 GB
+saw_tc     1       312,789    63,696       8       846      846      19 min    3.0 GB
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 
-The units hold 1,957,273 cells and 352,962 um2, with ``saw_cap`` counted
+The units hold 1,979,077 cells and 355,585 um2, with ``saw_cap`` counted
 four times and the 40 macros included, and the worst setup slack of the block
 is 583 ps in ``saw_ctx``. ``make synth-summary`` prints these totals when the
 reports of every unit are present. The rows of ``saw_sched``, ``saw_q``,
 ``saw_regs``, ``saw_fault``, ``saw_ctx`` and ``saw_seg`` were taken again
 with ``make synth-flow-<name>`` after the changes of section 5.2, and
-``saw_fault`` came out unchanged. The other rows are older, and the run of
-``saw_tc`` took 38 minutes, 90 % of it in ABC.
+``saw_fault`` came out unchanged. The row of ``saw_tc`` was taken again with
+``make synth-unit-tc`` on the cache with its fetch of queued reads
+(microarchitecture document, section 3.5), and 86 % of its Yosys time went
+to ABC. The other rows are older.
 
 No synthesized unit has a failing path, and every one keeps more than 400 ps.
 The area of ``saw_seg`` includes its 32 macros (2,752 um2 each). The figures
@@ -184,6 +186,8 @@ saw_norm   ``u_search.o_rec``          ``u_peak.u_peak_cmp.parts_b_r``      739 
 saw_norm   final slot (merged flop)    ``u_finish.m1_side_part_r``          756 ps
 saw_norm   ``group_valid_r``           ``u_search.part_r``                  777 ps
 saw_norm   ``i_ref``                   ``u_ref_energy.square_r``            780 ps
+saw_tc     ``i_run_slot``              ``u_lookup.g_tag[3].u_tag.o_rdata``  846 ps
+saw_tc     set index (merged flop)     ``u_lookup.u_repl.valid_r``          846 ps
 saw_seg    ``i_site_flush``            ``last_pick_r``                      936 ps
 saw_q      ``i_cpl_reserve``           ``u_cpl.alloc_r``                    1,113 ps
 saw_cap    ``i_site_rst``              ``seq_r``                            1,125 ps
@@ -212,17 +216,30 @@ and ``o_frac_stop``), with 1,013 ps from input to output. They pass through
 adder tree and the accumulators keep at least 1,591 ps, so the area script
 of ABC costs the unit no margin that matters.
 
-In ``saw_tc`` the worst path, with 1,025 ps, runs from the registered set
-index of the lookup into the valid bits of the replacement state. The install
-cycle of ``saw_tc_repl`` is the longest by reading: the ages, owners and valid
-bits of the requested set are selected from 128 sets, eight keys are ranked
-in a three-level tree, and the victim way then drives the enables of the tag
+Two paths of ``saw_tc`` share its worst slack of 846 ps. The first runs
+from the registered set index of the decision stage into the valid bits and
+ages of the replacement state, 44 cells deep. The install cycle of
+``saw_tc_repl`` is the longest by reading: the ages, owners and valid bits of
+the requested set are selected from 128 sets, eight keys are ranked in a
+three-level tree, and the victim way then drives the enables of the tag
 arrays and data macros and the age update, all in one cycle. The flash
 invalidate compares the owner of every one of the 1,024 lines with the flash
 request, and the lines held per site are an OR over 1,024 lines, which
-``saw_tc`` registers before use. These paths are about 15 to 20 levels deep
-with large fanout from the set index and the flash request. They fit with
-more than 1,000 ps before wire load.
+``saw_tc`` registers before use. The second path runs from the running slot
+``i_run_slot`` through the choice of a register fetch, which holds prefetches
+and prefers the running slot, into the issue multiplexer, the skewed set
+index and the read address of the tag arrays, 34 cells after the input delay.
+Both paths spend about a fifth of their cells in buffer trees, because the
+set index and the read address fan out over 128 sets.
+
+The search for the oldest read of a slot queue that holds no miss register
+(microarchitecture document, section 3.5) runs over the 16 entries of each
+of the three queues in the issue cycle and feeds the same issue multiplexer.
+An OpenSTA report from the queue state registers to the tag arrays, run on
+the netlist of ``make synth-unit-tc``, gives 1,108 ps for it, 43 cells deep,
+which is 262 ps more than the path from ``i_run_slot`` into the same
+multiplexer. The search was therefore left in the issue cycle, since a
+register after it would not raise the worst slack of the unit.
 
 5.2 Paths Through Several Units
 -------------------------------

@@ -135,9 +135,10 @@ runs by `make coverage-report` after `make ci`, is given below.
 | common | 12/12 | 32/32 | | | |
 
 Synthesis of the default build, unit by unit because the whole block does
-not fit one run in 24 GiB, gives 1,953,823 cells and 352,730 um2, with saw_cap
-counted four times and the 40 RAM macros (fakeram7_256x256, 32 in the window
-buffer and 8 in the template cache) included. The figures per unit are in
+not fit one run in 24 GiB (`make synth-unit-<name>`), gives 1,979,077 cells
+and 355,585 um2, with saw_cap counted four times and the 40 RAM macros
+(fakeram7_256x256, 32 in the window buffer and 8 in the template cache)
+included. The figures per unit are in
 `doc/implementation.rst`. Layout (`make pnr`) takes the units one at a time
 from the same configuration and SDC, because the block and its largest units
 are far past 40,000 cells.
@@ -224,9 +225,6 @@ reason.
   `o_switch_ready`. They meet timing with 1,047 and 959 ps before placement
   (`make chain-timing`). The reset chain through `o_frac_target_valid` is a
   false path and is not timed.
-- saw_tc was not synthesized again after its read fetch was added. The
-  search for the oldest waiting read feeds the issue multiplexer in the same
-  cycle.
 - Only saw_fault, saw_sched, saw_regs, saw_q, the miss registers of saw_tc
   (`tc_mshr`) and the sequencer of saw_xcor (`xcor_seq`) are laid out, and
   saw_sched on its RTL before the reset of its offer register and the
