@@ -37,7 +37,7 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_MAXSIZE ?= 2G
 endif
 
-.PHONY: all ci lint elab test coverage coverage-report test-unit test-top top-models $(addprefix top-model-,$(BUILDS)) runtime mutants mutants-open clean $(addprefix test-unit-,$(UNIT_TESTS))
+.PHONY: all ci lint elab test coverage coverage-report test-unit test-top top-models $(addprefix top-model-,$(BUILDS)) runtime mutants clean $(addprefix test-unit-,$(UNIT_TESTS))
 
 all: lint elab test
 
@@ -52,7 +52,7 @@ all: lint elab test
 # coverage, so the set runs once and the coverage report closes the run.
 TOP_RUNS  := $(shell MAKEFLAGS= MAKELEVEL= $(MAKE) -s --no-print-directory -f dv/top/top.mk list-ci)
 TOP_STEPS := $(addprefix test-top-,$(subst /,-,$(TOP_RUNS)))
-CI_STEPS  := mutants mutants-open formal $(TOP_STEPS) $(addprefix test-unit-,$(UNIT_TESTS)) \
+CI_STEPS  := mutants formal $(TOP_STEPS) $(addprefix test-unit-,$(UNIT_TESTS)) \
              comb-paths lint elab
 CI_JOBS  ?= $(shell nproc)
 CI_COVERAGE ?= 1
@@ -208,18 +208,10 @@ coverage-report:
 # Mutants
 # -----------------------------------------------------------------------------
 # The mutant builds stay plain when CI runs with COVERAGE=1. A variable set on
-# the command line also reaches the environment, so both are cleared. The rows
-# of MUTANT_OPEN have no finished result and run as a step of their own, which
-# the known failures list.
-MUTANT_OPEN := M16
-MUTANT_RUN   = COVERAGE=0 MAKEFLAGS='$(filter-out COVERAGE=%,$(MAKEFLAGS))' \
-               $(PYTHON) dv/mutants/run_mutants.py $(MUTANT_FLAGS)
-
+# the command line also reaches the environment, so both are cleared.
 mutants:
-	@$(MUTANT_RUN) --build $(BUILD)/mutants --skip $(MUTANT_OPEN)
-
-mutants-open:
-	@$(MUTANT_RUN) --build $(BUILD)/mutants-open --ids $(MUTANT_OPEN)
+	@COVERAGE=0 MAKEFLAGS='$(filter-out COVERAGE=%,$(MAKEFLAGS))' \
+	  $(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants $(MUTANT_FLAGS)
 
 -include formal/formal.mk
 -include syn/synth.mk

@@ -81,10 +81,11 @@ The script prints one line per mutant and the summary
 in which M counts only survivors without a waiver. It fails when a mutant
 survives, does not build, or fails its proof, when a row carries a waiver,
 when a test fails on the unchanged design, or when a line no longer holds its
-old text. ``--ids`` and ``--units`` select rows, ``--threads`` sets the
-processor threads of each build, and ``--keep`` keeps the copies for
-inspection. ``make mutants MUTANT_FLAGS="..."`` passes options through, for
-example ``MUTANT_FLAGS="--jobs 2 --threads 1"`` on a shared machine.
+old text. ``--ids`` and ``--units`` select rows, ``--skip`` leaves rows out,
+``--threads`` sets the processor threads of each build, and ``--keep`` keeps
+the copies for inspection. ``make mutants MUTANT_FLAGS="..."`` passes options
+through, for example ``MUTANT_FLAGS="--jobs 2 --threads 1"`` on a shared
+machine.
 
 4. Equivalent Mutants
 =====================
@@ -126,8 +127,9 @@ M02   eqy, saw_norm_side  with ``a > b`` in place of ``a >= b``, equal
                           three-way maximum is unchanged for every input
 M16   eqy, saw_tc_lookup  the hit way is read only when a way hits (the
       with 8 sets and     access, the invalidate, the data read and the
-      4 contexts          response), so its default when no way hits is
-                          never used
+      4 contexts          response), and the fetch lookup reads only
+                          whether a way hits, so the default when no way
+                          hits is never used
 M43   eqy,                every field of the pulse is assigned after the
       saw_ctx_context     default, so the default never reaches the port
 M45   reset, saw_fault    the invalidate wait flag only matters in FLUSH
@@ -137,22 +139,70 @@ M45   reset, saw_fault    the invalidate wait flag only matters in FLUSH
 ====  ==================  ===============================================
 
 M02 is proven with every net paired by name and the SAT strategy, in about
-one processor-minute. The full-size proof of M16 did not finish, because the
-replacement state of 1,024 lines either splits into thousands of partitions
-or, grouped, gives a SAT problem of close to a million variables that was
-still unsolved after 8 minutes. M16 is therefore proven on the same RTL with
-8 sets in place of 128 and 4 contexts in place of 16, so that the context skew
-still fits the set index. Nothing in the hit-way logic depends on the number
-of sets or contexts, and the eight ways are kept. The hit way, the access
-way, the way inputs and the age update of the replacement state, the data
-array controls and the response stage are left unpaired, because they carry
-the changed default in cycles in which nothing reads them, and the write data
-of every replacement-state write port is masked with its enable, because eqy
-compares a memory write port even when it does not write. SAT, with a limit
-of 10 s for each partition, proves most partitions, and PDR proves the rest,
-among them the response register and the replacement state. The proof takes
-about three minutes. The same configuration fails, as it must, when the
-response stage is given way 7 in place of the hit way.
+one processor-minute. The full-size proof of M16 does not finish. It splits
+into 74 partitions, and 73 of them, the data arrays among them, were proven
+within 15 minutes of its start, but SAT ran out of time on the replacement
+state of 1,024 lines, and PDR had not proven it 10 minutes later, when the
+run was stopped. M16 is therefore proven on the same RTL with 8 sets in
+place of 128 and 4 contexts in place of 16, so that the context skew still
+fits the set index. Nothing in the hit-way logic depends on the number of
+sets or contexts, and the eight ways are kept.
+
+eqy pairs the nets of the two designs by name. A paired net is assumed equal
+where a partition reads it and must be proven equal where a partition drives
+it. An unpaired net is neither assumed nor proven and stays inside the
+partition that reads it, so leaving a net unpaired can make a partition
+larger but cannot hide a difference. The nets left unpaired in the proof of
+M16 are listed in the following table.
+
+===============================================  ==============================
+Unpaired nets                                    Reason
+===============================================  ==============================
+``hit_way``, ``access_way``                      carry the changed default in
+                                                 every cycle in which no way
+                                                 hits
+``u_repl.i_access_way``, ``u_repl.i_inval_way``  the same ways at the
+                                                 replacement state
+``u_repl.age_row_nxt``                           ages for the access way,
+                                                 computed in every cycle and
+                                                 written only on an access
+``s3_nxt``, ``s3_r``, ``rsp_data``               the response stage takes the
+                                                 hit way in every cycle, and
+                                                 the way selects data only for
+                                                 a response without error
+``hit``, ``hit_vec``, ``access``, ``inval``      conditions that qualify the
+                                                 way, kept in its partition
+``install``, ``read_data``                       conditions that qualify the
+                                                 way, kept in its partition
+``data_en``, ``data_we``, ``data_addr``          second names of the data array
+                                                 ports, which are paired under
+                                                 their own names
+``data_wdata``, ``data_rdata``                   second names of the data array
+                                                 ports
+other inputs of ``u_repl``                       second names of nets of the
+                                                 lookup
+===============================================  ==============================
+
+Every other net is paired, among them every port, every pipeline register
+but the response stage, every tag and data array with its ports and read
+register, and every row of the valid bits, owners and ages of the
+replacement state. The replacement arrays are mapped to one register per row
+before the partitioning, because the rows of every set are read at once, as
+read ports of one memory per array, and eqy pairs the read ports of a memory
+by position. The two designs list those ports in different orders, so
+without the mapping the valid bits and owners of one set were compared with
+those of another, and the partition of the replacement state failed in its
+first cycle. That failure, which appeared when the fetch lookup was added,
+came from the port order and not from a difference between the designs.
+
+The partitions are proven from an unknown start state, not from reset. SAT,
+with a limit of 10 s for each partition, proves 62 of the 64 partitions,
+among them the replacement state and the response register, and PDR proves
+the outputs and the data arrays. The proof takes about three minutes on two
+threads. The same configuration fails, as it must, when the response stage
+is given way 7 in place of the hit way, in the partition of the response
+register, and when the invalidate is given way 7, in the partition of the
+replacement state. Both were run by hand on a copy.
 
 M43 is proven at full size. SAT proves the small partitions within a 10 s
 limit each, and PDR proves the job table partitions that SAT cannot. M45 is
@@ -318,13 +368,12 @@ M32, M36, M43 and M45. Each was closed as follows.
   touched context at 12 offsets from the start of its touch, requires every
   line of the new base to be fetched and none of the old one left, and fails
   unless some swap landed with lookups in flight.
-* M02, M43 and M45 are proven equivalent (section 4). M16 was proven
-  equivalent on the reduced cache before the fetch lookup was added to
-  ``saw_tc_lookup``. Since then the partition of the replacement state fails
-  in its first cycle, because the owner of a line enters it as an unpaired
-  state that may start different in the two designs. The row has no
-  finished result, so it runs alone as ``make mutants-open``, which the
-  known failures list, and ``make mutants`` runs every other row.
+* M02, M16, M43 and M45 are proven equivalent (section 4). The proof of M16
+  failed for a time after the fetch lookup was added to ``saw_tc_lookup``,
+  because eqy paired the read ports of the replacement arrays by position
+  and so compared the rows of different sets. The fetch lookup reads whether
+  a way hits but not which way, so the default has no new reader, and the
+  proof passes with the arrays mapped to one register per row.
 
 The new cache checks are kept in ``dv/unit/tc/tb_tc_mutant_checks.svh``.
 
@@ -332,8 +381,8 @@ The new cache checks are kept in ``dv/unit/tc/tb_tc_mutant_checks.svh``.
 ------------
 
 ``make mutants MUTANT_FLAGS="--jobs 2 --threads 1"`` on the merged tree, with
-a compiler cache that started empty, took 1,500 processor-seconds (1,416 s
-user and 84 s system) and 15 minutes 45 seconds on an eight-core machine
+a compiler cache that started empty, took 2,000 processor-seconds (1,900 s
+user and 98 s system) and 18 minutes 22 seconds on an eight-core machine
 shared with other work. The 11 unchanged unit builds took the first 4
-minutes. The M16 proof took 184 s, M43 113 s, M02 47 s and M45 2 s, and each
-mutant bench between 3 s and 70 s, most of it C++ compilation.
+minutes. The M16 proof took 227 s on one thread, M43 114 s, M02 40 s and M45
+2 s, and each mutant bench between 4 s and 86 s, most of it C++ compilation.

@@ -697,12 +697,12 @@ top-level runs, default             19     310 s     throughput, 34 s
 top-level runs, mid                 11     140 s     each accuracy part, 17 s
 top-level runs, small               2      33 s      accuracy, 30 s
 unit benches                        23     920 s     xnorm and ctx, 70 s
-mutants                             1      1,500 s   43 rows, M16 proof, 184 s
+mutants                             1      2,000 s   43 rows, M16 proof, 227 s
 lint and elab                       2      110 s     elab, 80 s
 ==================================  =====  ========  ===========================
 
 The table was measured on the plain build before the proofs, the path check
-and the coverage build joined CI, and its total is about 4,400 s. The whole
+and the coverage build joined CI, and its total is about 4,900 s. The whole
 CI of ``.ci/run``, from a clean clone with an empty HOME and with the
 simulations built with coverage, the proofs, the path check and the coverage
 report, took 7,372 s of CPU time (123 minutes) and 21 minutes 37 seconds on
