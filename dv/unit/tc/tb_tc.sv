@@ -44,7 +44,7 @@ module tb_tc;
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
   // ---------------------------------------------------------------------------
-  logic                             clk;
+  logic                             clk = 1'b0;
   logic                             rst_n;
   longint unsigned                  cycle;
 
@@ -427,8 +427,13 @@ module tb_tc;
   // ---------------------------------------------------------------------------
   // Stimulus helpers
   // ---------------------------------------------------------------------------
+  // The stimulus runs at the falling edge, where it cannot race the rising
+  // edge at which the cache and the testbench processes sample. An input that
+  // must change only after the next rising edge is written with an
+  // intra-assignment event control. Verilator keeps one pending update per
+  // such statement, so none of them may run twice before that edge.
   task automatic wait_cycles(input int unsigned count);
-    repeat (count) @(posedge clk);
+    repeat (count) @(negedge clk);
   endtask
 
   function automatic bit quiet();
@@ -446,7 +451,7 @@ module tb_tc;
     int unsigned waited;
     waited = 0;
     while (!quiet()) begin
-      @(posedge clk);
+      @(negedge clk);
       waited++;
       if (waited > WAIT_LIMIT) begin
         check(1'b0, {"timed out waiting for ", what});
@@ -459,7 +464,7 @@ module tb_tc;
     int unsigned waited;
     waited = 0;
     while (swap_pending[ctx]) begin
-      @(posedge clk);
+      @(negedge clk);
       waited++;
       if (waited > WAIT_LIMIT) begin
         check(1'b0, {"timed out waiting for ", what});
@@ -468,8 +473,8 @@ module tb_tc;
   endtask
 
   task automatic reset_dut(input bit with_preload);
-    @(posedge clk);
-    rst_n <= 1'b0;
+    @(negedge clk);
+    rst_n <= @(posedge clk) 1'b0;
     wait_cycles(3);
     issue_q.delete();
     for (int k = 0; k < TC_STREAMS; k++) begin
@@ -493,20 +498,20 @@ module tb_tc;
     cancel         = '0;
     preload_valid  = with_preload;
     clear_events();
-    @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
+    @(negedge clk);
+    rst_n <= @(posedge clk) 1'b1;
+    @(negedge clk);
     preload_valid = 1'b0;
   endtask
 
   task automatic send_maint(input tc_maint_op_e op, input int ctx, input int site,
                             input line_addr_t base);
-    @(posedge clk);
-    maint_valid <= 1'b1;
-    maint       <= '{op: op, ctx: ctx_id_t'(ctx), site: site_id_t'(site), base: base};
-    @(posedge clk);
+    @(negedge clk);
+    maint_valid <= @(posedge clk) 1'b1;
+    maint <= @(posedge clk) '{op: op, ctx: ctx_id_t'(ctx), site: site_id_t'(site), base: base};
+    @(negedge clk);
     while (!maint_ready) begin
-      @(posedge clk);
+      @(negedge clk);
     end
     if (op inside {TCM_INVAL_CTX, TCM_INVAL_SITE}) begin
       for (int c = 0; c < NUM_CTX; c++) begin
@@ -515,17 +520,17 @@ module tb_tc;
         end
       end
     end
-    maint_valid <= 1'b0;
+    maint_valid <= @(posedge clk) 1'b0;
   endtask
 
   task automatic send_swap(input int ctx, input line_addr_t old_base, input line_addr_t new_base);
-    @(posedge clk);
-    ctx_cfg[ctx].tmpl_base <= new_base;
-    swap_valid             <= 1'b1;
-    swap_ctx               <= ctx_id_t'(ctx);
-    swap_old_base          <= old_base;
-    @(posedge clk);
-    swap_valid <= 1'b0;
+    @(negedge clk);
+    ctx_cfg[ctx].tmpl_base <= @(posedge clk) new_base;
+    swap_valid             <= @(posedge clk) 1'b1;
+    swap_ctx               <= @(posedge clk) ctx_id_t'(ctx);
+    swap_old_base          <= @(posedge clk) old_base;
+    @(negedge clk);
+    swap_valid <= @(posedge clk) 1'b0;
   endtask
 
   function automatic void release_line(input line_addr_t line);
@@ -543,7 +548,7 @@ module tb_tc;
     int unsigned waited;
     waited = 0;
     while (responses[stream] < count) begin
-      @(posedge clk);
+      @(negedge clk);
       waited++;
       if (waited > WAIT_LIMIT) begin
         check(1'b0, {"timed out waiting for ", what});
@@ -966,9 +971,9 @@ module tb_tc;
     new_base  = line_addr_t'(34'h9000);
     resident  = old_base + 5;
     pending   = old_base + 3;
-    ctx_cfg[2].tmpl_base <= old_base;
-    slot_valid[0] <= 1'b1;
-    slot_base[0] <= old_base;
+    ctx_cfg[2].tmpl_base <= @(posedge clk) old_base;
+    slot_valid[0] <= @(posedge clk) 1'b1;
+    slot_base[0] <= @(posedge clk) old_base;
     read_line(2, 0, resident, 1'b0, 1'b0);
     wait_quiet("resident line");
     check(holds(2, resident), "resident line missing");
@@ -979,7 +984,7 @@ module tb_tc;
     send_swap(2, old_base, new_base);
     wait_cycles(200);
     check(swap_pending[2], "purge ran while a slot still used the old base");
-    slot_valid[0] <= 1'b0;
+    slot_valid[0] <= @(posedge clk) 1'b0;
     wait_until_pending_clear(2, "purge of the old template");
     m = mshr_of(2, pending);
     check(m >= 0 && dut.u_mshr.drop_r[m], "fill of the old template not marked to drop");
@@ -998,7 +1003,7 @@ module tb_tc;
     // Aborted requester: the dropped fill is not issued again
     old_base = line_addr_t'(34'hA000);
     pending  = old_base + 9;
-    ctx_cfg[6].tmpl_base <= old_base;
+    ctx_cfg[6].tmpl_base <= @(posedge clk) old_base;
     hold_line[u64_t'(pending)] = 1'b1;
     read_line(6, 1, pending, 1'b0, 1'b1);
     wait_cycles(30);
@@ -1090,7 +1095,7 @@ module tb_tc;
     new_base    = line_addr_t'(34'hD040);
     other_base  = line_addr_t'(34'hE000);
     third_base  = line_addr_t'(34'h12040);
-    ctx_cfg[3].tmpl_base <= old_base;
+    ctx_cfg[3].tmpl_base <= @(posedge clk) old_base;
     send_maint(TCM_TOUCH, 3, 0, old_base);
     send_maint(TCM_TOUCH, 7, 1, other_base);
     fork
@@ -1099,7 +1104,7 @@ module tb_tc;
     wait_cycles(30);
     low_cycles = 0;
     for (int k = 0; k < 20; k++) begin
-      @(posedge clk);
+      @(negedge clk);
       if (!maint_ready) begin
         low_cycles++;
       end
@@ -1175,7 +1180,7 @@ module tb_tc;
       read_line(ctx, $urandom_range(TC_STREAMS - 1), line, 1'($urandom_range(1)), is_bad);
       if ((n % 64) == 63) begin
         while (issue_q.size() > 48) begin
-          @(posedge clk);
+          @(negedge clk);
         end
         case ($urandom_range(
             5

@@ -30,7 +30,7 @@
       issue_pct = 100;
       old_base  = line_addr_t'(34'h2_0000 + 34'(offset) * 34'h100);
       new_base  = line_addr_t'(34'h2_8000 + 34'(offset) * 34'h100);
-      ctx_cfg[5].tmpl_base <= old_base;
+      ctx_cfg[5].tmpl_base <= @(posedge clk) old_base;
       send_maint(TCM_TOUCH, 5, 1, old_base);
       wait_cycles(offset);
       send_swap(5, old_base, new_base);

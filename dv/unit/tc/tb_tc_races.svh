@@ -71,9 +71,9 @@
     new7        = line_addr_t'(34'h2_2040);
     old11       = line_addr_t'(34'h2_3000);
     new11       = line_addr_t'(34'h2_4040);
-    ctx_cfg[3].tmpl_base  <= base3;
-    ctx_cfg[7].tmpl_base  <= old7;
-    ctx_cfg[11].tmpl_base <= old11;
+    ctx_cfg[3].tmpl_base  <= @(posedge clk) base3;
+    ctx_cfg[7].tmpl_base  <= @(posedge clk) old7;
+    ctx_cfg[11].tmpl_base <= @(posedge clk) old11;
     send_maint(TCM_TOUCH, 3, 0, base3);
     send_maint(TCM_TOUCH, 7, 1, old7);
     wait_cycles(4);
@@ -116,7 +116,7 @@
       latency_max = 30;
       old_base    = line_addr_t'(34'h3_0000) + line_addr_t'(delay * 'h100);
       new_base    = line_addr_t'(34'h3_8000) + line_addr_t'(delay * 'h100);
-      ctx_cfg[2].tmpl_base <= old_base;
+      ctx_cfg[2].tmpl_base <= @(posedge clk) old_base;
       send_maint(TCM_TOUCH, 2, 0, old_base);
       wait_cycles(8);
       fork

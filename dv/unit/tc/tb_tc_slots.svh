@@ -108,7 +108,7 @@
     hold_all = 1'b0;
     waited   = 0;
     while (fills_of(lines[5]) == 0 && responses[0] < 5 && waited < WAIT_LIMIT) begin
-      @(posedge clk);
+      @(negedge clk);
       waited++;
     end
     check(fills_of(lines[4]) == 1 && fills_of(lines[5]) == 1 && responses[0] <= 4,
@@ -139,18 +139,16 @@
     cancel_count[slot]++;
     stale_q[slot] = expect_q[slot];
     expect_q[slot].delete();
-    @(posedge clk);
-    #0.5;
+    @(negedge clk);
     cancel[slot] = 1'b0;
   endtask
 
-  // Step to the middle of the cycle in which the condition holds
+  // Step to the falling edge in the cycle in which the condition holds
   task automatic wait_mid(input int what, input int slot, input string name);
     int unsigned waited;
     waited = 0;
     forever begin
-      @(posedge clk);
-      #0.5;
+      @(negedge clk);
       if (((what == 0) && (dut.u_lookup.s2_r.kind == OP_READ) &&
            (dut.u_lookup.s2_r.stream == stream_id_t'(slot))) ||
           ((what == 1) && dut.u_lookup.s3_r.valid &&
@@ -287,9 +285,7 @@
       read_line($urandom_range(NUM_CTX - 1), $urandom_range(TC_STREAMS - 1), spread_line(
                 12'hC00 + $urandom_range(15), 80 + $urandom_range(7)), 1'($urandom_range(1)), 1'b0);
       if ($urandom_range(15) == 0) begin
-        wait_cycles($urandom_range(6));
-        @(posedge clk);
-        #0.5;
+        wait_cycles($urandom_range(6) + 1);
         cancel_now($urandom_range(TC_STREAMS - 1));
         cancels++;
       end
@@ -297,7 +293,7 @@
         run_slot = slot_t'($urandom_range(TC_STREAMS - 1));
       end
       while (issue_q.size() > 24) begin
-        @(posedge clk);
+        @(negedge clk);
       end
     end
     wait_quiet("random reads with cancels");

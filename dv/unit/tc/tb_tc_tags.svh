@@ -20,9 +20,9 @@
     old_base  = line_addr_t'(34'h1_8000);
     new_base  = line_addr_t'(34'h1_9000);
     last      = old_base + TMPL_LINES - 1;
-    ctx_cfg[2].tmpl_base <= old_base;
-    ctx_cfg[3].tmpl_base <= old_base;
-    ctx_cfg[9].tmpl_base <= old_base;
+    ctx_cfg[2].tmpl_base <= @(posedge clk) old_base;
+    ctx_cfg[3].tmpl_base <= @(posedge clk) old_base;
+    ctx_cfg[9].tmpl_base <= @(posedge clk) old_base;
     for (int k = 0; k < TMPL_LINES; k++) begin
       read_line(2, 0, old_base + k, 1'b0, 1'b0);
       read_line(9, 2, old_base + k, 1'b1, 1'b0);
