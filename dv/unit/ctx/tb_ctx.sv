@@ -156,9 +156,9 @@ module tb_ctx;
   logic [NUM_SITES-1:0] fault_restore;
   logic [NUM_SITES-1:0] fault_stat_clear;
 
-  // Strobes change at the falling edge, so the sequencer sees each one at
-  // exactly one rising edge whatever the test's own timing.
-  always @(negedge clk) begin
+  // The strobes are registered at the rising edge after the tests change a
+  // level, so the sequencer sees each one at exactly one rising edge.
+  always @(posedge clk) begin
     reset_strobe   <= rst_n ? reset_hold & ~reset_hold_d : '0;
     restart_strobe <= rst_n ? site_enable & ~site_enable_d : '0;
     reset_hold_d   <= rst_n ? reset_hold : '0;
@@ -538,6 +538,8 @@ module tb_ctx;
   // Ring and scheduler stand-ins
   // ---------------------------------------------------------------------------
   logic    [      255:0] desc_q                [NUM_SITES] [$];
+  logic    [NUM_SITES-1:0] desc_taken = '0;
+  logic    [NUM_SITES-1:0] desc_popped = '0;
   int                    ring_cap              [NUM_SITES];
   int                    ring_alloc            [NUM_SITES];
   int                    ring_unused           [NUM_SITES];
@@ -733,7 +735,8 @@ module tb_ctx;
       // Descriptor acceptance
       for (int s = 0; s < NUM_SITES; s++) begin
         if (desc_valid[s] && desc_ready[s]) begin
-          model_accept(s, desc_q[s].pop_front(), now);
+          model_accept(s, desc_q[s][0], now);
+          desc_taken[s] <= !desc_taken[s];
         end
       end
 
@@ -755,7 +758,7 @@ module tb_ctx;
         check(sched_last[c] == (j.done + mdisp[c] + 1 == j.pulses), "last pulse flag");
         check(!mdown[c/CPS] && global_enable && site_enable[c/CPS], "dispatch of an enabled site");
         mdisp[c]++;
-        rr_last = c;
+        rr_last <= c;
         offer_valid_r <= 1'b1;
         offer_r <= p;
       end else if (offer_valid_r) begin
@@ -927,7 +930,16 @@ module tb_ctx;
     end
   end
 
-  // Descriptors are offered from the per-site queues
+  // Descriptors are offered from the per-site queues. An accepted descriptor
+  // leaves its queue after the edge that took it, as it would leave a
+  // register, so the job table never meets the next one at that edge.
+  always @(desc_taken) begin
+    for (int s = 0; s < NUM_SITES; s++) begin
+      if (desc_taken[s] != desc_popped[s]) void'(desc_q[s].pop_front());
+    end
+    desc_popped = desc_taken;
+  end
+
   always_comb begin
     for (int s = 0; s < NUM_SITES; s++) begin
       desc_valid[s] = rst_n && desc_q[s].size() > 0;
@@ -959,8 +971,13 @@ module tb_ctx;
     repeat (n) commit_site_q.push_back(s);
   endtask
 
+  // The tests run at the falling edge, where they cannot race the rising edge
+  // at which the job table and the models sample. An input that must change
+  // only after the next rising edge is written with an intra-assignment event
+  // control. Verilator keeps one pending update per such statement, so none
+  // of them may run twice before that edge.
   task automatic run(input int n);
-    repeat (n) @(posedge clk);
+    repeat (n) @(negedge clk);
   endtask
 
   // Wait until ten cycles in a row leave nothing in flight anywhere
@@ -975,7 +992,7 @@ module tb_ctx;
       for (int c = 0; c < NUM_CTX; c++)
       busy |= (mdisp[c] < fseg[c].size() && allow[c] && pick_enable);
       idle = busy ? 0 : idle + 1;
-      @(posedge clk);
+      @(negedge clk);
     end
     run(FLUSH + 20);
   endtask
@@ -1093,9 +1110,9 @@ module tb_ctx;
       site_flushed[s] = 0;
       site_clean[s] = 0;
     end
-    repeat (3) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
+    repeat (3) @(negedge clk);
+    rst_n <= @(posedge clk) 1'b1;
+    @(negedge clk);
   endtask
 
   `include "tb_ctx_tests.svh"
