@@ -878,8 +878,18 @@ module xcor_bench
   // ---------------------------------------------------------------------------
   // Stimulus tasks
   // ---------------------------------------------------------------------------
+  // The sequence stands either at the falling edge after a drive or at a
+  // rising edge, where it has seen none of the updates of that edge. It waits
+  // for a rising edge at the falling edge before it, so that neither its
+  // drives nor its reads of the models race the edge. tick(n) moves to the
+  // n-th rising edge from either place.
+  bit at_rise = 1'b0;
+
   task automatic tick(int n = 1);
-    repeat (n) @(posedge clk);
+    repeat (at_rise ? n : n - 1) @(negedge clk);
+    if (n > 0) begin
+      at_rise = 1'b1;
+    end
   endtask
 
   // Stimulus is driven at the falling edge, so it is stable at every rising
@@ -892,9 +902,9 @@ module xcor_bench
       abandon_valid = 1'b1;
       abandon_ctx   = ctx_of_tmpl(tmpl_of(id));
     end
-    do begin
-      @(posedge clk);
-    end while (!disp_ready);
+    while (!disp_ready) begin
+      @(negedge clk);
+    end
     disp_cycle[id] = cycle;
     disp_idle[id]  = slot_busy == 3'b000;
     if (!also_abandon) begin
@@ -904,6 +914,7 @@ module xcor_bench
     @(negedge clk);
     disp_valid    = 1'b0;
     abandon_valid = 1'b0;
+    at_rise       = 1'b0;
   endtask
 
   task automatic abandon(int t);
@@ -912,18 +923,19 @@ module xcor_bench
     abandon_ctx   = ctx_of_tmpl(t);
     @(negedge clk);
     abandon_valid = 1'b0;
+    at_rise       = 1'b0;
   endtask
 
   task automatic wait_done(int id, int count = 1);
     while (completions[id] < count) begin
-      @(posedge clk);
+      tick();
     end
   endtask
 
   task automatic wait_quiet();
     int quiet = 0;
     while (quiet < 20) begin
-      @(posedge clk);
+      tick();
       quiet = (slot_busy == 3'b000 && !group_valid) ? quiet + 1 : 0;
     end
   endtask
@@ -935,15 +947,17 @@ module xcor_bench
     miss_pct  = miss;
   endtask
 
+  // Called at a rising edge, so the new values are written as that edge's
+  // own updates
   task automatic set_base(int t, bit copy);
-    ctx_cfg[ctx_of_tmpl(t)].tmpl_base <= base_of(t, copy);
-    ctx_cfg[ctx_of_tmpl(t)].gen       <= gen_of(t, copy);
+    ctx_cfg[ctx_of_tmpl(t)].tmpl_base <= @(posedge clk) base_of(t, copy);
+    ctx_cfg[ctx_of_tmpl(t)].gen       <= @(posedge clk) gen_of(t, copy);
   endtask
 
   task automatic do_reset(int n);
-    rst_n <= 1'b0;
+    rst_n <= @(posedge clk) 1'b0;
     tick(n);
-    rst_n <= 1'b1;
+    rst_n <= @(posedge clk) 1'b1;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -981,7 +995,7 @@ module xcor_bench
       disp_idle[id]   = 1'b0;
     end
     tick(5);
-    rst_n <= 1'b1;
+    rst_n <= @(posedge clk) 1'b1;
     tick(2);
 
     // Back-to-back exhaustive pulses, warm template
