@@ -1083,9 +1083,13 @@ module tb_xnorm #(
     ready_pct = 100;
     load_batch(0);
 
+    // The sequence runs at the falling edge, where it cannot race the rising
+    // edge at which the design and the stand-ins sample. The reset changes
+    // only after the next rising edge, so it is written with an
+    // intra-assignment event control.
     rst_n = 1'b0;
-    repeat (RESET_CYCLES) @(posedge clk);
-    rst_n <= 1'b1;
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n <= @(posedge clk) 1'b1;
 
     for (int b = 0; b < num_batches; b++) begin
       load_batch(b);
@@ -1093,11 +1097,11 @@ module tb_xnorm #(
       last_progress = cycle;
       running = 1'b1;
       while (!batch_idle()) begin
-        @(posedge clk);
+        @(negedge clk);
         if (reset_cycle != 0 && cycle == batch_start + reset_cycle) begin
-          rst_n <= 1'b0;
+          rst_n <= @(posedge clk) 1'b0;
           resets++;
-          repeat (RESET_CYCLES) @(posedge clk);
+          repeat (RESET_CYCLES) @(negedge clk);
           for (int p = batch_first; p < batch_end; p++) begin
             slack[p] = 0;
             if (inflight[p]) begin
@@ -1107,14 +1111,14 @@ module tb_xnorm #(
             end
           end
           for (int c = 0; c < NUM_CTX; c++) ctx_order[c].delete();
-          rst_n <= 1'b1;
+          rst_n <= @(posedge clk) 1'b1;
           last_progress = cycle;
         end
         if (cycle - last_progress > STALL_LIMIT)
           $fatal(1, "%s: no result for %0d cycles in batch %0d", NAME, STALL_LIMIT, b);
       end
       running = 1'b0;
-      repeat (SETTLE_CYCLES) @(posedge clk);
+      repeat (SETTLE_CYCLES) @(negedge clk);
       $display("%s: batch %0d done at cycle %0d, %0d results, slots busy %b", NAME, b, cycle,
                results_seen, slot_busy);
     end
