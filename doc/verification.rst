@@ -111,6 +111,16 @@ and fails when its input is missing or cannot be parsed, when a pulse record
 has no window, when RHO differs from the float64 rho by more than 2^-12, or
 when the lag or phase differs from the float64 argmax.
 
+A unit testbench in ``dv/unit`` must not change an input of its unit in the
+time step of the rising edge at which the unit samples it, because the order
+of the processes within that step is free and the result would depend on the
+simulator. The sequences run at the falling edge, or one time unit after the
+rising edge, and the stand-ins drive from the rising edge with nonblocking
+assignments. A sequence step that must take effect only after the next rising
+edge is written at the falling edge with an intra-assignment event control
+(``x <= @(posedge clk) v``). Verilator keeps one pending update per such
+statement, so none of them may run twice before that edge.
+
 4. Test Plan
 ============
 
