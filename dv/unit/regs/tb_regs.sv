@@ -750,8 +750,13 @@ module tb_regs;
   // ---------------------------------------------------------------------------
   // Monitors
   // ---------------------------------------------------------------------------
+  // The monitors sample two time units after the falling edge, once the
+  // script and the channel drivers have set the inputs of the cycle, so they
+  // do not race the script's own falling-edge writes.
+
   // Swap strobes must match the writes that install a base
   always @(negedge clk) begin
+    #2;
     if (rst_n && swap_valid) begin
       swap_t sw;
       check(swaps_expected.size() != 0, "unexpected swap strobe");
@@ -780,6 +785,7 @@ module tb_regs;
   end
 
   always @(negedge clk) begin
+    #2;
     if (rst_n) begin
       for (int s = 0; s < NSITE; s++) begin
         if (site_rst_d[s] && !site_rst[s]) begin
@@ -811,6 +817,7 @@ module tb_regs;
   end
 
   always @(negedge clk) begin
+    #2;
     if (rst_n && cycle_check_on) begin
       check(cycle == since_reset + cycle_offset, $sformatf(
             "o_cycle %0h expected %0h", cycle, since_reset + cycle_offset));
@@ -830,6 +837,7 @@ module tb_regs;
 
   // Nothing is accepted or offered during reset
   always @(negedge clk) begin
+    #2;
     if (!rst_n) begin
       check(!awready && !wready && !arready && !bvalid && !rvalid, "no handshake during reset");
     end
@@ -1324,6 +1332,8 @@ module tb_regs;
     sweep_all_addresses();
     run_script();
 
+    // The monitors take their sample of the last cycle
+    wait_cycles(1);
     $display("tb_regs: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_regs: failures");
