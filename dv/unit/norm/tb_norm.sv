@@ -298,8 +298,8 @@ module tb_norm
     drive(0);
     forever begin
       @(negedge clk);
-      drive(cycle);
       check(cycle);
+      drive(cycle);
       if (cycle >= counts[COUNT_END] + DRAIN_CYCLES) begin
         break;
       end
