@@ -523,6 +523,11 @@ module tb_regs;
     repeat (n) @(negedge clk);
   endtask
 
+  // The channel drivers take a request one time unit after the falling edge
+  // and count an access done two units later, so a request that the script
+  // posts on seeing an access done is taken in the next cycle by either
+  // driver.
+
   // Write channels
   initial begin
     forever begin
@@ -574,7 +579,8 @@ module tb_regs;
           break;
         end
       end
-      bready           = 1'b0;
+      bready = 1'b0;
+      #2;
       wr_resp[wr_done] = resp;
       wr_done++;
       wr_busy = 1'b0;
@@ -621,6 +627,7 @@ module tb_regs;
         end
       end
       rready = 1'b0;
+      #2;
       rd_done++;
       rd_busy = 1'b0;
     end
