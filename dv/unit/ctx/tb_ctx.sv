@@ -538,8 +538,8 @@ module tb_ctx;
   // Ring and scheduler stand-ins
   // ---------------------------------------------------------------------------
   logic    [      255:0] desc_q                [NUM_SITES] [$];
-  logic    [NUM_SITES-1:0] desc_taken = '0;
-  logic    [NUM_SITES-1:0] desc_popped = '0;
+  logic    [NUM_SITES-1:0] desc_taken;
+  logic    [NUM_SITES-1:0] desc_popped;
   int                    ring_cap              [NUM_SITES];
   int                    ring_alloc            [NUM_SITES];
   int                    ring_unused           [NUM_SITES];
@@ -1093,6 +1093,8 @@ module tb_ctx;
       ctx_cfg[c].tmpl_base = line_addr_t'(64'h1000 * (c + 1));
       ctx_cfg[c].side_max = 16'h8000;
     end
+    desc_popped = '0;
+    desc_taken  = '0;
     for (int s = 0; s < NUM_SITES; s++) begin
       desc_q[s].delete();
       exp_bad[s].delete();
