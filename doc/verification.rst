@@ -114,12 +114,13 @@ when the lag or phase differs from the float64 argmax.
 A unit testbench in ``dv/unit`` must not change an input of its unit in the
 time step of the rising edge at which the unit samples it, because the order
 of the processes within that step is free and the result would depend on the
-simulator. The sequences run at the falling edge, or one time unit after the
-rising edge, and the stand-ins drive from the rising edge with nonblocking
-assignments. A sequence step that must take effect only after the next rising
-edge is written at the falling edge with an intra-assignment event control
-(``x <= @(posedge clk) v``). Verilator keeps one pending update per such
-statement, so none of them may run twice before that edge.
+simulator. The sequences and stand-ins change the inputs at the falling edge,
+a time unit after either edge, or with nonblocking assignments at the rising
+edge, and a monitor reads the outputs at the rising edge or once the inputs of
+the cycle are set. A sequence step that must take effect only after the next
+rising edge is written at the falling edge with an intra-assignment event
+control (``x <= @(posedge clk) v``). Verilator keeps one pending update per
+such statement, so none of them may run twice before that edge.
 
 4. Test Plan
 ============
