@@ -23,31 +23,32 @@ package saw_pkg;
   // ---------------------------------------------------------------------------
   // Build parameters
   // ---------------------------------------------------------------------------
-  localparam int unsigned NUM_PORTS    = `SAW_NUM_PORTS;
-  localparam int unsigned NUM_SITES    = NUM_PORTS;
-  localparam int unsigned NUM_CTX      = `SAW_NUM_CTX;
-  localparam int unsigned WIN_LEN      = `SAW_WIN_LEN;
-  localparam int unsigned NUM_PHASES   = `SAW_NUM_PHASES;
+  localparam int unsigned NUM_PORTS = `SAW_NUM_PORTS;
+  localparam int unsigned NUM_SITES = NUM_PORTS;
+  localparam int unsigned NUM_CTX = `SAW_NUM_CTX;
+  localparam int unsigned WIN_LEN = `SAW_WIN_LEN;
+  localparam int unsigned NUM_PHASES = `SAW_NUM_PHASES;
   localparam int unsigned CTX_PER_SITE = NUM_CTX / NUM_SITES;
 
-  localparam int unsigned SITE_W  = (NUM_SITES > 1) ? $clog2(NUM_SITES) : 1;
-  localparam int unsigned CTX_W   = $clog2(NUM_CTX);
+  localparam int unsigned SITE_W = (NUM_SITES > 1) ? $clog2(NUM_SITES) : 1;
+  localparam int unsigned CTX_W = $clog2(NUM_CTX);
   localparam int unsigned CTX_SHIFT = $clog2(CTX_PER_SITE);
-  localparam int unsigned LCTX_W  = (CTX_PER_SITE > 1) ? CTX_SHIFT : 1;
+  localparam int unsigned LCTX_W = (CTX_PER_SITE > 1) ? CTX_SHIFT : 1;
   localparam int unsigned PHASE_W = $clog2(NUM_PHASES);
 
   // ---------------------------------------------------------------------------
   // Samples and rows
   // ---------------------------------------------------------------------------
-  localparam int unsigned LANES      = 8;
-  localparam int unsigned SAMPLE_W   = 12;
-  localparam int unsigned CSAMPLE_W  = 2 * SAMPLE_W;
-  localparam int unsigned TDATA_W    = LANES * CSAMPLE_W;
-  localparam int unsigned ROW_BITS   = 256;
-  localparam int unsigned SLOT_BITS  = 32;
-  localparam int unsigned WIN_ROWS   = WIN_LEN / LANES;
-  localparam int unsigned WROW_W     = $clog2(WIN_ROWS);
-  localparam int unsigned SAMPLE_IDX_W = $clog2(WIN_LEN);
+  localparam int unsigned LANES = 8;
+  localparam int unsigned SAMPLE_W = 12;
+  localparam int unsigned CSAMPLE_W = 2 * SAMPLE_W;
+  localparam int unsigned TDATA_W = LANES * CSAMPLE_W;
+  localparam int unsigned ROW_BITS = 256;
+  localparam int unsigned SLOT_BITS = 32;
+  localparam int unsigned WIN_ROWS = WIN_LEN / LANES;
+  localparam int unsigned WROW_W = $clog2(WIN_ROWS);
+  localparam int unsigned LANE_IDX_W = $clog2(LANES);
+  localparam int unsigned HALF_SLOT_W = SLOT_BITS / 2;
 
   typedef logic signed [SAMPLE_W-1:0] sample_t;
 
@@ -60,17 +61,28 @@ package saw_pkg;
   typedef csample_t [LANES-1:0] beat_t;
   typedef logic [ROW_BITS-1:0] row_t;
 
+  // Buffer row order: one 32-bit slot per sample, I in the low half
+  function automatic beat_t row_to_beat(input row_t row);
+    beat_t beat;
+    for (int lane = 0; lane < LANES; lane++) begin
+      beat[lane].i = row[SLOT_BITS*lane+:SAMPLE_W];
+      beat[lane].q = row[SLOT_BITS*lane+HALF_SLOT_W+:SAMPLE_W];
+    end
+    return beat;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Lags, groups and passes
   // ---------------------------------------------------------------------------
-  localparam int NUM_LAGS     = 64;
-  localparam int LAG_MIN      = -32;
-  localparam int LAG_MAX      = 31;
-  localparam int GROUP_LAGS   = 16;
-  localparam int LAG_GROUPS   = NUM_LAGS / GROUP_LAGS;
-  localparam int LAG_W        = 7;
+  localparam int NUM_LAGS = 64;
+  localparam int LAG_MIN = -32;
+  localparam int LAG_MAX = 31;
+  localparam int GROUP_LAGS = 16;
+  localparam int LAG_GROUPS = NUM_LAGS / GROUP_LAGS;
+  localparam int LAG_W = 7;
   localparam int GROUP_CYCLES = WIN_ROWS;
-  localparam int SPAN_W       = 5;
+  localparam int TAP_ROWS = (GROUP_LAGS + LANES) / LANES;
+  localparam int SPAN_W = 5;
 
   typedef logic signed [LAG_W-1:0] lag_t;
 
@@ -87,12 +99,12 @@ package saw_pkg;
   // ---------------------------------------------------------------------------
   // Arithmetic widths
   // ---------------------------------------------------------------------------
-  localparam int unsigned CORR_W   = 32;
-  localparam int unsigned POWER_W  = 63;
+  localparam int unsigned CORR_W = 32;
+  localparam int unsigned POWER_W = 63;
   localparam int unsigned ENERGY_W = 31;
-  localparam int unsigned XMUL_W   = POWER_W + ENERGY_W;
-  localparam int unsigned RHO_W    = 16;
-  localparam int unsigned RHO2_W   = 31;
+  localparam int unsigned XMUL_W = POWER_W + ENERGY_W;
+  localparam int unsigned RHO_W = 16;
+  localparam int unsigned RHO2_W = 31;
   localparam int unsigned RHO2_FRAC = 30;
 
   typedef logic signed [CORR_W-1:0] corr_t;
@@ -110,13 +122,13 @@ package saw_pkg;
   // ---------------------------------------------------------------------------
   // Segments
   // ---------------------------------------------------------------------------
-  localparam int unsigned NUM_SEG      = 256;
-  localparam int unsigned SEG_W        = 8;
-  localparam int unsigned SEG_ROWS     = 32;
-  localparam int unsigned SEG_ROW_W    = 5;
-  localparam int unsigned SEG_RD_LAT   = 2;
-  localparam int unsigned SEG_CNT_W    = 9;
-  localparam int unsigned REFCNT_W     = $clog2(CTX_PER_SITE + 1);
+  localparam int unsigned NUM_SEG = 256;
+  localparam int unsigned SEG_W = 8;
+  localparam int unsigned SEG_ROWS = 32;
+  localparam int unsigned SEG_ROW_W = 5;
+  localparam int unsigned SEG_RD_LAT = 2;
+  localparam int unsigned SEG_CNT_W = 9;
+  localparam int unsigned REFCNT_W = $clog2(CTX_PER_SITE + 1);
 
   typedef logic [SEG_W-1:0] seg_id_t;
 
@@ -128,21 +140,24 @@ package saw_pkg;
   } seg_state_e;
 
   // Header row fields
-  localparam int unsigned HDR_TS_LSB    = 0;
-  localparam int unsigned HDR_SEQ_LSB   = 64;
-  localparam int unsigned HDR_PORT_LSB  = 96;
+  localparam int unsigned HDR_TS_LSB = 0;
+  localparam int unsigned HDR_TS_W = 64;
+  localparam int unsigned HDR_SEQ_LSB = 64;
+  localparam int unsigned HDR_SEQ_W = 32;
+  localparam int unsigned HDR_PORT_LSB = 96;
+  localparam int unsigned HDR_PORT_W = 8;
   localparam int unsigned HDR_FLAGS_LSB = 104;
 
   // ---------------------------------------------------------------------------
-  // Timing constants of the specification
+  // Timing constants
   // ---------------------------------------------------------------------------
-  localparam int unsigned QUANTUM      = `SAW_QUANTUM;
-  localparam int unsigned CREDIT_UNIT  = 8;
-  localparam int unsigned T_CF         = 16;
-  localparam int unsigned DRAIN_MAX    = 64;
-  localparam int unsigned SWITCH_MAX   = 16;
-  localparam int unsigned WDOG_UNIT    = 1024;
-  localparam int unsigned CLAIM_DEPTH  = 16;
+  localparam int unsigned QUANTUM = `SAW_QUANTUM;
+  localparam int unsigned CREDIT_UNIT = 8;
+  localparam int unsigned T_CF = 16;
+  localparam int unsigned DRAIN_MAX = 64;
+  localparam int unsigned SWITCH_MAX = 16;
+  localparam int unsigned WDOG_UNIT = 1024;
+  localparam int unsigned CLAIM_DEPTH = 16;
   localparam int unsigned PULSE_WORK_EXH = LAG_GROUPS * NUM_PHASES * GROUP_CYCLES;
   localparam int unsigned PULSE_WORK_CF  = LAG_GROUPS * GROUP_CYCLES + T_CF
                                            + NUM_PHASES * GROUP_CYCLES;
@@ -150,13 +165,18 @@ package saw_pkg;
   // ---------------------------------------------------------------------------
   // AXI
   // ---------------------------------------------------------------------------
-  localparam int unsigned AXI_ADDR_W  = 40;
-  localparam int unsigned AXI_DATA_W  = 128;
-  localparam int unsigned AXI_STRB_W  = AXI_DATA_W / 8;
-  localparam int unsigned QM_ID_W     = 4;
-  localparam int unsigned TC_ID_W     = 2;
+  localparam int unsigned AXI_ADDR_W = 40;
+  localparam int unsigned AXI_DATA_W = 128;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned QM_ID_W = 4;
+  localparam int unsigned TC_ID_W = 2;
   localparam int unsigned AXIL_ADDR_W = 16;
   localparam int unsigned AXIL_DATA_W = 32;
+
+  // Register fields shared between units
+  localparam int unsigned WEIGHT_W = 8;
+  localparam int unsigned OVERRUN_W = 16;
+  localparam int unsigned STAT_WORD_W = 4;
 
   typedef logic [AXI_ADDR_W-1:0] addr_t;
 
@@ -170,19 +190,19 @@ package saw_pkg;
   // ---------------------------------------------------------------------------
   // Template cache geometry
   // ---------------------------------------------------------------------------
-  localparam int unsigned TC_WAYS     = 8;
-  localparam int unsigned TC_SETS     = 128;
-  localparam int unsigned TC_LINE_B   = 64;
-  localparam int unsigned TC_MSHRS    = 4;
-  localparam int unsigned TC_SET_W    = 7;
-  localparam int unsigned TC_WAY_W    = 3;
-  localparam int unsigned TC_TAG_W    = AXI_ADDR_W - TC_SET_W - 6;
-  localparam int unsigned TC_STREAMS  = 3;
+  localparam int unsigned TC_WAYS = 8;
+  localparam int unsigned TC_SETS = 128;
+  localparam int unsigned TC_LINE_B = 64;
+  localparam int unsigned TC_MSHRS = 4;
+  localparam int unsigned TC_SET_W = 7;
+  localparam int unsigned TC_WAY_W = 3;
+  localparam int unsigned TC_TAG_W = AXI_ADDR_W - TC_SET_W - 6;
+  localparam int unsigned TC_STREAMS = 3;
   localparam int unsigned TC_STREAM_W = 2;
-  localparam int unsigned TMPL_BYTES  = NUM_PHASES * WIN_LEN * 4;
-  localparam int unsigned TMPL_LINES  = TMPL_BYTES / TC_LINE_B;
+  localparam int unsigned TMPL_BYTES = NUM_PHASES * WIN_LEN * 4;
+  localparam int unsigned TMPL_LINES = TMPL_BYTES / TC_LINE_B;
   localparam int unsigned TMPL_LINE_W = $clog2(TMPL_LINES);
-  localparam int unsigned GEN_W       = 8;
+  localparam int unsigned GEN_W = 8;
 
   typedef logic [AXI_ADDR_W-6-1:0] line_addr_t;
   typedef logic [AXI_ADDR_W-5-1:0] beat_addr_t;
@@ -191,10 +211,10 @@ package saw_pkg;
   // ---------------------------------------------------------------------------
   // Descriptor and completion records
   // ---------------------------------------------------------------------------
-  localparam int unsigned REC_BYTES   = 32;
-  localparam int unsigned REC_W       = 256;
-  localparam int unsigned PCOUNT_W    = 16;
-  localparam int unsigned WDOG_W      = 16;
+  localparam int unsigned REC_BYTES = 32;
+  localparam int unsigned REC_W = 256;
+  localparam int unsigned PCOUNT_W = 16;
+  localparam int unsigned WDOG_W = 16;
 
   typedef enum logic [7:0] {
     REC_PULSE = 8'h01,
@@ -202,18 +222,18 @@ package saw_pkg;
   } rec_type_e;
 
   typedef enum logic [7:0] {
-    JOB_OK        = 8'h00,
-    JOB_BAD_DESC  = 8'h01,
-    JOB_TIMEOUT   = 8'h02,
-    JOB_POISONED  = 8'h03,
-    JOB_ABORTED   = 8'h04
+    JOB_OK       = 8'h00,
+    JOB_BAD_DESC = 8'h01,
+    JOB_TIMEOUT  = 8'h02,
+    JOB_POISONED = 8'h03,
+    JOB_ABORTED  = 8'h04
   } job_status_e;
 
   // Descriptor word 0
-  localparam int unsigned DESC_CTX_LSB   = 0;
-  localparam int unsigned DESC_CTX_W     = 5;
-  localparam int unsigned DESC_RT_BIT    = 8;
-  localparam int unsigned DESC_PREC_BIT  = 9;
+  localparam int unsigned DESC_CTX_LSB = 0;
+  localparam int unsigned DESC_CTX_W = 5;
+  localparam int unsigned DESC_RT_BIT = 8;
+  localparam int unsigned DESC_PREC_BIT = 9;
 
   typedef struct packed {
     logic [31:0]         tag;
@@ -236,10 +256,10 @@ package saw_pkg;
   } wr_kind_e;
 
   typedef struct packed {
-    wr_kind_e               kind;
-    seg_id_t                seg;
-    logic [SEG_ROW_W-1:0]   row;
-    row_t                   data;
+    wr_kind_e             kind;
+    seg_id_t              seg;
+    logic [SEG_ROW_W-1:0] row;
+    row_t                 data;
   } seg_wr_t;
 
   // Window loader read
@@ -259,36 +279,39 @@ package saw_pkg;
     logic [REFCNT_W-1:0] count;
   } claim_t;
 
+  // Correlator pulse slots: running, next and suspended
+  localparam int unsigned XCOR_SLOTS = 3;
+
   typedef logic [1:0] slot_t;
   typedef logic [3:0] ticket_t;
 
   // Pulse dispatched to the correlator
   typedef struct packed {
-    ticket_t             ticket;
-    logic [CTX_W-1:0]    ctx;
-    logic [SITE_W-1:0]   site;
-    seg_id_t             seg;
-    mode_e               mode;
-    logic                rt;
-    logic [SPAN_W-1:0]   span;
-    rho_t                main_min;
-    rho_t                side_max;
+    ticket_t           ticket;
+    logic [CTX_W-1:0]  ctx;
+    logic [SITE_W-1:0] site;
+    seg_id_t           seg;
+    mode_e             mode;
+    logic              rt;
+    logic [SPAN_W-1:0] span;
+    rho_t              main_min;
+    rho_t              side_max;
   } pulse_t;
 
 
   // Correlator to normalizer tokens
   typedef struct packed {
-    slot_t               slot;
-    ticket_t             ticket;
-    logic [CTX_W-1:0]    ctx;
-    seg_id_t             seg;
-    mode_e               mode;
-    logic [SPAN_W-1:0]   span;
-    rho_t                main_min;
-    rho_t                side_max;
-    logic [63:0]         timestamp;
-    logic [31:0]         seq;
-    gen_t                gen;
+    slot_t             slot;
+    ticket_t           ticket;
+    logic [CTX_W-1:0]  ctx;
+    seg_id_t           seg;
+    mode_e             mode;
+    logic [SPAN_W-1:0] span;
+    rho_t              main_min;
+    rho_t              side_max;
+    logic [63:0]       timestamp;
+    logic [31:0]       seq;
+    gen_t              gen;
   } norm_begin_t;
 
   typedef struct packed {
@@ -298,41 +321,41 @@ package saw_pkg;
   } norm_win_t;
 
   typedef struct packed {
-    slot_t                slot;
-    logic [PHASE_W-1:0]   phase;
-    logic                 first;
-    logic                 last;
-    beat_t                data;
+    slot_t              slot;
+    logic [PHASE_W-1:0] phase;
+    logic               first;
+    logic               last;
+    beat_t              data;
   } norm_ref_t;
 
   typedef struct packed {
-    slot_t                        slot;
-    pass_e                        pass;
-    logic [PHASE_W-1:0]           phase;
-    lag_t                         lag_start;
-    logic                         first_of_phase;
-    logic                         last_of_phase;
-    logic                         last_of_pulse;
-    ccorr_t [GROUP_LAGS-1:0]      corr;
+    slot_t                   slot;
+    pass_e                   pass;
+    logic [PHASE_W-1:0]      phase;
+    lag_t                    lag_start;
+    logic                    first_of_phase;
+    logic                    last_of_phase;
+    logic                    last_of_pulse;
+    ccorr_t [GROUP_LAGS-1:0] corr;
   } norm_group_t;
 
   // Normalizer result
   typedef struct packed {
-    ticket_t             ticket;
-    logic [CTX_W-1:0]    ctx;
-    seg_id_t             seg;
-    logic [63:0]         timestamp;
-    logic [31:0]         seq;
-    gen_t                gen;
-    lag_t                lag;
-    logic [PHASE_W-1:0]  phase;
-    rho_t                rho;
-    rho_t                rho_side;
-    rho2_t               rho2;
-    logic                valid;
-    logic                edge_hit;
-    logic                pass;
-    mode_e               mode;
+    ticket_t            ticket;
+    logic [CTX_W-1:0]   ctx;
+    seg_id_t            seg;
+    logic [63:0]        timestamp;
+    logic [31:0]        seq;
+    gen_t               gen;
+    lag_t               lag;
+    logic [PHASE_W-1:0] phase;
+    rho_t               rho;
+    rho_t               rho_side;
+    rho2_t              rho2;
+    logic               valid;
+    logic               edge_hit;
+    logic               pass;
+    mode_e              mode;
   } result_t;
 
   // Template cache read
@@ -352,17 +375,17 @@ package saw_pkg;
 
   // Template cache maintenance
   typedef enum logic [1:0] {
-    TCM_INVAL_CTX   = 2'd0,
-    TCM_INVAL_SITE  = 2'd1,
-    TCM_PURGE       = 2'd2,
-    TCM_TOUCH       = 2'd3
+    TCM_INVAL_CTX  = 2'd0,
+    TCM_INVAL_SITE = 2'd1,
+    TCM_PURGE      = 2'd2,
+    TCM_TOUCH      = 2'd3
   } tc_maint_op_e;
 
   typedef struct packed {
-    tc_maint_op_e       op;
-    logic [CTX_W-1:0]   ctx;
-    logic [SITE_W-1:0]  site;
-    line_addr_t         base;
+    tc_maint_op_e      op;
+    logic [CTX_W-1:0]  ctx;
+    logic [SITE_W-1:0] site;
+    line_addr_t        base;
   } tc_maint_t;
 
   // Completion record to the rings
@@ -397,13 +420,13 @@ package saw_pkg;
   } cap_cnt_t;
 
   // Site containment, ERR_CAUSE bits and sequencer states
-  localparam int unsigned CAUSE_W          = 5;
+  localparam int unsigned CAUSE_W = 5;
   localparam int unsigned CAUSE_DESC_FETCH = 0;
-  localparam int unsigned CAUSE_CPL_WRITE  = 1;
-  localparam int unsigned CAUSE_TIMEOUT    = 2;
-  localparam int unsigned CAUSE_POISON     = 3;
-  localparam int unsigned CAUSE_BAD_DESC   = 4;
-  localparam int unsigned RING_ERR_W       = 2;
+  localparam int unsigned CAUSE_CPL_WRITE = 1;
+  localparam int unsigned CAUSE_TIMEOUT = 2;
+  localparam int unsigned CAUSE_POISON = 3;
+  localparam int unsigned CAUSE_BAD_DESC = 4;
+  localparam int unsigned RING_ERR_W = 2;
 
   typedef enum logic [2:0] {
     FAULT_RUN    = 3'd0,

@@ -85,7 +85,7 @@ module saw_top
   // ===========================================================================
   // Interconnect
   // ===========================================================================
-  localparam int unsigned NUM_SLOTS = 3;
+  localparam int unsigned NUM_SLOTS = XCOR_SLOTS;
   localparam int unsigned RING_W = 16;
 
   // Registers
@@ -94,7 +94,7 @@ module saw_top
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [           63:0] cycle;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [            7:0] weight             [NUM_SITES];
+  logic        [   WEIGHT_W-1:0] weight             [NUM_SITES];
   logic        [  SEG_CNT_W-1:0] reserve            [NUM_SITES];
   logic        [  SEG_CNT_W-1:0] quota              [NUM_SITES];
   logic        [  SEG_CNT_W-1:0] seg_free;
@@ -108,7 +108,7 @@ module saw_top
   logic        [    NUM_CTX-1:0] swap_pending;
   logic        [    NUM_CTX-1:0] job_active;
   logic        [    NUM_CTX-1:0] job_pending;
-  logic        [           15:0] overrun_count      [  NUM_CTX];
+  logic        [  OVERRUN_W-1:0] overrun_count      [  NUM_CTX];
   logic        [  NUM_SITES-1:0] site_enable;
   logic        [  NUM_SITES-1:0] reset_req;
   logic        [  NUM_SITES-1:0] restart_req;
@@ -157,7 +157,7 @@ module saw_top
   logic        [      CTX_W-1:0] end_ctx;
   // Boundary and slot state are observed by the assertions below only
   logic                          boundary;
-  logic        [            2:0] slot_busy;
+  logic        [  NUM_SLOTS-1:0] slot_busy;
   logic                          abandoned_valid;
   logic        [      CTX_W-1:0] abandoned_ctx;
   // Reference errors reach the job table through the cache's poison strobe,
@@ -227,7 +227,7 @@ module saw_top
   result_t                       stat_res;
   logic                          stat_rd_valid;
   logic        [      CTX_W-1:0] stat_rd_ctx;
-  logic        [            3:0] stat_rd_word;
+  logic        [STAT_WORD_W-1:0] stat_rd_word;
   logic        [AXIL_DATA_W-1:0] stat_rd_data;
   logic        [  NUM_SITES-1:0] stat_clear;
 
@@ -255,7 +255,7 @@ module saw_top
   logic        [     RING_W-1:0] cpl_credit         [NUM_SITES];
   logic                          site_err_valid;
   logic        [     SITE_W-1:0] site_err_site;
-  logic        [            1:0] site_err_code;
+  logic        [ RING_ERR_W-1:0] site_err_code;
   logic        [  NUM_SITES-1:0] ctx_site_quiet;
   logic        [  NUM_SITES-1:0] q_site_quiet;
   logic        [  NUM_SITES-1:0] err_timeout;

@@ -38,21 +38,22 @@ module saw_cap
   localparam int unsigned HIST_W = $clog2(HIST_BEATS);
   localparam int unsigned STAGE_DEPTH = WIN_ROWS + 4;
   localparam int unsigned WIN_SLOTS = 4;
-  localparam int unsigned TAG_W = 2;
+  localparam int unsigned TAG_W = $clog2(WIN_SLOTS);
   localparam int unsigned HOLD_W = 17;
-  localparam int unsigned BEAT_IDX_W = 61;
-  localparam int unsigned TS_W = 64;
+  localparam int unsigned TS_W = HDR_TS_W;
+  localparam int unsigned BEAT_IDX_W = TS_W - LANE_IDX_W;
   localparam int unsigned SLACK_W = 8;
   localparam int unsigned OFFSET_W = 9;
+  localparam int unsigned OFFSET_BEATS_W = OFFSET_W - LANE_IDX_W;
   localparam int unsigned STAGE_W = TAG_W + SEG_ROW_W + TDATA_W;
   localparam int unsigned CNT_W = 32;
-  localparam int unsigned HALF_W = SLOT_BITS / 2;
 
   typedef logic [HIST_W-1:0] slot_idx_t;
   typedef logic [TAG_W-1:0] tag_t;
   typedef logic [TS_W-1:0] ts_t;
   typedef logic signed [SLACK_W-1:0] slack_t;
   typedef logic [CNT_W-1:0] count_t;
+  typedef logic [HDR_SEQ_W-1:0] seq_t;
 
   typedef enum logic [1:0] {
     WIN_FREE  = 2'd0,
@@ -91,12 +92,12 @@ module saw_cap
   // ---------------------------------------------------------------------------
   // Detector
   // ---------------------------------------------------------------------------
-  logic  [  HOLD_W-1:0] holdoff_r;
-  logic  [OFFSET_W-1:0] pre;
-  logic                 det_valid;
-  beat_t                det_beat;
-  logic                 det_trig;
-  logic  [         2:0] det_lane;
+  logic  [    HOLD_W-1:0] holdoff_r;
+  logic  [  OFFSET_W-1:0] pre;
+  logic                   det_valid;
+  beat_t                  det_beat;
+  logic                   det_trig;
+  logic  [LANE_IDX_W-1:0] det_lane;
 
   // The effective holdoff is registered. A beat needs six cycles to reach
   // the trigger decision, so the value is current for the first beat after
@@ -183,16 +184,16 @@ module saw_cap
   // ---------------------------------------------------------------------------
   // Window table
   // ---------------------------------------------------------------------------
-  win_state_e                  win_state_r   [WIN_SLOTS];
-  seg_id_t                     win_seg_r     [WIN_SLOTS];
-  ts_t                         win_ts_r      [WIN_SLOTS];
-  logic        [WIN_SLOTS-1:0] win_closed_r;
-  logic        [WIN_SLOTS-1:0] win_dropped_r;
-  logic        [WIN_SLOTS-1:0] win_cancel_r;
-  tag_t                        win_new_r;
-  tag_t                        win_req_r;
-  tag_t                        win_out_r;
-  logic                        alloc_req_r;
+  win_state_e                       win_state_r   [WIN_SLOTS];
+  seg_id_t                          win_seg_r     [WIN_SLOTS];
+  ts_t                              win_ts_r      [WIN_SLOTS];
+  logic        [     WIN_SLOTS-1:0] win_closed_r;
+  logic        [     WIN_SLOTS-1:0] win_dropped_r;
+  logic        [     WIN_SLOTS-1:0] win_cancel_r;
+  tag_t                             win_new_r;
+  tag_t                             win_req_r;
+  tag_t                             win_out_r;
+  logic                             alloc_req_r;
 
   // ---------------------------------------------------------------------------
   // Extractor
@@ -201,36 +202,36 @@ module saw_cap
   // beat holding s0 + 8k and the one after it. ext_slack_r is the newest
   // stored beat minus the last beat the current row needs, so a row can go
   // out once it is zero or above.
-  logic                        ext_active_r;
-  tag_t                        ext_tag_r;
-  slot_idx_t                   ext_slot_r;
-  logic        [          2:0] ext_shift_r;
-  logic        [SEG_ROW_W-1:0] ext_row_r;
-  slack_t                      ext_slack_r;
+  logic                             ext_active_r;
+  tag_t                             ext_tag_r;
+  slot_idx_t                        ext_slot_r;
+  logic        [    LANE_IDX_W-1:0] ext_shift_r;
+  logic        [     SEG_ROW_W-1:0] ext_row_r;
+  slack_t                           ext_slack_r;
 
-  logic                        start;
-  logic                        start_drop;
-  logic                        ext_free;
-  logic                        ext_ready;
-  logic                        ext_stop;
-  logic                        ext_push;
-  logic                        ext_full_drop;
-  logic                        ext_close;
-  logic                        ext_last;
-  beat_t                       row_lo;
-  beat_t                       row_hi;
-  beat_t                       row_data;
-  logic signed [ OFFSET_W-1:0] load_offset;
-  logic signed [ OFFSET_W-4:0] load_beats;
-  logic        [          2:0] load_shift;
-  slot_idx_t                   load_slot;
-  slack_t                      load_need;
-  logic signed [ OFFSET_W-1:0] load_sum;
+  logic                             start;
+  logic                             start_drop;
+  logic                             ext_free;
+  logic                             ext_ready;
+  logic                             ext_stop;
+  logic                             ext_push;
+  logic                             ext_full_drop;
+  logic                             ext_close;
+  logic                             ext_last;
+  beat_t                            row_lo;
+  beat_t                            row_hi;
+  beat_t                            row_data;
+  logic signed [      OFFSET_W-1:0] load_offset;
+  logic signed [OFFSET_BEATS_W-1:0] load_beats;
+  logic        [    LANE_IDX_W-1:0] load_shift;
+  slot_idx_t                        load_slot;
+  slack_t                           load_need;
+  logic signed [      OFFSET_W-1:0] load_sum;
 
-  logic                        stage_full;
-  logic                        stage_empty;
-  stage_t                      stage_head;
-  logic                        stage_pop;
+  logic                             stage_full;
+  logic                             stage_empty;
+  stage_t                           stage_head;
+  logic                             stage_pop;
 
   assign ext_ready = ext_active_r && (ext_slack_r >= 0);
   assign ext_stop = ext_active_r && ((win_state_r[ext_tag_r] == WIN_NOSEG) || i_site_rst);
@@ -248,8 +249,8 @@ module saw_cap
 
   always_comb begin
     load_offset = trig_offset_r;
-    load_beats  = load_offset[OFFSET_W-1:3];
-    load_shift  = load_offset[2:0];
+    load_beats  = load_offset[OFFSET_W-1:LANE_IDX_W];
+    load_shift  = load_offset[LANE_IDX_W-1:0];
     load_sum    = OFFSET_W'(load_beats) + signed'(OFFSET_W'(trig_slot_r));
     if (load_sum < 0) begin
       load_slot = slot_idx_t'(load_sum + OFFSET_W'(HIST_BEATS));
@@ -269,9 +270,9 @@ module saw_cap
       row_hi = hist_r[slot_inc(ext_slot_r)];
     end
     for (int l = 0; l < LANES; l++) begin
-      logic [3:0] pick;
-      pick = 4'(l) + 4'(ext_shift_r);
-      row_data[l] = pick[3] ? row_hi[pick[2:0]] : row_lo[pick[2:0]];
+      logic [LANE_IDX_W:0] pick;
+      pick = (LANE_IDX_W + 1)'(l) + (LANE_IDX_W + 1)'(ext_shift_r);
+      row_data[l] = pick[LANE_IDX_W] ? row_hi[pick[LANE_IDX_W-1:0]] : row_lo[pick[LANE_IDX_W-1:0]];
     end
   end
 
@@ -339,26 +340,26 @@ module saw_cap
     FINAL_DRAIN  = 2'd2
   } final_e;
 
-  logic              out_valid_r;
-  seg_wr_t           out_r;
-  final_e            out_final_r;
-  logic       [31:0] seq_r;
+  logic       out_valid_r;
+  seg_wr_t    out_r;
+  final_e     out_final_r;
+  seq_t       seq_r;
 
-  logic              out_load;
-  logic              head_mine;
-  logic              row_send;
-  logic              row_discard;
-  logic              final_send;
-  logic              retire;
-  logic              noseg_retire;
-  seg_wr_t           out_nxt;
-  final_e            final_nxt;
-  row_t              row_wide;
-  row_t              header;
-  win_state_e        out_state;
-  logic              accepted;
-  logic              out_cancel;
-  logic              out_dropped;
+  logic       out_load;
+  logic       head_mine;
+  logic       row_send;
+  logic       row_discard;
+  logic       final_send;
+  logic       retire;
+  logic       noseg_retire;
+  seg_wr_t    out_nxt;
+  final_e     final_nxt;
+  row_t       row_wide;
+  row_t       header;
+  win_state_e out_state;
+  logic       accepted;
+  logic       out_cancel;
+  logic       out_dropped;
 
   // A site reset counts as a cancel from its first cycle, before the table
   // flags are set, so no header can follow a flushed row.
@@ -392,13 +393,13 @@ module saw_cap
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      row_wide[SLOT_BITS*l+:HALF_W]        = HALF_W'(stage_head.data[l].i);
-      row_wide[SLOT_BITS*l+HALF_W+:HALF_W] = HALF_W'(stage_head.data[l].q);
+      row_wide[SLOT_BITS*l+:HALF_SLOT_W]             = HALF_SLOT_W'(stage_head.data[l].i);
+      row_wide[SLOT_BITS*l+HALF_SLOT_W+:HALF_SLOT_W] = HALF_SLOT_W'(stage_head.data[l].q);
     end
-    header                   = '0;
-    header[HDR_TS_LSB+:TS_W] = win_ts_r[win_out_r];
-    header[HDR_SEQ_LSB+:32]  = seq_r;
-    header[HDR_PORT_LSB+:3]  = 3'(PORT);
+    header                           = '0;
+    header[HDR_TS_LSB+:TS_W]         = win_ts_r[win_out_r];
+    header[HDR_SEQ_LSB+:HDR_SEQ_W]   = seq_r;
+    header[HDR_PORT_LSB+:HDR_PORT_W] = HDR_PORT_W'(PORT);
   end
 
   always_comb begin
@@ -574,7 +575,7 @@ module saw_cap
 
   always_ff @(posedge i_clk) begin
     if (start) begin
-      ext_beat_r <= trig_ts_r[TS_W-1:3] + BEAT_IDX_W'(signed'(load_beats));
+      ext_beat_r <= trig_ts_r[TS_W-1:LANE_IDX_W] + BEAT_IDX_W'(signed'(load_beats));
     end else if (ext_push) begin
       ext_beat_r <= ext_beat_r + 1'b1;
     end

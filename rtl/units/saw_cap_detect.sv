@@ -7,22 +7,22 @@ module saw_cap_detect
 #(
     parameter int unsigned HOLD_W = 17
 ) (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  logic               i_valid,
-    input  beat_t              i_beat,
-    input  logic  [      31:0] i_threshold,
-    input  logic  [HOLD_W-1:0] i_holdoff,
-    output logic               o_valid,
-    output beat_t              o_beat,
-    output logic               o_trig,
-    output logic  [       2:0] o_lane
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_valid,
+    input  beat_t                  i_beat,
+    input  logic  [          31:0] i_threshold,
+    input  logic  [    HOLD_W-1:0] i_holdoff,
+    output logic                   o_valid,
+    output beat_t                  o_beat,
+    output logic                   o_trig,
+    output logic  [LANE_IDX_W-1:0] o_lane
 );
 
   localparam int unsigned SQ_W = 2 * SAMPLE_W - 1;
   localparam int unsigned POW_W = SQ_W + 1;
   localparam int unsigned PAIR_W = POW_W + 1;
-  localparam int unsigned E8_W = POW_W + 3;
+  localparam int unsigned E8_W = POW_W + LANE_IDX_W;
   localparam int unsigned SPAN = 2 * LANES - 1;
 
   typedef logic [SQ_W-1:0] square_t;
@@ -192,39 +192,42 @@ module saw_cap_detect
   // ---------------------------------------------------------------------------
   // block_r counts the samples at the start of the next beat that fall inside
   // the holdoff of the last trigger.
-  logic  [HOLD_W-1:0] block_r;
-  logic  [HOLD_W-1:0] block_nxt;
-  logic  [HOLD_W-1:0] hold_base_r;
-  logic  [HOLD_W-4:0] hold_high_inc_r;
-  logic  [       3:0] hold_low_sum;
-  logic               block_all;
-  logic  [ LANES-1:0] allowed;
-  logic  [ LANES-1:0] first;
-  logic               trig;
-  logic  [       2:0] lane;
-  logic               out_valid_r;
-  beat_t              out_beat_r;
-  logic               out_trig_r;
-  logic  [       2:0] out_lane_r;
+  logic  [           HOLD_W-1:0] block_r;
+  logic  [           HOLD_W-1:0] block_nxt;
+  logic  [           HOLD_W-1:0] hold_base_r;
+  logic  [HOLD_W-LANE_IDX_W-1:0] hold_high_inc_r;
+  logic  [         LANE_IDX_W:0] hold_low_sum;
+  logic                          block_all;
+  logic  [            LANES-1:0] allowed;
+  logic  [            LANES-1:0] first;
+  logic                          trig;
+  logic  [       LANE_IDX_W-1:0] lane;
+  logic                          out_valid_r;
+  beat_t                         out_beat_r;
+  logic                          out_trig_r;
+  logic  [       LANE_IDX_W-1:0] out_lane_r;
 
   // The lowest allowed lane is isolated with a two's complement mask and
   // encoded without a priority chain.
   always_comb begin
-    block_all = (block_r[HOLD_W-1:3] != '0);
+    block_all = (block_r[HOLD_W-1:LANE_IDX_W] != '0);
     for (int l = 0; l < LANES; l++) begin
-      allowed[l] = hit_r[l] && !block_all && (3'(l) >= block_r[2:0]);
+      allowed[l] = hit_r[l] && !block_all && (LANE_IDX_W'(l) >= block_r[LANE_IDX_W-1:0]);
     end
     first = allowed & (~allowed + 1'b1);
     trig  = |allowed;
     lane  = '0;
     for (int l = 0; l < LANES; l++) begin
-      lane = lane | (first[l] ? 3'(l) : 3'(0));
+      lane = lane | (first[l] ? LANE_IDX_W'(l) : LANE_IDX_W'(0));
     end
 
     // Carry-select add of the lane, so the carry chain stays off the lane path
-    hold_low_sum = {1'b0, hold_base_r[2:0]} + {1'b0, lane};
+    hold_low_sum = {1'b0, hold_base_r[LANE_IDX_W-1:0]} + {1'b0, lane};
     if (trig) begin
-      block_nxt = {hold_low_sum[3] ? hold_high_inc_r : hold_base_r[HOLD_W-1:3], hold_low_sum[2:0]};
+      block_nxt = {
+        hold_low_sum[LANE_IDX_W] ? hold_high_inc_r : hold_base_r[HOLD_W-1:LANE_IDX_W],
+        hold_low_sum[LANE_IDX_W-1:0]
+      };
     end else if (block_all) begin
       block_nxt = block_r - HOLD_W'(LANES);
     end else begin
@@ -240,7 +243,7 @@ module saw_cap_detect
       hold_high_inc_r <= '0;
     end else begin
       hold_base_r     <= i_holdoff - HOLD_W'(LANES);
-      hold_high_inc_r <= i_holdoff[HOLD_W-1:3];
+      hold_high_inc_r <= i_holdoff[HOLD_W-1:LANE_IDX_W];
     end
   end
 

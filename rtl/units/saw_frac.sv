@@ -5,7 +5,7 @@
 module saw_frac
   import saw_pkg::*;
 #(
-    localparam int unsigned NUM_SLOTS = 3
+    localparam int unsigned NUM_SLOTS = XCOR_SLOTS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -48,7 +48,7 @@ module saw_frac
 );
 
   localparam int unsigned NUM_BUFS = 3;
-  localparam int unsigned BUF_W = 2;
+  localparam int unsigned BUF_W = $clog2(NUM_BUFS);
   localparam int unsigned BEATS = WIN_ROWS;
   localparam int unsigned PTR_W = WROW_W + 1;
   localparam int unsigned ROUTE_DEPTH = 16;
@@ -60,15 +60,6 @@ module saw_frac
   // The phase buffers are packed, so synthesis builds them from flops and
   // does not infer a memory, which the flow refuses above 4,096 bits.
   typedef beat_t [NUM_BUFS-1:0][BEATS-1:0] buf_data_t;
-
-  function automatic beat_t row_to_beat(input row_t row);
-    beat_t beat;
-    for (int lane = 0; lane < LANES; lane++) begin
-      beat[lane].i = row[SLOT_BITS*lane+:SAMPLE_W];
-      beat[lane].q = row[SLOT_BITS*lane+16+:SAMPLE_W];
-    end
-    return beat;
-  endfunction
 
   function automatic logic ahead_possible(input logic [PHASE_W-1:0] phase);
     return ({1'b0, phase} + (PHASE_W + 1)'(2)) < (PHASE_W + 1)'(NUM_PHASES);

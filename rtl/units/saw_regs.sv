@@ -5,10 +5,8 @@
 module saw_regs
   import saw_pkg::*;
 #(
-    localparam int unsigned RING_W    = 16,
-    localparam int unsigned WEIGHT_W  = 8,
-    localparam int unsigned CYCLE_W   = 64,
-    localparam int unsigned OVERRUN_W = 16
+    localparam int unsigned RING_W  = 16,
+    localparam int unsigned CYCLE_W = 64
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -80,7 +78,7 @@ module saw_regs
     // Statistics
     output logic                   o_stat_rd_valid,
     output logic [      CTX_W-1:0] o_stat_rd_ctx,
-    output logic [            3:0] o_stat_rd_word,
+    output logic [STAT_WORD_W-1:0] o_stat_rd_word,
     input  logic [AXIL_DATA_W-1:0] i_stat_rd_data
 );
 
@@ -90,11 +88,14 @@ module saw_regs
   localparam int unsigned WIN_LSB = 12;
   localparam int unsigned WIN_W = AXIL_ADDR_W - WIN_LSB;
   localparam int unsigned OFS_W = WIN_LSB;
-  localparam int unsigned WORD_W = OFS_W - 2;
+  localparam int unsigned WORD_LSB = 2;
+  localparam int unsigned WORD_W = OFS_W - WORD_LSB;
   localparam int unsigned STRB_W = AXIL_DATA_W / 8;
   localparam int unsigned HALF_W = CYCLE_W / 2;
   localparam int unsigned GROUP_LSB = 6;
-  localparam int unsigned INDEX_W = GROUP_LSB - 2;
+  localparam int unsigned PAGE_LSB = 8;
+  localparam int unsigned INDEX_W = GROUP_LSB - WORD_LSB;
+  localparam int unsigned STAT_CTX_LSB = WORD_LSB + STAT_WORD_W;
 
   localparam logic [AXIL_DATA_W-1:0] ID_VALUE = 32'h5357_0100;
 
@@ -139,12 +140,12 @@ module saw_regs
   function automatic glob_dec_t decode(input logic [WORD_W-1:0] word);
     logic      [OFS_W-1:0] ofs;
     glob_dec_t             dec;
-    ofs      = {word, 2'b00};
+    ofs      = {word, WORD_LSB'(0)};
     dec.sel  = GR_NONE;
-    dec.site = SITE_W'(ofs[GROUP_LSB-1:2]);
-    if (ofs[OFS_W-1:8] == PAGE_SITE) begin
-      if (ofs[GROUP_LSB-1:2] < INDEX_W'(NUM_SITES)) begin
-        case (ofs[7:GROUP_LSB])
+    dec.site = SITE_W'(ofs[GROUP_LSB-1:WORD_LSB]);
+    if (ofs[OFS_W-1:PAGE_LSB] == PAGE_SITE) begin
+      if (ofs[GROUP_LSB-1:WORD_LSB] < INDEX_W'(NUM_SITES)) begin
+        case (ofs[PAGE_LSB-1:GROUP_LSB])
           2'd0: dec.sel = GR_WEIGHT;
           2'd1: dec.sel = GR_RESERVE;
           2'd2: dec.sel = GR_QUOTA;
@@ -317,12 +318,12 @@ module saw_regs
   // Write decode
   // ---------------------------------------------------------------------------
   assign wr_win         = aw_addr_r[AXIL_ADDR_W-1:WIN_LSB];
-  assign wr_gdec        = decode(aw_addr_r[OFS_W-1:2]);
+  assign wr_gdec        = decode(aw_addr_r[OFS_W-1:WORD_LSB]);
   assign wr_strb_ok     = (w_strb_r == '1);
 
   // Registers are whole words, so an address that is not word aligned names
   // no register.
-  assign wr_unaligned   = aw_addr_r[1:0] != '0;
+  assign wr_unaligned   = aw_addr_r[WORD_LSB-1:0] != '0;
 
   always_comb begin
     wr_err     = 1'b1;
@@ -350,13 +351,13 @@ module saw_regs
   // The statistics block answers one cycle after its read request, so a read
   // of it is held one cycle longer. The request follows the held address in
   // every cycle, and the data of the second held cycle is taken.
-  assign wr_stat = aw_addr_r[OFS_W-1] && (32'(aw_addr_r[OFS_W-2:6]) < CTX_PER_SITE);
-  assign rd_stat = ar_addr_r[OFS_W-1] && (32'(ar_addr_r[OFS_W-2:6]) < CTX_PER_SITE)
+  assign wr_stat = aw_addr_r[OFS_W-1] && (32'(aw_addr_r[OFS_W-2:STAT_CTX_LSB]) < CTX_PER_SITE);
+  assign rd_stat = ar_addr_r[OFS_W-1] && (32'(ar_addr_r[OFS_W-2:STAT_CTX_LSB]) < CTX_PER_SITE)
       && (rd_win != '0) && (32'(rd_win) <= NUM_SITES);
 
   assign o_stat_rd_valid = ar_held_r && rd_stat;
-  assign o_stat_rd_ctx = CTX_W'(32'(rd_win - 1'b1) * CTX_PER_SITE + 32'(ar_addr_r[OFS_W-2:6]));
-  assign o_stat_rd_word = ar_addr_r[5:2];
+  assign o_stat_rd_ctx = CTX_W'(32'(rd_win - 1'b1) * CTX_PER_SITE + 32'(ar_addr_r[OFS_W-2:STAT_CTX_LSB]));
+  assign o_stat_rd_word = ar_addr_r[WORD_LSB+:STAT_WORD_W];
 
   // ---------------------------------------------------------------------------
   // Global registers
@@ -416,8 +417,8 @@ module saw_regs
   // Read decode
   // ---------------------------------------------------------------------------
   assign rd_win = ar_addr_r[AXIL_ADDR_W-1:WIN_LSB];
-  assign rd_gdec = decode(ar_addr_r[OFS_W-1:2]);
-  assign rd_unaligned = ar_addr_r[1:0] != '0;
+  assign rd_gdec = decode(ar_addr_r[OFS_W-1:WORD_LSB]);
+  assign rd_unaligned = ar_addr_r[WORD_LSB-1:0] != '0;
 
   always_comb begin
     glob_rd_data = '0;
@@ -473,10 +474,10 @@ module saw_regs
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
         .i_wr_en        (site_wr_en[s]),
-        .i_wr_word      (aw_addr_r[OFS_W-1:2]),
+        .i_wr_word      (aw_addr_r[OFS_W-1:WORD_LSB]),
         .i_wr_data      (w_data_r),
         .o_wr_err       (site_wr_err[s]),
-        .i_rd_word      (ar_addr_r[OFS_W-1:2]),
+        .i_rd_word      (ar_addr_r[OFS_W-1:WORD_LSB]),
         .o_rd_data      (site_rd_data[s]),
         .o_rd_err       (site_rd_err[s]),
         .o_swap_fire    (swap_fire[s]),

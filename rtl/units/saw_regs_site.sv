@@ -57,13 +57,14 @@ module saw_regs_site
     input  logic     [CTX_PER_SITE-1:0] i_swap_pending,
     input  logic     [CTX_PER_SITE-1:0] i_ctx_active,
     input  logic     [CTX_PER_SITE-1:0] i_ctx_pending,
-    input  logic     [      RING_W-1:0] i_ctx_overrun [CTX_PER_SITE]
+    input  logic     [   OVERRUN_W-1:0] i_ctx_overrun [CTX_PER_SITE]
 );
 
   // ---------------------------------------------------------------------------
   // Layout
   // ---------------------------------------------------------------------------
   localparam int unsigned OFS_W = 12;
+  localparam int unsigned WORD_LSB = 2;
   localparam int unsigned BLK_LSB = 5;
   localparam int unsigned BLK_W = OFS_W - BLK_LSB;
   localparam int unsigned CTX_BLK0 = 8;
@@ -106,10 +107,18 @@ module saw_regs_site
   // Fields
   localparam int unsigned CTRL_ENABLE = 0;
   localparam int unsigned CTRL_RESET = 1;
+  localparam int unsigned CAP_ENABLE = 0;
+  localparam int unsigned STATUS_IN_RESET = 0;
+  localparam int unsigned STATUS_HALTED = 1;
+  localparam int unsigned STATUS_ERROR = 2;
   localparam int unsigned IRQ_CPL = 0;
   localparam int unsigned IRQ_ERR = 1;
   localparam int unsigned CFG_MODE = 0;
   localparam int unsigned CFG_SPAN_LSB = 8;
+  localparam int unsigned CTX_SWAP_PENDING = 0;
+  localparam int unsigned CTX_JOB_ACTIVE = 1;
+  localparam int unsigned CTX_JOB_PENDING = 2;
+  localparam int unsigned CTX_GEN_LSB = 8;
 
   // Reset values
   localparam logic [THRESHOLD_W-1:0] THRESHOLD_RESET = '1;
@@ -164,13 +173,13 @@ module saw_regs_site
     logic      [BLK_W-1:0] blk;
     logic      [BLK_W-1:0] rel;
     site_dec_t             dec;
-    ofs      = {word, 2'b00};
+    ofs      = {word, WORD_LSB'(0)};
     blk      = ofs[OFS_W-1:BLK_LSB];
     rel      = blk - BLK_W'(CTX_BLK0);
     dec.sel  = SR_NONE;
     dec.lctx = LCTX_W'(rel);
     if (blk >= BLK_W'(CTX_BLK0) && rel < BLK_W'(CTX_PER_SITE)) begin
-      case (ofs[BLK_LSB-1:2])
+      case (ofs[BLK_LSB-1:WORD_LSB])
         3'd0:    dec.sel = SR_TMPL_BASE_LO;
         3'd1:    dec.sel = SR_TMPL_BASE_HI;
         3'd2:    dec.sel = SR_CTX_CFG;
@@ -366,7 +375,7 @@ module saw_regs_site
         SR_CQ_BASE_HI:    cq_base_hi_nxt = wdata[ADDR_HI_W-1:0];
         SR_CQ_SIZE:       cq_size_nxt = wdata[RING_W-1:0];
         SR_CQ_CONS:       cq_cons_nxt = wdata[RING_W-1:0];
-        SR_CAP_CTRL:      cap_enable_nxt = wdata[0];
+        SR_CAP_CTRL:      cap_enable_nxt = wdata[CAP_ENABLE];
         SR_CAP_THRESHOLD: cap_threshold_nxt = wdata[THRESHOLD_W-1:0];
         SR_CAP_HOLDOFF:   cap_holdoff_nxt = wdata[HOLDOFF_W-1:0];
         SR_CAP_PRE:       cap_pre_nxt = wdata[PRE_W-1:0];
@@ -506,7 +515,11 @@ module saw_regs_site
         o_rd_data[CTRL_ENABLE] = enable_r;
         o_rd_data[CTRL_RESET]  = reset_req_r;
       end
-      SR_SITE_STATUS:    o_rd_data[2:0] = {o_fault, i_site_halted, i_site_abort};
+      SR_SITE_STATUS: begin
+        o_rd_data[STATUS_IN_RESET] = i_site_abort;
+        o_rd_data[STATUS_HALTED]   = i_site_halted;
+        o_rd_data[STATUS_ERROR]    = o_fault;
+      end
       SR_IRQ_STATUS:     o_rd_data[IRQ_W-1:0] = irq_status_r;
       SR_IRQ_ENABLE:     o_rd_data[IRQ_W-1:0] = irq_enable_r;
       SR_ERR_CAUSE:      o_rd_data[CAUSE_W-1:0] = err_cause_r;
@@ -520,7 +533,7 @@ module saw_regs_site
       SR_CQ_SIZE:        o_rd_data[RING_W-1:0] = cq_size_r;
       SR_CQ_PROD:        o_rd_data[RING_W-1:0] = i_cq_prod;
       SR_CQ_CONS:        o_rd_data[RING_W-1:0] = cq_cons_r;
-      SR_CAP_CTRL:       o_rd_data[0] = cap_enable_r;
+      SR_CAP_CTRL:       o_rd_data[CAP_ENABLE] = cap_enable_r;
       SR_CAP_THRESHOLD:  o_rd_data[THRESHOLD_W-1:0] = cap_threshold_r;
       SR_CAP_HOLDOFF:    o_rd_data[HOLDOFF_W-1:0] = cap_holdoff_r;
       SR_CAP_PRE:        o_rd_data[PRE_W-1:0] = cap_pre_r;
@@ -537,12 +550,12 @@ module saw_regs_site
       SR_MAIN_MIN:       o_rd_data[RHO_W-1:0] = main_min_r[c];
       SR_SIDE_MAX:       o_rd_data[RHO_W-1:0] = side_max_r[c];
       SR_CTX_STATUS: begin
-        o_rd_data[0]    = swap_busy[c];
-        o_rd_data[1]    = i_ctx_active[c];
-        o_rd_data[2]    = i_ctx_pending[c];
-        o_rd_data[15:8] = gen_r[c];
+        o_rd_data[CTX_SWAP_PENDING]   = swap_busy[c];
+        o_rd_data[CTX_JOB_ACTIVE]     = i_ctx_active[c];
+        o_rd_data[CTX_JOB_PENDING]    = i_ctx_pending[c];
+        o_rd_data[CTX_GEN_LSB+:GEN_W] = gen_r[c];
       end
-      SR_CTX_OVERRUN:    o_rd_data[RING_W-1:0] = i_ctx_overrun[c];
+      SR_CTX_OVERRUN:    o_rd_data[OVERRUN_W-1:0] = i_ctx_overrun[c];
       default:           o_rd_data = '0;
     endcase
   end

@@ -5,7 +5,7 @@
 module saw_stat
   import saw_pkg::*;
 #(
-    localparam int unsigned WORD_W = 4
+    localparam int unsigned WORD_W = STAT_WORD_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -28,8 +28,8 @@ module saw_stat
 
   localparam int unsigned STAT_W = 32;
   localparam int unsigned HIST_BINS = 8;
-  localparam int unsigned HIST_BIN_W = 3;
-  localparam int unsigned HIST_SHIFT = 3;
+  localparam int unsigned HIST_BIN_W = $clog2(HIST_BINS);
+  localparam int unsigned HIST_SHIFT = $clog2(NUM_LAGS / HIST_BINS);
 
   typedef logic [STAT_W-1:0] count_t;
   typedef logic [HIST_BIN_W-1:0] bin_t;

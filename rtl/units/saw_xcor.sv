@@ -5,29 +5,29 @@
 module saw_xcor
   import saw_pkg::*;
 #(
-    localparam int unsigned NUM_SLOTS = 3
+    localparam int unsigned NUM_SLOTS = XCOR_SLOTS
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // Dispatch and correlator events
-    input  logic               i_disp_valid,
-    output logic               o_disp_ready,
-    input  pulse_t             i_disp,
-    input  logic               i_abandon_valid,
-    input  logic   [CTX_W-1:0] i_abandon_ctx,
-    output logic               o_occ_valid,
-    output logic   [CTX_W-1:0] o_occ_ctx,
-    output logic               o_start_valid,
-    output logic   [CTX_W-1:0] o_start_ctx,
-    output logic               o_end_valid,
-    output logic   [CTX_W-1:0] o_end_ctx,
-    output logic               o_boundary,
-    output logic   [      2:0] o_slot_busy,
-    output logic               o_abandoned_valid,
-    output logic   [CTX_W-1:0] o_abandoned_ctx,
-    output logic               o_ref_err_valid,
-    output logic   [CTX_W-1:0] o_ref_err_ctx,
+    input  logic                   i_disp_valid,
+    output logic                   o_disp_ready,
+    input  pulse_t                 i_disp,
+    input  logic                   i_abandon_valid,
+    input  logic   [    CTX_W-1:0] i_abandon_ctx,
+    output logic                   o_occ_valid,
+    output logic   [    CTX_W-1:0] o_occ_ctx,
+    output logic                   o_start_valid,
+    output logic   [    CTX_W-1:0] o_start_ctx,
+    output logic                   o_end_valid,
+    output logic   [    CTX_W-1:0] o_end_ctx,
+    output logic                   o_boundary,
+    output logic   [NUM_SLOTS-1:0] o_slot_busy,
+    output logic                   o_abandoned_valid,
+    output logic   [    CTX_W-1:0] o_abandoned_ctx,
+    output logic                   o_ref_err_valid,
+    output logic   [    CTX_W-1:0] o_ref_err_ctx,
 
     // Window loader
     output logic    o_ld_valid,
@@ -83,7 +83,7 @@ module saw_xcor
   logic        [NUM_SLOTS-1:0] slot_begun;
   logic        [NUM_SLOTS-1:0] slot_loaded;
   logic                        rows_ok;
-  beat_t                       rows                   [        3];
+  beat_t                       rows                   [ TAP_ROWS];
   slot_t                       run_slot;
   logic signed [ROW_IDX_W-1:0] row_index;
 

@@ -5,8 +5,8 @@
 module saw_xcor_array
   import saw_pkg::*;
 #(
-    localparam int unsigned NUM_SLOTS = 3,
-    localparam int unsigned WIN_TAPS  = 3 * LANES
+    localparam int unsigned NUM_SLOTS = XCOR_SLOTS,
+    localparam int unsigned WIN_TAPS  = TAP_ROWS * LANES
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -23,7 +23,7 @@ module saw_xcor_array
     input logic                i_last_of_phase,
     input logic                i_last_of_pulse,
     input logic                i_send_ref,
-    input beat_t               i_rows          [3],
+    input beat_t               i_rows          [TAP_ROWS],
     input beat_t               i_ref,
 
     input logic [NUM_SLOTS-1:0] i_kill,
@@ -93,7 +93,7 @@ module saw_xcor_array
       ctl1_r.last_of_pulse  <= i_last_of_pulse;
       send_ref1_r           <= i_send_ref;
       r1_r                  <= i_ref;
-      for (int row = 0; row < 3; row++) begin
+      for (int row = 0; row < TAP_ROWS; row++) begin
         for (int lane = 0; lane < LANES; lane++) begin
           x1_r[row*LANES+lane] <= i_rows[row][lane];
         end

@@ -5,7 +5,7 @@
 module saw_xcor_seq
   import saw_pkg::*;
 #(
-    localparam int unsigned NUM_SLOTS = 3,
+    localparam int unsigned NUM_SLOTS = XCOR_SLOTS,
     localparam int unsigned ROW_IDX_W = WROW_W + 2
 ) (
     input logic i_clk,
@@ -24,18 +24,18 @@ module saw_xcor_seq
     input lag_t  i_lc,
 
     // Events
-    output logic              o_occ_valid,
-    output logic  [CTX_W-1:0] o_occ_ctx,
-    output logic              o_start_valid,
-    output logic  [CTX_W-1:0] o_start_ctx,
-    output logic              o_end_valid,
-    output logic  [CTX_W-1:0] o_end_ctx,
-    output logic              o_boundary,
-    output logic  [      2:0] o_slot_busy,
-    output logic              o_abandoned_valid,
-    output logic  [CTX_W-1:0] o_abandoned_ctx,
-    output logic              o_norm_abandon_valid,
-    output slot_t             o_norm_abandon_slot,
+    output logic                  o_occ_valid,
+    output logic  [    CTX_W-1:0] o_occ_ctx,
+    output logic                  o_start_valid,
+    output logic  [    CTX_W-1:0] o_start_ctx,
+    output logic                  o_end_valid,
+    output logic  [    CTX_W-1:0] o_end_ctx,
+    output logic                  o_boundary,
+    output logic  [NUM_SLOTS-1:0] o_slot_busy,
+    output logic                  o_abandoned_valid,
+    output logic  [    CTX_W-1:0] o_abandoned_ctx,
+    output logic                  o_norm_abandon_valid,
+    output slot_t                 o_norm_abandon_slot,
 
     // Slot table
     output logic   [NUM_SLOTS-1:0] o_slot_active,
@@ -468,7 +468,6 @@ module saw_xcor_seq
   // ---------------------------------------------------------------------------
   // Events are registered, so they mark the cycle a block enters the array.
   logic              occ_r;
-  logic  [CTX_W-1:0] occ_ctx_r;
   logic              start_r;
   logic              end_r;
   logic  [CTX_W-1:0] event_ctx_r;
@@ -480,7 +479,6 @@ module saw_xcor_seq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       occ_r               <= 1'b0;
-      occ_ctx_r           <= '0;
       start_r             <= 1'b0;
       end_r               <= 1'b0;
       event_ctx_r         <= '0;
@@ -496,7 +494,6 @@ module saw_xcor_seq
       abandoned_r    <= displace;
       norm_abandon_r <= |drop_r;
       if (run_valid_r) begin
-        occ_ctx_r   <= run_ctx;
         event_ctx_r <= run_ctx;
       end
       for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -508,7 +505,7 @@ module saw_xcor_seq
   end
 
   assign o_occ_valid          = occ_r;
-  assign o_occ_ctx            = occ_ctx_r;
+  assign o_occ_ctx            = event_ctx_r;
   assign o_start_valid        = start_r;
   assign o_start_ctx          = event_ctx_r;
   assign o_end_valid          = end_r;

@@ -5,7 +5,7 @@
 module saw_xcor_win
   import saw_pkg::*;
 #(
-    localparam int unsigned NUM_SLOTS = 3,
+    localparam int unsigned NUM_SLOTS = XCOR_SLOTS,
     localparam int unsigned ROW_IDX_W = WROW_W + 2
 ) (
     input logic i_clk,
@@ -21,7 +21,7 @@ module saw_xcor_win
     // Array reads of the running slot
     input  slot_t                       i_run_slot,
     input  logic signed [ROW_IDX_W-1:0] i_row_index,
-    output beat_t                       o_rows       [3],
+    output beat_t                       o_rows       [TAP_ROWS],
     output logic                        o_rows_ok,
     output logic        [NUM_SLOTS-1:0] o_slot_begun,
     output logic        [NUM_SLOTS-1:0] o_slot_loaded,
@@ -41,15 +41,6 @@ module saw_xcor_win
 
   localparam int unsigned ROWS = WIN_ROWS;
   localparam int unsigned LD_ROW_W = SEG_ROW_W;
-
-  function automatic beat_t row_to_beat(input row_t row);
-    beat_t beat;
-    for (int lane = 0; lane < LANES; lane++) begin
-      beat[lane].i = row[SLOT_BITS*lane+:SAMPLE_W];
-      beat[lane].q = row[SLOT_BITS*lane+16+:SAMPLE_W];
-    end
-    return beat;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Loader
@@ -204,12 +195,12 @@ module saw_xcor_win
   // Array reads
   // ---------------------------------------------------------------------------
   // Rows outside the window read as zero and never stall the array.
-  logic signed [ROW_IDX_W-1:0] read_index  [3];
-  logic        [          2:0] read_inside;
-  logic        [          2:0] read_ok;
+  logic signed [ROW_IDX_W-1:0] read_index  [TAP_ROWS];
+  logic        [ TAP_ROWS-1:0] read_inside;
+  logic        [ TAP_ROWS-1:0] read_ok;
 
   always_comb begin
-    for (int q = 0; q < 3; q++) begin
+    for (int q = 0; q < TAP_ROWS; q++) begin
       read_index[q]  = i_row_index + ROW_IDX_W'(q);
       read_inside[q] = read_index[q] >= 0 && read_index[q] < ROW_IDX_W'(ROWS);
       o_rows[q]      = '0;
@@ -251,8 +242,8 @@ module saw_xcor_win
       begin_r.span      <= i_slot_pulse[arrive_slot].span;
       begin_r.main_min  <= i_slot_pulse[arrive_slot].main_min;
       begin_r.side_max  <= i_slot_pulse[arrive_slot].side_max;
-      begin_r.timestamp <= i_ld_data[HDR_TS_LSB+:64];
-      begin_r.seq       <= i_ld_data[HDR_SEQ_LSB+:32];
+      begin_r.timestamp <= i_ld_data[HDR_TS_LSB+:HDR_TS_W];
+      begin_r.seq       <= i_ld_data[HDR_SEQ_LSB+:HDR_SEQ_W];
       begin_r.gen       <= i_slot_gen[arrive_slot];
     end
     if (arrive_valid && arrive_row != '0) begin
