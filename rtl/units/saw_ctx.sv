@@ -19,7 +19,7 @@ module saw_ctx
     input  logic     [NUM_SITES-1:0] i_site_keep,
     output logic     [  NUM_CTX-1:0] o_job_active,
     output logic     [  NUM_CTX-1:0] o_job_pending,
-    output logic     [         15:0] o_overrun_count[NUM_CTX],
+    output logic     [OVERRUN_W-1:0] o_overrun_count[NUM_CTX],
     output logic     [NUM_SITES-1:0] o_err_timeout,
     output logic     [NUM_SITES-1:0] o_err_poison,
     output logic     [NUM_SITES-1:0] o_err_bad_desc,
@@ -522,7 +522,7 @@ module saw_ctx
       i_res.rho2,
       i_res.lag,
       i_res.phase,
-      i_res.seq[30:0]
+      i_res.seq[REC_SEQ_W-1:0]
     );
     job_entry.job = 1'b1;
     job_entry.site = res_site;

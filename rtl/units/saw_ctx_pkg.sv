@@ -21,7 +21,7 @@ package saw_ctx_pkg;
   localparam int unsigned RT_SLACK = 32;
   localparam int unsigned RT_MAX_EXH = (QUANTUM - RT_SLACK) / PULSE_WORK_EXH;
   localparam int unsigned RT_MAX_CF = (QUANTUM - RT_SLACK) / PULSE_WORK_CF;
-  localparam int unsigned LCTX_FIELD_W = 5;
+  localparam int unsigned LCTX_FIELD_W = DESC_CTX_W;
 
   // ---------------------------------------------------------------------------
   // Descriptor fields
@@ -93,55 +93,94 @@ package saw_ctx_pkg;
   // ---------------------------------------------------------------------------
   // Completion record layout
   // ---------------------------------------------------------------------------
+  // Fields common to both records
+  localparam int unsigned REC_TYPE_LSB = 0;
+  localparam int unsigned REC_TYPE_W = 8;
+  localparam int unsigned REC_CTX_LSB = 8;
+  localparam int unsigned REC_TAG_LSB = 32;
+  localparam int unsigned REC_TAG_W = 32;
+  localparam int unsigned REC_CYCLE_W = 32;
+
+  // Pulse record
+  localparam int unsigned REC_GEN_LSB = 16;
+  localparam int unsigned REC_VALID_BIT = 24;
+  localparam int unsigned REC_EDGE_BIT = 25;
+  localparam int unsigned REC_PASS_BIT = 26;
+  localparam int unsigned REC_MODE_BIT = 27;
+  localparam int unsigned REC_TS_LSB = 64;
+  localparam int unsigned REC_TS_W = 64;
+  localparam int unsigned REC_RHO_LSB = 128;
+  localparam int unsigned REC_RHO_SIDE_LSB = 144;
+  localparam int unsigned REC_RHO2_LSB = 160;
+  localparam int unsigned REC_LAG_LSB = 192;
+  localparam int unsigned REC_LAG_W = 8;
+  localparam int unsigned REC_PHASE_LSB = 200;
+  localparam int unsigned REC_INDEX_LSB = 208;
+  localparam int unsigned REC_SEQ_LSB = 224;
+  localparam int unsigned REC_SEQ_W = 31;
+
+  // Job record
+  localparam int unsigned REC_STATUS_LSB = 16;
+  localparam int unsigned REC_STATUS_W = 8;
+  localparam int unsigned REC_RT_OVERRUN_BIT = 24;
+  localparam int unsigned REC_SKIPPED_BIT = 25;
+  localparam int unsigned REC_RT_BIT = 26;
+  localparam int unsigned REC_DONE_LSB = 64;
+  localparam int unsigned REC_PASSED_LSB = 80;
+  localparam int unsigned REC_FAILED_LSB = 96;
+  localparam int unsigned REC_INVALID_LSB = 112;
+  localparam int unsigned REC_READY_CYCLE_LSB = 128;
   localparam int unsigned REC_DONE_CYCLE_LSB = 160;
+  localparam int unsigned REC_OVERRUNS_LSB = 192;
 
   function automatic logic [15:0] sat_inc16(input logic [15:0] value);
     return (value == 16'hFFFF) ? value : value + 16'd1;
   endfunction
 
   function automatic logic [REC_W-1:0] pulse_record(
-      input logic [LCTX_FIELD_W-1:0] lctx, input logic [31:0] tag, input logic [15:0] index,
-      input gen_t gen, input logic valid, input logic edge_hit, input logic pass, input mode_e mode,
-      input logic [63:0] timestamp, input rho_t rho, input rho_t rho_side, input rho2_t rho2,
-      input lag_t lag, input logic [PHASE_W-1:0] phase, input logic [30:0] seq);
+      input logic [LCTX_FIELD_W-1:0] lctx, input logic [REC_TAG_W-1:0] tag,
+      input logic [PCOUNT_W-1:0] index, input gen_t gen, input logic valid, input logic edge_hit,
+      input logic pass, input mode_e mode, input logic [REC_TS_W-1:0] timestamp, input rho_t rho,
+      input rho_t rho_side, input rho2_t rho2, input lag_t lag, input logic [PHASE_W-1:0] phase,
+      input logic [REC_SEQ_W-1:0] seq);
     logic [REC_W-1:0] rec;
-    rec               = '0;
-    rec[7:0]          = REC_PULSE;
-    rec[12:8]         = lctx;
-    rec[23:16]        = gen;
-    rec[24]           = valid;
-    rec[25]           = edge_hit;
-    rec[26]           = pass;
-    rec[27]           = mode;
-    rec[63:32]        = tag;
-    rec[127:64]       = timestamp;
-    rec[143:128]      = rho;
-    rec[159:144]      = rho_side;
-    rec[190:160]      = rho2;
-    rec[199:192]      = 8'(lag);
-    rec[200+:PHASE_W] = phase;
-    rec[223:208]      = index;
-    rec[254:224]      = seq;
+    rec                            = '0;
+    rec[REC_TYPE_LSB+:REC_TYPE_W]  = REC_PULSE;
+    rec[REC_CTX_LSB+:LCTX_FIELD_W] = lctx;
+    rec[REC_GEN_LSB+:GEN_W]        = gen;
+    rec[REC_VALID_BIT]             = valid;
+    rec[REC_EDGE_BIT]              = edge_hit;
+    rec[REC_PASS_BIT]              = pass;
+    rec[REC_MODE_BIT]              = mode;
+    rec[REC_TAG_LSB+:REC_TAG_W]    = tag;
+    rec[REC_TS_LSB+:REC_TS_W]      = timestamp;
+    rec[REC_RHO_LSB+:RHO_W]        = rho;
+    rec[REC_RHO_SIDE_LSB+:RHO_W]   = rho_side;
+    rec[REC_RHO2_LSB+:RHO2_W]      = rho2;
+    rec[REC_LAG_LSB+:REC_LAG_W]    = REC_LAG_W'(lag);
+    rec[REC_PHASE_LSB+:PHASE_W]    = phase;
+    rec[REC_INDEX_LSB+:PCOUNT_W]   = index;
+    rec[REC_SEQ_LSB+:REC_SEQ_W]    = seq;
     return rec;
   endfunction
 
   function automatic logic [REC_W-1:0] job_record(
       input logic [LCTX_FIELD_W-1:0] lctx, input job_status_e status, input job_report_t report);
     logic [REC_W-1:0] rec;
-    rec          = '0;
-    rec[7:0]     = REC_JOB;
-    rec[12:8]    = lctx;
-    rec[23:16]   = status;
-    rec[24]      = report.rt_overrun;
-    rec[25]      = report.window_skipped;
-    rec[26]      = report.rt;
-    rec[63:32]   = report.tag;
-    rec[79:64]   = report.done;
-    rec[95:80]   = report.passed;
-    rec[111:96]  = report.failed;
-    rec[127:112] = report.invalid;
-    rec[159:128] = report.ready_cycle;
-    rec[207:192] = report.overruns;
+    rec                                   = '0;
+    rec[REC_TYPE_LSB+:REC_TYPE_W]         = REC_JOB;
+    rec[REC_CTX_LSB+:LCTX_FIELD_W]        = lctx;
+    rec[REC_STATUS_LSB+:REC_STATUS_W]     = status;
+    rec[REC_RT_OVERRUN_BIT]               = report.rt_overrun;
+    rec[REC_SKIPPED_BIT]                  = report.window_skipped;
+    rec[REC_RT_BIT]                       = report.rt;
+    rec[REC_TAG_LSB+:REC_TAG_W]           = report.tag;
+    rec[REC_DONE_LSB+:PCOUNT_W]           = report.done;
+    rec[REC_PASSED_LSB+:PCOUNT_W]         = report.passed;
+    rec[REC_FAILED_LSB+:PCOUNT_W]         = report.failed;
+    rec[REC_INVALID_LSB+:PCOUNT_W]        = report.invalid;
+    rec[REC_READY_CYCLE_LSB+:REC_CYCLE_W] = report.ready_cycle;
+    rec[REC_OVERRUNS_LSB+:PCOUNT_W]       = report.overruns;
     return rec;
   endfunction
 

@@ -75,7 +75,7 @@ module saw_ctx_recq
       out_nxt.site  = load_entry.site;
       out_nxt.data  = load_entry.data;
       if (load_entry.job) begin
-        out_nxt.data[REC_DONE_CYCLE_LSB+:32] = i_cycle + 32'd1;
+        out_nxt.data[REC_DONE_CYCLE_LSB+:REC_CYCLE_W] = i_cycle + REC_CYCLE_W'(1);
       end
     end
 
