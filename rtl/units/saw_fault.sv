@@ -6,7 +6,7 @@ module saw_fault
   import saw_pkg::*;
 #(
     localparam int unsigned AGE_MIN = 4,
-    localparam int unsigned AGE_W   = 3
+    localparam int unsigned AGE_W   = $clog2(AGE_MIN + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -68,7 +68,6 @@ module saw_fault
   logic         [  CAUSE_W-1:0] cause_r        [NUM_SITES];
   logic         [  CAUSE_W-1:0] cause_nxt      [NUM_SITES];
   logic         [NUM_SITES-1:0] site_err_r;
-  logic         [NUM_SITES-1:0] device_fault_r;
   logic         [NUM_SITES-1:0] drained_r;
   logic         [NUM_SITES-1:0] quiet_r;
 
@@ -99,15 +98,13 @@ module saw_fault
       for (int s = 0; s < NUM_SITES; s++) begin
         cause_r[s] <= '0;
       end
-      site_err_r     <= '0;
-      device_fault_r <= '0;
-      drained_r      <= '0;
-      quiet_r        <= '0;
+      site_err_r <= '0;
+      drained_r  <= '0;
+      quiet_r    <= '0;
     end else begin
       for (int s = 0; s < NUM_SITES; s++) begin
-        cause_r[s]        <= cause_nxt[s];
-        site_err_r[s]     <= cause_nxt[s][CAUSE_DESC_FETCH] || cause_nxt[s][CAUSE_CPL_WRITE];
-        device_fault_r[s] <= i_seg_refused[s] || i_claim_overrun[s];
+        cause_r[s]    <= cause_nxt[s];
+        site_err_r[s] <= cause_nxt[s][CAUSE_DESC_FETCH] || cause_nxt[s][CAUSE_CPL_WRITE];
       end
       drained_r <= i_ctx_quiet;
       quiet_r   <= i_ctx_quiet & i_seg_flushed & i_tc_clean & i_q_quiet;
@@ -235,6 +232,17 @@ module saw_fault
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Device faults are observed here only, to check that they stay contained
+  logic [NUM_SITES-1:0] device_fault_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      device_fault_r <= '0;
+    end else begin
+      device_fault_r <= i_seg_refused[NUM_SITES-1:0] | i_claim_overrun;
+    end
+  end
+
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_tc_inval_grant & ~inval_req_r) == '0);
 

@@ -149,12 +149,10 @@ module saw_norm
   // ---------------------------------------------------------------------------
   // Window energy
   // ---------------------------------------------------------------------------
-  logic                           win_done;
-  logic    [ENTRY_TAG_W-1:0]      win_done_tag;
-  energy_t                        win_energy;
-  energy_t                        ex_r         [NUM_SLOTS][2];
-  logic    [  NUM_SLOTS-1:0][1:0] ex_ok_r;
-  logic    [  NUM_SLOTS-1:0][1:0] ex_ok_nxt;
+  logic                      win_done;
+  logic    [ENTRY_TAG_W-1:0] win_done_tag;
+  energy_t                   win_energy;
+  energy_t                   ex_r         [NUM_SLOTS][2];
 
   saw_norm_energy #(
       .TAG_W(ENTRY_TAG_W)
@@ -171,24 +169,6 @@ module saw_norm
       .o_energy(win_energy)
   );
 
-  always_comb begin
-    ex_ok_nxt = ex_ok_r;
-    if (win_done) begin
-      ex_ok_nxt[win_done_tag[ENTRY_TAG_W-1:1]][win_done_tag[0]] = 1'b1;
-    end
-    if (i_begin_valid) begin
-      ex_ok_nxt[i_begin.slot][!live_id_r[i_begin.slot]] = 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ex_ok_r <= '0;
-    end else begin
-      ex_ok_r <= ex_ok_nxt;
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (win_done) begin
       ex_r[win_done_tag[ENTRY_TAG_W-1:1]][win_done_tag[0]] <= win_energy;
@@ -198,12 +178,10 @@ module saw_norm
   // ---------------------------------------------------------------------------
   // Reference energies
   // ---------------------------------------------------------------------------
-  logic                                      ref_done;
-  logic    [PHASE_TAG_W-1:0]                 ref_done_tag;
-  energy_t                                   ref_energy;
-  energy_t                                   er_r         [NUM_SLOTS][NUM_PHASES];
-  logic    [  NUM_SLOTS-1:0][NUM_PHASES-1:0] er_ok_r;
-  logic    [  NUM_SLOTS-1:0][NUM_PHASES-1:0] er_ok_nxt;
+  logic                      ref_done;
+  logic    [PHASE_TAG_W-1:0] ref_done_tag;
+  energy_t                   ref_energy;
+  energy_t                   er_r         [NUM_SLOTS][NUM_PHASES];
 
   saw_norm_energy #(
       .TAG_W(PHASE_TAG_W)
@@ -219,24 +197,6 @@ module saw_norm
       .o_tag   (ref_done_tag),
       .o_energy(ref_energy)
   );
-
-  // A phase sent again (fine pass phase 0, a resumed phase) keeps its old
-  // value until the new one is complete, which is the same value. The flag
-  // therefore only records that the phase was measured once.
-  always_comb begin
-    er_ok_nxt = er_ok_r;
-    if (ref_done) begin
-      er_ok_nxt[ref_done_tag[PHASE_TAG_W-1:PHASE_W]][ref_done_tag[PHASE_W-1:0]] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      er_ok_r <= '0;
-    end else begin
-      er_ok_r <= er_ok_nxt;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (ref_done) begin
@@ -364,6 +324,29 @@ module saw_norm
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Energy presence, kept for the checks only. A reference flag records only
+  // that its phase was measured once in the slot, so it cannot tell a fresh
+  // energy from that of an earlier pulse of the slot.
+  logic [NUM_SLOTS-1:0][1:0] ex_ok_r;
+  logic [NUM_SLOTS-1:0][NUM_PHASES-1:0] er_ok_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ex_ok_r <= '0;
+      er_ok_r <= '0;
+    end else begin
+      if (win_done) begin
+        ex_ok_r[win_done_tag[ENTRY_TAG_W-1:1]][win_done_tag[0]] <= 1'b1;
+      end
+      if (i_begin_valid) begin
+        ex_ok_r[i_begin.slot][!live_id_r[i_begin.slot]] <= 1'b0;
+      end
+      if (ref_done) begin
+        er_ok_r[ref_done_tag[PHASE_TAG_W-1:PHASE_W]][ref_done_tag[PHASE_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
   logic ref_open_r;
   slot_t ref_slot_r;
   logic [PHASE_W-1:0] ref_phase_r;
