@@ -429,7 +429,7 @@ tasks were removed once the induction closed.
 In the unit testbench ``a_watch_floor`` is checked for every site that has had
 no real-time job since reset, with the cycles charged beyond the pending work
 added, and the held-work and flight checks run only until the first rewind,
-abandon or stall. In ``make test-unit-sched`` that leaves 456 cycles in which
+abandon or stall. In ``make test-unit-sched`` that leaves 723 cycles in which
 they are checked with real-time work present.
 
 5. Template Cache

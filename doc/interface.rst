@@ -530,15 +530,20 @@ start of its coarse pass (coarse-then-fine), and produces the result of an
 unpreempted run. A background pulse that has held a waiting real-time job for
 32 cycles without reaching a boundary, for example because it stalls on a
 fill, is abandoned instead. Its partial pulse is discarded and rerun later,
-and the cycles it has run stay charged to its own site. A running real-time
-job is not preempted by another. A
-real-time job holds the real-time turn only while it has a ready pulse, so
-while it waits for its next window another site's ready real-time job may run,
-and sites with real-time work take turns round robin.
+and the cycles it has run stay charged to its own site. Only cycles with
+dispatch enabled (CTRL.ENABLE set) count towards the 32, and a background
+pulse waiting in the correlator's next slot is evicted for a real-time job
+only while dispatch is enabled, because the real-time job cannot be
+dispatched in its place before. A running real-time job is not preempted by
+another. A real-time job holds the real-time turn only while it has a ready
+pulse, so while it waits for its next window another site's ready real-time
+job may run, and sites with real-time work take turns round robin.
 
 A real-time job that waits behind another site's real-time job must see its
 first MAC cycle within Q cycles of becoming ready. That limit restarts whenever
-a real-time job ahead of it finishes. When the limit would otherwise be
+a real-time job ahead of it finishes, and cycles with dispatch disabled are
+not counted, so the first MAC may come later than Q cycles after ready by the
+number of cycles in which CTRL.ENABLE was clear. When the limit would otherwise be
 missed, the running real-time job is abandoned at once, its partial pulse is
 discarded and rerun later, and it continues as background work with RT_OVERRUN.
 A real-time job that has occupied the correlator for Q cycles is demoted in the
@@ -547,9 +552,10 @@ pulses occupy the correlator, switch, stall and recompute cycles included, and
 never the time spent waiting for windows. A real-time job dispatches a further
 pulse only while its occupancy plus the nominal work of its pulses already
 dispatched stays below Q, so a job that runs at nominal speed leaves at most
-one pulse to finish when it is demoted. A job that holds the turn while this
-rule forbids its next pulse and none of its pulses is in flight is demoted at
-once, because its occupancy cannot grow further. A job admitted as real-time with a
+one pulse to finish when it is demoted. The rule applies equally to a job that
+wins the turn back after waiting for a window. A job whose ready pulse this
+rule forbids while none of its pulses is in flight is demoted at once, because
+its occupancy cannot grow further. A job admitted as real-time with a
 resident template is never abandoned or demoted when at most one other site
 has real-time work.
 
@@ -563,7 +569,8 @@ committed.
 The latency of a real-time job runs from the cycle it becomes ready to the
 handoff of its job record to the ring (DONE_CYCLE - READY_CYCLE). With its
 template resident, later windows committed before they are needed, its site's
-deficit above -Q and k other sites holding real-time work, it is at most
+deficit above -Q, dispatch enabled throughout and k other sites holding
+real-time work, it is at most
 
    L_RT = max(1, k) x Q + N x W_pulse + D
 

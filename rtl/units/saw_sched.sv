@@ -143,6 +143,7 @@ module saw_sched
   logic      [  NUM_CTX-1:0] rt_elig;
   logic      [  NUM_CTX-1:0] rt_cand;
   logic      [  NUM_CTX-1:0] bg_cand;
+  logic      [  NUM_CTX-1:0] room;
   logic      [NUM_SITES-1:0] bg_any;
   logic      [NUM_SITES-1:0] site_ready;
   logic      [NUM_SITES-1:0] site_flight;
@@ -152,7 +153,7 @@ module saw_sched
       ready_v[c] = i_ready[c] && !i_site_rst[ctx_site(CTX_W'(c))];
       is_cur[c]  = cur_valid_r && (cur_ctx_r == CTX_W'(c));
       rt_elig[c] = i_rt[c] && may_borrow_r[ctx_site(CTX_W'(c))] && (flight_bg_r[c] == '0);
-      rt_cand[c] = ready_v[c] && rt_elig[c] && !is_cur[c];
+      rt_cand[c] = ready_v[c] && rt_elig[c] && !is_cur[c] && room[c];
       bg_cand[c] = ready_v[c] && !rt_elig[c] && !is_cur[c];
     end
     for (int s = 0; s < NUM_SITES; s++) begin
@@ -169,35 +170,40 @@ module saw_sched
   // ---------------------------------------------------------------------------
   // Selection
   // ---------------------------------------------------------------------------
-  logic                can_load;
-  logic                sel_cur;
-  logic                sel_rt;
-  logic                sel_bg;
-  logic                load;
-  logic                advance;
-  logic [  SITE_W-1:0] next_turn;
-  logic [   CTX_W-1:0] rt_pick;
-  logic [   CTX_W-1:0] bg_pick;
-  logic [   CTX_W-1:0] pick;
-  logic [  SITE_W-1:0] pick_site;
-  logic                pick_rt;
+  logic              can_load;
+  logic              sel_cur;
+  logic              sel_rt;
+  logic              sel_bg;
+  logic              load;
+  logic              advance;
+  logic [SITE_W-1:0] next_turn;
+  logic [ CTX_W-1:0] rt_pick;
+  logic [ CTX_W-1:0] bg_pick;
+  logic [ CTX_W-1:0] pick;
+  logic [SITE_W-1:0] pick_site;
+  logic              pick_rt;
 
   // A real-time job dispatches another pulse only while its occupancy and the
   // nominal work it has in flight stay under Q, so a demoted job leaves at
   // most one pulse behind at nominal speed. One cycle of margin covers the
-  // pick register.
-  logic                cur_room;
-  logic [RT_CNT_W+1:0] cur_budget;
+  // pick register. The rule holds for a job that wins the turn back after
+  // waiting for a window as well as for the holder of the turn.
+  logic              cur_room;
 
   always_comb begin
-    cur_budget = (RT_CNT_W + 2)'(occ_r[cur_ctx_r]) + 1'b1;
-    for (int k = 0; k < 3; k++) begin
-      if (32'(flight_rt_r[cur_ctx_r]) > k) begin
-        cur_budget = cur_budget + (RT_CNT_W + 2)'(pulse_work(i_pulse[cur_ctx_r].mode));
+    for (int c = 0; c < NUM_CTX; c++) begin
+      logic [RT_CNT_W+1:0] budget;
+      budget = (RT_CNT_W + 2)'(occ_r[c]) + 1'b1;
+      for (int k = 0; k < 3; k++) begin
+        if (32'(flight_rt_r[c]) > k) begin
+          budget = budget + (RT_CNT_W + 2)'(pulse_work(i_pulse[c].mode));
+        end
       end
+      room[c] = 32'(budget) < QUANTUM;
     end
-    cur_room = 32'(cur_budget) < QUANTUM;
   end
+
+  assign cur_room = room[cur_ctx_r];
 
   // Real-time jobs take turns by site, lowest context first within a site
   always_comb begin
@@ -332,7 +338,7 @@ module saw_sched
                (32'(wait_r[c]) >= QUANTUM - ((flight_rt_r[c] != '0) ? LEAD_SHORT : LEAD_LONG));
       // Occupancy counts only while a pulse is in flight, so a job left
       // without room and without a pulse would never reach Q.
-      no_room[c] = is_cur[c] && !cur_room && (flight_rt_r[c] == '0) &&
+      no_room[c] = (is_cur[c] || ready_v[c]) && !room[c] && (flight_rt_r[c] == '0) &&
                    !(pick_valid_r && (pick_ctx_r == CTX_W'(c)));
       over[c] = i_rt[c] && rt_started_r[c] && ((32'(occ_r[c]) >= QUANTUM) || no_room[c]);
     end
@@ -397,7 +403,7 @@ module saw_sched
   logic             rt_wants_slot;
   logic             evict;
 
-  assign rt_wants_slot = sel_cur || sel_rt;
+  assign rt_wants_slot = (sel_cur || sel_rt) && i_global_enable;
   assign evict = rt_wants_slot && !disp_valid_r && !i_disp_ready && next_valid_r && !next_rt_r &&
                  !evict_wait_r && !trigger &&
                  ((32'(flight_rt_r[next_ctx_r]) + 32'(flight_bg_r[next_ctx_r])) == 1) &&
@@ -443,7 +449,7 @@ module saw_sched
                  !(i_abandon_valid && (i_abandon_ctx == i_occ_ctx));
     rt_held = next_valid_r && next_rt_r && (next_ctx_r != i_occ_ctx);
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (rt_waiting[c] && (CTX_W'(c) != i_occ_ctx)) begin
+      if (rt_waiting[c] && (CTX_W'(c) != i_occ_ctx) && i_global_enable) begin
         rt_held = 1'b1;
       end
     end
@@ -602,11 +608,12 @@ module saw_sched
       end
     end
 
-    // Waits restart whenever a real-time job ahead finishes
+    // Waits restart whenever a real-time job ahead finishes. Cycles with
+    // dispatch disabled are not counted, because no job could be switched in.
     for (int c = 0; c < NUM_CTX; c++) begin
       if (!rt_waiting[c] || finish || i_job_end[c]) begin
         wait_nxt[c] = '0;
-      end else if (32'(wait_r[c]) < QUANTUM) begin
+      end else if (i_global_enable && (32'(wait_r[c]) < QUANTUM)) begin
         wait_nxt[c] = wait_r[c] + 1'b1;
       end else begin
         wait_nxt[c] = wait_r[c];
@@ -826,6 +833,9 @@ module saw_sched
   a_one_abandon :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trigger |-> blocker != waiter);
 
+  a_rt_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load && pick_rt_r |-> room[pick_ctx_r]);
+
   for (genvar s = 0; s < NUM_SITES; s++) begin : g_site_check
     a_deficit_upper :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) deficit_r[s] <= $signed(
@@ -854,6 +864,10 @@ module saw_sched
     a_rt_after_bg :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      load && pick_rt && pick == CTX_W'(c) |-> flight_bg_r[c] == '0);
+
+    a_wait_enabled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     !i_global_enable |-> (wait_nxt[c] == '0) || (wait_nxt[c] == wait_r[c]));
 
     a_rt_wait_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -127,6 +127,9 @@ module tb_sched;
   bit        mode_cf          [  NUM_CTX];
   int        stall            [  NUM_CTX];
   int        stall_shift      [  NUM_CTX];
+  int        n_abandon        [  NUM_CTX];
+  int        rt_in_flight     [  NUM_CTX];
+  int        room_errors;
   int        drain            [  NUM_CTX];
   bit        abandon_pending  [  NUM_CTX];
   int        end_at           [  NUM_CTX];
@@ -384,6 +387,14 @@ module tb_sched;
         log_ctx.push_back(c);
         log_cycle.push_back(cycle);
       end
+      // Room of every real-time dispatch, at nominal work in flight
+      if (disp_valid && disp_ready && disp.rt) begin
+        automatic int c = int'(disp.ctx);
+        if (rt_occ[c] + rt_in_flight[c] * work_of(disp.mode) >= QUANTUM + 4) room_errors++;
+        rt_in_flight[c]++;
+      end
+      if (end_valid && rt_in_flight[int'(end_ctx)] > 0) rt_in_flight[int'(end_ctx)]--;
+      if (abandon_valid) rt_in_flight[int'(abandon_ctx)] = 0;
       if (disp_valid && disp_ready) begin
         log_rt.push_back(int'(disp.rt));
         if (disp.rt) rt_dispatch_count[int'(disp.ctx)]++;
@@ -398,6 +409,7 @@ module tb_sched;
         end
         rt_live[c] = 0;
       end
+      if (rewind_valid && demote_valid && rewind_ctx == demote_ctx) n_abandon[int'(rewind_ctx)]++;
       if (rewind_valid) begin
         n_rewind[int'(rewind_ctx)]++;
         abandon_pending[int'(rewind_ctx)] = 1;
@@ -475,6 +487,7 @@ module tb_sched;
       mode_cf[c] = 0;
       stall[c] = 0;
       stall_shift[c] = 0;
+      n_abandon[c] = 0;
       drain[c] = 0;
       abandon_pending[c] = 0;
       end_at[c] = -1;
@@ -499,6 +512,8 @@ module tb_sched;
     log_ctx.delete();
     log_rt.delete();
     log_cycle.delete();
+    room_errors = 0;
+    for (int c = 0; c < NUM_CTX; c++) rt_in_flight[c] = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1;
   endtask
@@ -1000,22 +1015,26 @@ module tb_sched;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Wait limit reached while dispatch is disabled
+  // Wait limit across an interval with dispatch disabled
   // ---------------------------------------------------------------------------
   // Job A, which stalls on every pulse, holds the real-time turn when dispatch
   // is disabled after its tenth pulse. Its pulses drain and the background
-  // pulse they suspended resumes, while job B of another site waits. B passes
-  // its limit with A still holding the turn, so A is abandoned and demoted.
-  // B becomes ready a little later on each pass, which moves the abandon
-  // across the resumed background pulse.
+  // pulse they suspended resumes, while job B of another site waits for over
+  // Q. The disabled cycles do not count towards B's limit, so A is not
+  // abandoned while dispatch is off, and B starts within Q of becoming ready
+  // once they are left out. B becomes ready a little later on each pass.
   task automatic test_rt_limit_disabled(input int first, input int passes);
     const int PULSES_A = 11;
     const int PULSES_B = 3;
     int a;
     int b;
     int n;
+    int t_disable;
     int t_enable;
+    int waited;
+    int worst;
     if (NUM_SITES < 2) return;
+    worst = 0;
     a = 1 * CTX_PER_SITE + 1 % CTX_PER_SITE;
     b = (NUM_SITES > 2 ? 2 : 0) * CTX_PER_SITE + 1 % CTX_PER_SITE;
     for (int k = 0; k < passes; k++) begin
@@ -1030,28 +1049,31 @@ module tb_sched;
       avail[b] = PULSES_B;
       wait (rt_dispatch_count[a] == 10);
       global_enable = 0;
+      t_disable = cycle;
       run(2);
       n = log_site.size();
       check(t_first_mac[b] < 0, "waiting job had not started when dispatch was disabled");
       wait (cycle > t_ready[b] + QUANTUM + 200);
       check(log_site.size() == n, "no dispatch while disabled");
-      check(t_demote[a] >= 0 && n_rewind[a] == 1,
-            "turn holder abandoned and demoted once the waiting job passed its limit");
+      check(n_abandon[a] == 0, "turn holder abandoned for cycles with dispatch disabled");
       check(t_demote[b] < 0 && n_rewind[b] == 0, "waiting job kept real-time");
       t_enable = cycle;
       global_enable = 1;
       run(2000);
-      check(t_first_mac[b] >= 0 && t_first_mac[b] - t_enable <= 64, $sformatf(
-            "offset %0d: first MAC %0d after enable", first + k, t_first_mac[b] - t_enable));
+      waited = t_first_mac[b] - t_ready[b] - (t_enable - t_disable);
+      if (waited > worst) worst = waited;
+      check(t_first_mac[b] >= 0 && waited <= QUANTUM, $sformatf(
+            "offset %0d: first MAC %0d enabled cycles after ready", first + k, waited));
       for (int i = 0; i < 60 && (done_count[a] != PULSES_A || done_count[b] != PULSES_B); i++) begin
         run(1000);
       end
       check(done_count[b] == PULSES_B && rt_dispatch_count[b] == PULSES_B,
             "waiting job ran every pulse as real-time");
-      check(done_count[a] == PULSES_A, "abandoned job finished as background work");
+      check(done_count[a] == PULSES_A, "job over Q finished as background work");
     end
-    $display("tb_sched: wait limit while disabled: offsets %0d to %0d passed", first,
-             first + passes - 1);
+    $display(
+        "tb_sched: wait limit across disabled dispatch: offsets %0d to %0d, worst %0d enabled cycles",
+        first, first + passes - 1, worst);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1165,6 +1187,136 @@ module tb_sched;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Two real-time jobs ready while dispatch is disabled for longer than Q
+  // ---------------------------------------------------------------------------
+  // The wait limit counts only cycles with dispatch enabled, so neither job
+  // is abandoned when dispatch comes back, and the second one starts within Q
+  // of the enable.
+  task automatic test_rt_disabled_pair();
+    const int PULSES = 3;
+    int a;
+    int b;
+    int n;
+    int strobes;
+    int t_enable;
+    int first;
+    int second;
+    if (NUM_SITES < 3) return;
+    reset_all();
+    for (int s = 0; s < NUM_SITES; s++) backlog(s * CTX_PER_SITE);
+    run(3000);
+    global_enable = 0;
+    run(2);
+    n = log_site.size();
+    wait (!disp_valid && !next_slot.valid && !run_slot.valid && !susp_slot.valid);
+    run(2);
+    a = 1 * CTX_PER_SITE + 2 % CTX_PER_SITE;
+    b = 2 * CTX_PER_SITE + 2 % CTX_PER_SITE;
+    add_job(a, PULSES, 1, 0, 0);
+    add_job(b, PULSES, 1, 0, 0);
+    avail[a] = PULSES;
+    avail[b] = PULSES;
+    strobes  = 0;
+    for (int i = 0; i < QUANTUM + 600; i++) begin
+      @(posedge clk);
+      if (rewind_valid || demote_valid) strobes++;
+    end
+    check(log_site.size() == n, "no dispatch while disabled");
+    check(strobes == 0, "no abandon or demotion while disabled");
+    t_enable = cycle;
+    global_enable = 1;
+    run(6000);
+    first  = (t_first_mac[a] <= t_first_mac[b]) ? a : b;
+    second = (first == a) ? b : a;
+    $display(
+        "tb_sched: two real-time jobs ready while disabled: first MACs %0d and %0d cycles after enable",
+        t_first_mac[first] - t_enable, t_first_mac[second] - t_enable);
+    check(t_first_mac[a] >= 0 && t_first_mac[b] >= 0, "both real-time jobs started");
+    check(t_first_mac[first] - t_enable <= 64, "first job starts at once after enable");
+    check(t_first_mac[second] - t_enable <= QUANTUM, "second job's first MAC within Q of enable");
+    check(n_rewind[a] == 0 && n_rewind[b] == 0 && t_demote[a] < 0 && t_demote[b] < 0,
+          "admitted jobs neither abandoned nor demoted");
+    check(rt_dispatch_count[a] == PULSES && rt_dispatch_count[b] == PULSES,
+          "both jobs ran every pulse as real-time");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Real-time job ready behind background work while dispatch is disabled
+  // ---------------------------------------------------------------------------
+  // The job cannot be dispatched, so the pulse in the next slot is not evicted
+  // and the running pulse, which reaches its boundaries, is not abandoned.
+  // Once dispatch is enabled the job preempts at a boundary.
+  task automatic test_rt_disabled_bg();
+    int c;
+    int rewinds;
+    int running;
+    int t_enable;
+    if (NUM_SITES < 2) return;
+    reset_all();
+    for (int s = 0; s < NUM_SITES; s++) backlog(s * CTX_PER_SITE);
+    run(3000);
+    global_enable = 0;
+    wait (run_slot.valid && !run_slot.rt && run_slot.progress > 16 && next_slot.valid &&
+          next_slot.ctx != run_slot.ctx);
+    c = 1 * CTX_PER_SITE + 3 % CTX_PER_SITE;
+    add_job(c, 1, 1, 0, 0);
+    avail[c] = 1;
+    rewinds  = 0;
+    for (int k = 0; k < NUM_CTX; k++) rewinds += n_rewind[k];
+    run(300);
+    for (int k = 0; k < NUM_CTX; k++) rewinds -= n_rewind[k];
+    check(rewinds == 0, "background pulse evicted or abandoned while dispatch was disabled");
+    running = run_slot.ctx;
+    rewinds = n_rewind[running];
+    t_enable = cycle;
+    global_enable = 1;
+    run(2000);
+    $display(
+        "tb_sched: real-time job ready while disabled behind background work: first MAC %0d cycles after enable",
+        t_first_mac[c] - t_enable);
+    check(t_first_mac[c] >= 0 && t_first_mac[c] - t_enable <= 64,
+          "real-time job preempts at once after enable");
+    check(n_rewind[running] == rewinds, "running background pulse preempted, not abandoned");
+    check(done_count[c] == 1 && rt_dispatch_count[c] == 1, "real-time job ran as real-time");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Real-time job that wins the turn back after waiting for a window
+  // ---------------------------------------------------------------------------
+  // Windows come a little less than one stalled pulse apart, so the job gives
+  // up the turn after each dispatch and wins it back while its pulse still
+  // runs. Its stalls take its occupancy towards Q, and no pulse may be
+  // dispatched as real-time once the occupancy and the nominal work in flight
+  // reach Q. Site 1 runs background work alone at the largest weight, so it
+  // stays within its borrowing limit throughout.
+  task automatic test_rt_room_return(input int spacing);
+    const int PULSES = 3;
+    const int STALL = 500;
+    int a;
+    int t0;
+    if (NUM_SITES < 2) return;
+    reset_all();
+    weight[1] = 8'(255);
+    backlog(1 * CTX_PER_SITE);
+    run(2000);
+    a  = 1 * CTX_PER_SITE + 1 % CTX_PER_SITE;
+    t0 = cycle + 10;
+    add_job(a, PULSES, 1, 0, STALL);
+    for (int i = 0; i < PULSES; i++) arrival[a].push_back(t0 + spacing * i);
+    for (int i = 0; i < 20 && done_count[a] != PULSES; i++) run(1000);
+    $display(
+        "tb_sched: turn won back (spacing %0d): %0d real-time pulses, occupancy %0d at demotion, %0d dispatches without room",
+        spacing, rt_dispatch_count[a], rt_occ_at_demote[a], room_errors);
+    check(room_errors == 0, "real-time pulse dispatched without room");
+    check(rt_dispatch_count[a] >= 2, "the job won the turn back");
+    check(done_count[a] == PULSES, "job finished");
+    check(rt_dispatch_count[a] + bg_dispatch_count[a] == PULSES, "every pulse dispatched once");
+    check(n_rewind[a] == 0, "no abandon without a waiter");
+    check(t_demote[a] < 0 || rt_occ_at_demote[a] <= QUANTUM + 2,
+          "demoted by Q cycles of occupancy");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -1196,6 +1348,10 @@ module tb_sched;
     test_rt_limit_disabled(0, 44);
     test_rt_no_room(276, 20);
     test_rt_wait_disabled();
+    test_rt_disabled_pair();
+    test_rt_disabled_bg();
+    test_rt_room_return(880);
+    test_rt_room_return(960);
     test_enable_and_reset();
 
     $display("tb_sched: %0d passed, 0 failed", passed);
