@@ -110,7 +110,7 @@ on the shared build machine.
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 Unit       Copies  Cells      Area (um2)   Macros  Slack    Reg-reg  Time      Memory
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
-saw_sched  1       9,330      1,079        0       721      1,457    0.5 min   0.2 GB
+saw_sched  1       10,950     1,245        0       887      1,518    0.7 min   0.2 GB
 saw_q      1       17,327     2,522        0       1,113    1,585    0.7 min   0.2 GB
 saw_regs   1       17,838     2,336        0       1,452    1,907    0.7 min   0.2 GB
 saw_fault  1       416        57           0       1,450    2,374    0.1 min   0.2 GB
@@ -124,7 +124,7 @@ saw_ctx    1       105,177    13,625       0       583      1,024    7.3 min   1
 saw_tc     1       312,789    63,696       8       846      846      19 min    3.0 GB
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 
-The units hold 1,979,077 cells and 355,585 um2, with ``saw_cap`` counted
+The units hold 1,980,697 cells and 355,751 um2, with ``saw_cap`` counted
 four times and the 40 macros included, and the worst setup slack of the block
 is 583 ps in ``saw_ctx``. ``make synth-summary`` prints these totals when the
 reports of every unit are present. The rows of ``saw_sched``, ``saw_q``,
@@ -133,7 +133,8 @@ with ``make synth-flow-<name>`` after the changes of section 5.2, and
 ``saw_fault`` came out unchanged. The row of ``saw_tc`` was taken again with
 ``make synth-unit-tc`` on the cache with its fetch of queued reads
 (microarchitecture document, section 3.5), and 86 % of its Yosys time went
-to ABC. The other rows are older.
+to ABC. The row of ``saw_sched`` was taken once more on its current RTL,
+which checks the room of every real-time context. The other rows are older.
 
 No synthesized unit has a failing path, and every one keeps more than 400 ps.
 The area of ``saw_seg`` includes its 32 macros (2,752 um2 each). The figures
@@ -181,7 +182,7 @@ them start at an input port, because inputs arrive at a fifth of the cycle.
 Unit       Start                       End                                  Slack
 =========  ==========================  ===================================  ========
 saw_ctx    ``i_res``                   ``u_context.o_last``                 583 ps
-saw_sched  ``i_pulse``                 ``o_pick_valid``                     721 ps
+saw_sched  ``i_pulse``                 ``o_pick_valid``                     887 ps
 saw_norm   ``u_search.o_rec``          ``u_peak.u_peak_cmp.parts_b_r``      739 ps
 saw_norm   final slot (merged flop)    ``u_finish.m1_side_part_r``          756 ps
 saw_norm   ``group_valid_r``           ``u_search.part_r``                  777 ps
@@ -198,7 +199,7 @@ saw_regs   ``i_site_abort``            ``o_restart_req``                    1,45
 The worst path of ``saw_ctx`` runs from the pulse result through the retire
 of the active job into the last-pulse flag of each context, about 30 cells
 deep. The path of ``saw_sched`` is its allowed path from the offers to the
-pick check (microarchitecture document, section 3.12), which takes 897 ps of
+pick check (microarchitecture document, section 3.12), which takes 731 ps of
 its 1,618 ps.
 
 The worst path of ``saw_norm`` runs from the phase record through the
@@ -394,9 +395,11 @@ tc_mshr@default   15,159  2,032       42 %   819       39       1,192     20    
 xcor_seq@default  1,583   199         48 %   1,030     36       1,356     23       0    0         5 min
 ================  ======  ==========  =====  ========  =======  ========  =======  ===  ========  ======
 
-Every layout of the table passes. ``saw_sched`` was laid out before two later
-changes to its RTL, the reset of its offer register and the demotion of a
-real-time job left without room, and before the port delays of the SDC
+Every layout of the table passes. ``saw_sched`` was laid out before three
+later changes to its RTL, the reset of its offer register, the demotion of a
+real-time job left without room and the room check of every real-time
+context with the waits counted only while dispatch is enabled, and before the
+port delays of the SDC
 counted from a register clock. Its sign-off timing was run again on the same
 layout with the SDC of the tree, which gives the row above. The other three
 rows were laid out from the RTL and the SDC of the tree. ``tc_mshr`` holds the
@@ -454,7 +457,7 @@ following table.
 Unit       Cells   Flops  Checks      Cycles     Traces  Unknown   Result
 =========  ======  =====  ==========  =========  ======  ========  ======
 saw_fault  416     72     1,884,896   63,747     equal   0         pass
-saw_sched  9,330   755    36,964      3,535,602  equal   0         pass
+saw_sched  10,950  755    36,218      3,449,171  equal   0         pass
 saw_q      17,327  3,178  1,796,699   86,348     equal   86,343    fail
 =========  ======  =====  ==========  =========  ======  ========  ======
 
@@ -467,9 +470,8 @@ slightly from those of section 4.
 
 ``saw_sched`` left ``o_offer_ctx`` and ``o_disp`` unknown in the first four
 cycles after reset, because the offer register had no reset. It is now
-cleared in reset, and the row above is the run on the current RTL, with the
-cases added to the unit testbench since. The cell and flop counts of the row
-are those of the first run.
+cleared in reset, and the row above is the run on the current RTL and its
+own netlist, with the cases of the unit testbench at the time.
 
 ``saw_q`` keeps its ring pointers (``o_dq_cons`` and ``o_cq_prod``), its read
 address channel (``o_mq_arvalid``, ``o_mq_arid``, ``o_mq_araddr``) and, in

@@ -152,9 +152,10 @@ reason.
   template lines of its context, so the next job of that context runs its
   first pulse cold, and the pulses of other sites queued behind it finish up
   to 254 cycles later than without the fault, against one lag group (review
-  row P12). The stall cycles are charged to the faulty site, but the
-  scheduler does not yet take the correlator from a stalled background pulse
-  while other sites wait, as it does for a waiting real-time job (row P13).
+  row P12). The pulse stalls about 17 cycles in each of its last 15 phases
+  and never 32 in a row, so the stall rule of row P13 does not take the
+  correlator from it while a pulse of another site waits in the next slot.
+  The stall cycles are charged to the faulty site.
 - The cache preemption bound of the specification, section 9.2, is proved
   from any consistent state at the preemption point to a depth of 5 cycles
   only (`make formal-tc_preempt`, in CI). Its induction and PDR tasks
