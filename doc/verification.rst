@@ -883,30 +883,32 @@ and line 43                    branch  left through ``return``, which Verilator
                                        site invalidate
 =============================  ======  =========================================
 
-Four points of ``saw_sched.sv`` that the set missed are reached by directed
+Four points of ``saw_sched.sv`` that the set missed were reached by directed
 cases of the scheduler bench, added after the run. They are listed in the
-following table.
+following table, with the cases that reach them on the current RTL.
 
 ===============================  ======================================  ======================
 Point                            Reached by                              Case
 ===============================  ======================================  ======================
-abandon of the job that holds    a waiting job passes its limit while a  test_rt_abandon_phase,
-the real-time turn (line 366)    stalling job of another site still has  test_rt_limit_disabled
+abandon of the job that holds    a waiting job passes its limit while a  test_rt_abandon_phase
+the real-time turn               stalling job of another site still has
                                  pulses to dispatch
-hold count at its limit in the   the limit is passed in the 32nd cycle   test_rt_limit_disabled
-cycle of an abandon (line 455)   of a background pulse that resumed
-                                 while dispatch is disabled
-pulse end of a context with no   the abandoned job's pulse ends before   test_rt_abandon_phase,
-pulse in flight (line 528)       the abandon reaches the correlator      test_rt_limit_disabled
-real-time wait held at Q         a real-time job ready for more than Q   test_rt_wait_disabled
-(line 604)                       while dispatch is disabled
+hold count at its limit in the   not reached, because the count now      none
+cycle of an abandon              stops while dispatch is disabled,
+                                 where test_rt_limit_disabled met it
+pulse end of a context with no   the abandoned job's pulse ends before   test_rt_abandon_phase
+pulse in flight                  the abandon reaches the correlator
+real-time wait held              a real-time job ready while dispatch    test_rt_wait_disabled,
+                                 is disabled                             test_rt_disabled_pair
 ===============================  ======================================  ======================
 
-The two sweeps make the second job ready one cycle later on each pass, so
-that one pass meets the cycle named in the table. With these cases the
+The sweep of ``test_rt_abandon_phase`` makes the second job ready one cycle
+later on each pass, so that one pass meets the cycle named in the table. The
 instrumented scheduler bench alone (``make test-unit-sched COVERAGE=1``)
-reaches 64 of 65 line points and 104 of 108 branch points of saw_sched. The
-points it leaves were hit by the top-level runs of the set above.
+reaches 65 of 66 line points and 104 of 108 branch points of saw_sched. It
+leaves the hold count at its limit and the selection of a real-time job among
+the background candidates of the site in turn, and the top-level runs of the
+set were not measured again on this RTL.
 
 The site invalidate sweep and the touch and swap cases of the template cache
 bench (``tb_tc_races.svh``) were written for points that the CI set missed.
