@@ -551,8 +551,9 @@ same way, even when nothing waits. Its occupancy counts the cycles in which its
 pulses occupy the correlator, switch, stall and recompute cycles included, and
 never the time spent waiting for windows. A real-time job dispatches a further
 pulse only while its occupancy plus the nominal work of its pulses already
-dispatched stays below Q, so a job that runs at nominal speed leaves at most
-one pulse to finish when it is demoted. The rule applies equally to a job that
+dispatched and still in flight, the new pulse not included, stays below Q, so
+a job that runs at nominal speed leaves at most one pulse to finish when it is
+demoted. The rule applies equally to a job that
 wins the turn back after waiting for a window. A job whose ready pulse this
 rule forbids while none of its pulses is in flight is demoted at once, because
 its occupancy cannot grow further. A job admitted as real-time with a

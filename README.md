@@ -177,10 +177,12 @@ reason.
   work in only 456 cycles.
 - The debt limit of the specification, section 8.4, holds at nominal pulse
   work. Stall and recompute cycles are charged to the site and deepen it.
-- `make test-top-default-rt_room_return` fails. A real-time job that gives
-  up the turn to wait for a window and wins it back dispatches its next
-  pulse without the room check, so that pulse runs as real-time past Q and
-  delays the backlogged site by 536 cycles against one lag group.
+- `make test-top-default-rt_room_return` fails. The test takes the room rule
+  of the specification, section 8.3, to count the pulse about to be
+  dispatched. The rule counts the occupancy and the nominal work of the
+  job's pulses in flight only, so the job, at 1,786 cycles of occupancy with
+  no pulse in flight, dispatches its third pulse as real-time, is demoted at
+  Q while it runs, and site 1 loses that pulse (536 cycles).
 - `make test-top-default-site_abort_rt` fails. With real-time jobs of
   another site around the victim's aborts, a real-time job of site 2 ends
   930 cycles later than without the fault, and sites 0 and 3 254 cycles
@@ -190,15 +192,6 @@ reason.
   from its start, where the specification, section 8.3, resumes it at the
   first lag group of its phase. No test checks the cycles a preempted pulse
   loses.
-- Two scheduler weaknesses found by probes are not reproduced at the top.
-  With dispatch disabled for more than Q cycles, the first admitted of two
-  ready real-time jobs was abandoned once dispatch was enabled, and a
-  waiting real-time job abandoned a background pulse that still reached
-  lag-group boundaries. `make test-top-default-dispatch_rt_wait` and
-  `make test-top-default-dispatch_bg_pulse` stop dispatch in these cases
-  and pass. The specification says of CTRL.ENABLE only that the scheduler
-  dispatches while it is set, and these tests count the wait limit and
-  L_RT of a job ready during a stop from the enable.
 - At the top level a context holds at most one line of its template per set,
   so no top-level test tells Selfish-LRU victims from plain LRU. The victim
   order is checked by the cache unit bench, its proofs and the model's
