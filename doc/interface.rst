@@ -530,11 +530,11 @@ start of its coarse pass (coarse-then-fine), and produces the result of an
 unpreempted run. A background pulse that has held a waiting real-time job for
 32 cycles without reaching a boundary, for example because it stalls on a
 fill, is abandoned instead. Its partial pulse is discarded and rerun later,
-and the cycles it has run stay charged to its own site. Only cycles with
-dispatch enabled (CTRL.ENABLE set) count towards the 32, and a background
-pulse waiting in the correlator's next slot is evicted for a real-time job
-only while dispatch is enabled, because the real-time job cannot be
-dispatched in its place before. A running real-time job is not preempted by
+and the cycles it has run stay charged to its own site. While dispatch is
+disabled (CTRL.ENABLE clear), a real-time job that has not been dispatched
+holds no count towards the 32 and evicts no background pulse from the
+correlator's next slot, because it cannot be dispatched in their place. A
+real-time pulse dispatched before keeps its count. A running real-time job is not preempted by
 another. A real-time job holds the real-time turn only while it has a ready
 pulse, so while it waits for its next window another site's ready real-time
 job may run, and sites with real-time work take turns round robin.

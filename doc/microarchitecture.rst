@@ -222,9 +222,10 @@ for 32 cycles (``HOLD_MAX``), because a pulse stalled on a fill reaches no
 lag-group boundary. An unstalled pulse reaches a boundary well within that
 limit. The count continues when the waiter changes, so a job that takes over
 after an abandon gets no fresh limit behind the same pulse. The 32 cycles, the
-abandon and the 16-cycle switch fit in the Q of the latency bound. Neither the
-count nor the eviction of the next slot runs while dispatch is disabled, and
-the wait of a real-time job stands still in those cycles.
+abandon and the 16-cycle switch fit in the Q of the latency bound. While
+dispatch is disabled, only a real-time pulse already in the next slot runs
+the count, no background pulse is evicted from the next slot, and the wait
+of a real-time job stands still.
 
 The room rule is evaluated for every context, so a real-time job that gave up
 the turn while waiting for a window is checked when it wins the turn back. A
