@@ -174,7 +174,7 @@ reason.
   proof takes about 15 CPU minutes and runs in `make formal-slow`, outside
   CI, with the other proofs of the slow set (doc/formal.rst gives their last
   results). The borrowing checks bound into the scheduler bench see real-time
-  work in only 456 cycles.
+  work in only 723 cycles.
 - The debt limit of the specification, section 8.4, holds at nominal pulse
   work. Stall and recompute cycles are charged to the site and deepen it.
 - `make test-top-default-rt_room_return` fails. The test takes the room rule
