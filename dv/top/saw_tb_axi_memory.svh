@@ -263,6 +263,11 @@ class saw_tb_axi_write_port;
   bit showing;
   saw_tb_burst_t shown;
 
+  // Address and data ready held low by the test
+  bit hold_aw = 0;
+  bit hold_w = 0;
+  longint unsigned held_cycles = 0;
+
   // Completed record writes, for the ring checks
   saw_tb_watch_t watches[$];
   int unsigned okay_count[int];
@@ -341,8 +346,11 @@ class saw_tb_axi_write_port;
       beat.last = vif.wlast;
       data_beats.push_back(beat);
     end
-    vif.awready <= !mem.stall();
-    vif.wready  <= !mem.stall();
+    if ((hold_aw && vif.awvalid && !vif.awready) || (hold_w && vif.wvalid && !vif.wready)) begin
+      held_cycles++;
+    end
+    vif.awready <= !hold_aw && !mem.stall();
+    vif.wready  <= !hold_w && !mem.stall();
 
     while (addresses.size() > 0 && data_beats.size() > 0) begin
       beat = data_beats.pop_front();

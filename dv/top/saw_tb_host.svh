@@ -975,6 +975,20 @@ class saw_tb_host;
           rc = $fscanf(fd, "%d", a);
           err_allowed[int'(a)] = 1;
         end
+        "WHOLD": begin
+          rc = $fscanf(fd, "%d %d", a, b);
+          mq_write.hold_aw = a[0];
+          mq_write.hold_w = b[0];
+          $display("tb_top %s: ring write address held %0d, data held %0d from cycle %0d", test,
+                   a[0], b[0], sys.cycle);
+        end
+        "WHELD": begin
+          rc = $fscanf(fd, "%d", a);
+          $display("tb_top %s: ring writes held back in %0d cycles, at least %0d expected", test,
+                   mq_write.held_cycles, a);
+          check(mq_write.held_cycles >= a, $sformatf(
+                "ring writes held back in %0d cycles, fewer than %0d", mq_write.held_cycles, a));
+        end
         "MTLAT": begin
           rc = $fscanf(fd, "%d", a);
           mt_read.lat_extra = int'(a);

@@ -1195,6 +1195,78 @@ def test_ring_full(sc):
     sc.check_idle([0, 1])
 
 
+# =============================================================================
+# Completion writes held back on the ring master
+# =============================================================================
+
+def test_cpl_stall(sc):
+    """AWREADY and WREADY of the ring master held low for 10,000 cycles while
+    every site runs pulses back to back in both modes.
+
+    The completion rings are large, so room in them never stops the work,
+    and every record produced in the stall must wait inside the block for
+    the write channel. Every pulse and job record is still expected once,
+    with the fields the model predicts.
+    """
+    build = sc.build
+    ports = list(range(build.ports))
+    pulses = 10
+    spacing = 300
+    before_hold = 2500
+    held = 10000
+    windows = {}
+    templates = {}
+    cfgs = {}
+    jobs = {}
+
+    sc.note("setup")
+    sc.cmd("MEMCFG", 4, 30, 0, 0)
+    g.global_setup(sc)
+    for site in ports:
+        shape = g.SHAPES[site % len(g.SHAPES)]
+        centres = g.pulse_centres(pulses, spacing, first_beat=20,
+                                  offset_beats=75 * site)
+        stream, windows[site], threshold = stream_for(sc, site, centres,
+                                                      shape)
+        sc.stream_file(site, stream)
+        site_setup(sc, site, threshold, cq_entries=64)
+        for ctx, mode in ((0, sm.MODE_EXHAUSTIVE), (1, sm.MODE_COARSE_FINE)):
+            template = g.template_for(build, 26 + 4 * ctx + site, shape)
+            base = CORNER_REGION + 0x1000 * (2 * site + ctx)
+            templates[site, ctx] = (template, add_template(sc, base,
+                                                           template))
+            cfgs[site, ctx] = configure(sc, site, ctx, base, mode, span=3)
+            jobs[site, ctx] = sc.add_job(site, ctx, pulses,
+                                         tag=0x6C000000 | site << 8 | ctx)
+        sc.kick(site)
+    for site in ports:
+        for ctx in (0, 1):
+            job_active(sc, site, ctx)
+
+    sc.note("records flow, then the write channel is held")
+    g.start_streams(sc, ports)
+    sc.cmd("WAIT", before_hold)
+    sc.cmd("WHOLD", 1, 1)
+    sc.cmd("WAIT", held)
+    sc.cmd("WHELD", held - 1000)
+    sc.cmd("WHOLD", 0, 0)
+    sc.cycles = 60000
+    sc.cmd("WAITREC", sc.cycles)
+
+    sc.note("every record once, exact")
+    for site in ports:
+        for ctx in (0, 1):
+            template, template_id = templates[site, ctx]
+            expect_job(sc, jobs[site, ctx], windows[site],
+                       [[(template, template_id, 1)]] * pulses,
+                       cfgs[site, ctx])
+    for site in ports:
+        sc.check_capture(site, pulses, pulses)
+        for ctx in (0, 1):
+            sc.read(sm.reg_ctx(site, ctx, "CTX_OVERRUN"), 0)
+    sc.check_idle(ports)
+
+
 TESTS = {
     "preempt_fill": test_preempt_fill,
     "preempt_share": test_preempt_share,
@@ -1210,4 +1282,5 @@ TESTS = {
     "rt_admit": test_rt_admit,
     "cap_faults": test_cap_faults,
     "ring_full": test_ring_full,
+    "cpl_stall": test_cpl_stall,
 }

@@ -96,7 +96,7 @@ CORNER_RUNS    := default/swap_prefetch default/cold_neighbour_slow \
                   default/preempt_repeat default/preempt_next default/swap_job \
                   default/swap_rt_prefetch default/cold_neighbour \
                   default/cold_single_slow default/rt_evict default/rt_admit \
-                  default/cap_faults default/ring_full
+                  default/cap_faults default/ring_full default/cpl_stall
 SITE_RUNS      := default/site_lines default/site_pair default/site_enable \
                   default/site_abort default/site_abort_rt \
                   default/site_desc_error default/site_cpl_error \
