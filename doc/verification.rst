@@ -223,6 +223,11 @@ cap_faults            claim FIFO overrun, quota     OVERRUNS, WINDOW_SKIPPED,   
                                                     no window
 ring_full             a completion ring left full   only that site is delayed           containment
                       for 12,000 cycles
+cpl_stall             AWREADY and WREADY of the     every pulse and job record of       end to end
+                      ring master held low for      every site written once and
+                      10,000 cycles while every     exact, no record lost or repeated,
+                      site runs ten windows in      the writes held back for at least
+                      both modes back to back       9,000 cycles of the stall
 site_lines            site reset while the site     SEG_USED 0, registers at reset,     containment
                       owns lines, segments and a    its lines refetched once, late
                       fill in flight                fill dropped, other sites exact
@@ -275,12 +280,16 @@ dispatch_bg_pulse     CTRL.ENABLE clear for 1,500   the pulse running at each st
                       window commits, then the
                       stop swept in 4-cycle steps
                       across that commit
-rt_room_return        a three-pulse real-time job   no room for its third pulse after   real-time bounds
-                      whose windows come one at a   the second, which therefore runs
-                      time, its second pulse        as background: site 1 at most one
-                      stalled on one slow line of   lag group later than in a run
-                      a new template, beside a      without the third window,
-                      backlogged site               RT_OVERRUN set, every record
+rt_room_return        a three-pulse real-time job   with its second pulse in flight     real-time bounds
+                      whose windows come one at a   and the occupancy plus its nominal
+                      time, its second pulse        work at or above Q, no room: site
+                      stalled on one slow line of   1 at most one lag group later than
+                      a new template, beside a      in a run without the third window.
+                      backlogged site, the third    With nothing in flight and the
+                      window committed once while   occupancy below Q, site 1 at most
+                      the second pulse is in        one pulse, two switches and one
+                      flight and once after it      phase later. RT_OVERRUN set and
+                      has ended                     every record exact in both runs
 ====================  ============================  ==================================  ==================
 
 The specification does not give the order in which misses are issued, so
@@ -298,16 +307,46 @@ have resident templates and one other real-time site each, so neither may
 be abandoned or demoted.
 
 rt_room_return gives the room rule of the specification, section 8.3, its
-case. The real-time job runs its first pulse on an idle correlator, and its
-second pulse waits on a line whose fill is 650 cycles slower than the
+two cases. The real-time job runs its first pulse on an idle correlator, and
+its second pulse waits on a line whose fill is 650 cycles slower than the
 others, so that pulse stalls for more than 650 cycles less one phase of
-prefetch. Two pulses of work and that stall put the occupancy above
-Q - W_EXH. The testbench sums the spacing of site 1's pulse records beyond
-W_EXH up to the third window. The sum holds the second pulse's occupancy and
+prefetch. The job has no ready pulse while the second pulse runs, so it gives
+up the turn and wins it back when its third window commits. The run is made
+three times from a global reset, first without the third window. In that run
+and in the run with the third window after the second pulse has ended, the
+testbench sums the spacing of site 1's pulse records beyond W_EXH up to a
+mark before the third window. The sum holds the second pulse's occupancy and
 any recompute of site 1, and it must lie between Q - 2 x W_EXH and
-Q - W_EXH - 16, which keeps the occupancy below Q. Site 0 has a weight of 8
-against 232 for site 1, so that the demoted third pulse cannot take a turn
-while site 1 is backlogged.
+Q - W_EXH - 16, which puts the occupancy after two pulses between Q - W_EXH
+and Q.
+
+In the second run the third window commits about 1,170 cycles into the
+second pulse, and the record of the second pulse must follow the mark taken
+at the commit by 100 to 250 cycles, so the pulse is still on the correlator
+and the occupancy plus its nominal work of 512 cycles is at or above Q. The
+rule forbids the third pulse there. The test takes the job to be demoted
+then, so that the third pulse runs as background work, which site 0's weight
+of 8 against 232 for site 1 holds back while site 1 is backlogged, and site
+1's records may come at most one lag group later than in the first run. The
+rule as written is applied again once the second pulse has ended, when the
+occupancy alone is below Q. Read that way it would let the third pulse start
+as real-time at that point, as in the third run.
+
+In the third run nothing is in flight when the third window commits and the
+occupancy alone is below Q, so the third pulse may start as real-time. It
+cannot finish before Q, so the job is demoted and its record carries
+RT_OVERRUN. Site 1's records may then come at most one exhaustive pulse, a
+switch each way and one phase of its own preempted pulse (576 cycles) later
+than in the first run.
+
+cpl_stall holds AWREADY and WREADY of the ring master low for 10,000 cycles
+from about 2,500 cycles after the streams start, while every site runs ten
+windows through an exhaustive and a coarse-then-fine context. The completion
+rings have 64 entries, so room in them never stops the work, and the records
+produced in the stall must wait inside the block. The scoreboard fails on a
+missing, repeated, unexpected or out-of-order record and on any wrong field,
+and the testbench fails when the block presented no write in more than 1,000
+cycles of the stall.
 
 A context holds at most one line of its template in a set, so the expected
 fills of these tests are the same under plain LRU, and the ownership bit of
@@ -505,6 +544,7 @@ preemption in the middle of a fill                   preempt_fill         covere
 window FIFO overrun (WINDOW_SKIPPED)                 cap_faults           covered
 segment refused (CAP_DROP_NOSEG) and drain drop      cap_faults           covered
 descriptor fetch and completion write errors         site_cpl_error       covered
+completion write channel held for 10,000 cycles      cpl_stall            failing
 site reset with lines, segments and a fill           site_lines           covered
 two site resets at once                              site_pair            covered
 real-time jobs on two to four sites                  rt_sites             covered
@@ -665,8 +705,11 @@ dispatch_bg_pulse     pass     223 checks, each running pulse written 550 to
                                1,065 cycles before the enable, the sweep
                                passing from a job ready in the stop to one
                                dispatched before it
-rt_room_return        fail     201 checks, 19 failed, the third pulse runs as
-                               real-time and site 1 is 536 cycles later
+rt_room_return        fail     321 checks, 22 failed, with the second pulse in
+                               flight at the third window (record 152 cycles
+                               after the commit) site 1 is 536 cycles later
+                               against 8. With nothing in flight site 1 is 536
+                               cycles later against 576
 cache_preempt         pass     244 checks, each of the 64 evicted lines of the
                                preempted copy refilled once, at most one fill
                                per set, real-time job 577 cycles against 2,624
@@ -678,6 +721,11 @@ throughput_shared     pass     773 checks, busy 99.9 % over 480 burst pulses,
 isolation_shared      pass     1,475 checks, 120 real-time jobs, worst 467
                                cycles over own work against 2,112, none
                                abandoned
+cpl_stall             fail     the design's assertion ``a_record_room`` in
+                               saw_ctx fires about 6,400 cycles into the
+                               stall. The same model run with
+                               ``+verilator+noassert`` loses 16 records and
+                               writes 8 out of order, 41 of 266 checks failed
 ====================  =======  ===================================================
 
 The rows from default/isolation on are the default build and were measured

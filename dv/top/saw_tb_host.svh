@@ -805,6 +805,36 @@ class saw_tb_host;
     if (!any) check_fail($sformatf("no job records %h under %h to time", value, mask));
   endfunction
 
+  // A pulse record written a number of cycles after a mark, within a range
+  function automatic void posted_after(int site, word_t tag, int index, int mark,
+                                       longint unsigned least, longint unsigned most);
+    longint unsigned after;
+    foreach (board.record_log[i]) begin
+      if (board.record_log[i].site != site || board.record_log[i].tag != tag ||
+          board.record_log[i].word0[7:0] != REC_PULSE ||
+          int'(board.record_log[i].word6[31:16]) != index)
+        continue;
+      after = (board.record_log[i].posted > time_marks[mark]) ?
+          board.record_log[i].posted - time_marks[mark] : 0;
+      $display(
+          "tb_top %s: site %0d pulse %h index %0d written %0d cycles after mark %0d, expected %0d to %0d",
+          test, site, tag, index, after, mark, least, most);
+      check(board.record_log[i].posted > time_marks[mark] && after >= least && after <= most,
+            $sformatf(
+            "site %0d pulse %h index %0d written %0d cycles after mark %0d, outside %0d to %0d",
+            site,
+            tag,
+            index,
+            after,
+            mark,
+            least,
+            most
+            ));
+      return;
+    end
+    check_fail($sformatf("no pulse record %h index %0d of site %0d", tag, index, site));
+  endfunction
+
   // A pulse record written before a mark
   function automatic void posted_by(int site, word_t tag, int index, int mark);
     foreach (board.record_log[i]) begin
@@ -1200,6 +1230,11 @@ class saw_tb_host;
         "POSTBY": begin
           rc = $fscanf(fd, "%d %h %d %d", a, b, c, d);
           posted_by(int'(a), b[31:0], int'(c), int'(d));
+        end
+        "POSTAFTER": begin
+          logic [63:0] most;
+          rc = $fscanf(fd, "%d %h %d %d %d %d", a, b, c, d, e, most);
+          posted_after(int'(a), b[31:0], int'(c), int'(d), e, most);
         end
         "TAKEN": begin
           logic [63:0] mask;

@@ -358,33 +358,55 @@ def test_dispatch_bg_pulse(sc):
 
 
 # =============================================================================
-# A real-time job that wins the turn back without room for a pulse
+# A real-time job that wins the turn back without room
 # =============================================================================
 
+ROOM_TAGS = (0x60000000, 0x61000000, 0x62000000)
+CLEAN, IN_FLIGHT, IDLE = 0, 1, 2
+
+
+def room_job(sc, phase, site, ctx, pulses, rt=False):
+    words = sm.encode_descriptor(ctx, pulses, rt, True, 0,
+                                 ROOM_TAGS[phase] | site << 16 | ctx)
+    sc.cmd("DESC", site, *["%x" % w for w in words])
+    job = g.Job(site, ctx, words, sc.build)
+    sc.jobs.append(job)
+    return job
+
+
 def test_rt_room_return(sc):
-    """A real-time job whose occupancy leaves no room for its last pulse
-    wins the turn back when that pulse's window commits.
+    """A real-time job wins the turn back for its third pulse, once while
+    its second pulse is still in flight and once after it has ended.
 
     Site 0 runs a three-pulse real-time job whose windows arrive one at a
     time, so it gives up the turn after each pulse. Its first pulse runs on
     an idle correlator with a resident template. A template swap before its
     second pulse makes that pulse stall on one slow line for more than
     SLOW_LINE_EXTRA less one phase of prefetch, so that after two pulses the
-    occupancy lies between Q - W_EXH and Q. Its third pulse then has no
-    room: the job must be demoted when it wins the turn back, and the pulse
-    runs as background work, which site 0's small weight and debt hold back
-    while site 1 stays backlogged. The run is made twice from a global
-    reset, the first time without the third window, and site 1's records
-    may come no more than one lag group later in the second run.
+    occupancy lies between Q - W_EXH and Q, while site 1 stays backlogged.
+    The run is made three times from a global reset: without the third
+    window, with the third window committed while the second pulse is in
+    flight and the occupancy plus its nominal work is at or above Q, and
+    with the third window committed after the second pulse has ended.
+
+    With the pulse in flight the room rule forbids the third pulse, so the
+    job is demoted and that pulse runs as background work, which site 0's
+    small weight and debt hold back while site 1 is backlogged. Site 1's
+    records may come no more than one lag group later than without the
+    third window. With nothing in flight the occupancy alone is below Q, so
+    the third pulse may start as real-time and be demoted at Q while it
+    runs. Site 1 then loses at most that one pulse of nominal work, a
+    switch each way and one phase of its preempted pulse.
     """
     build = sc.build
     rt_site, busy = 0, 1
     weights = (8, 232, 8, 8)
-    rt_beats = (400, 3600, 7000)
+    rt_beats = {IN_FLIGHT: (400, 3600, 4890), IDLE: (400, 3600, 7000)}
     swap_cycle = 3400
     room_cycle = 6400
+    commit_limit = 4000
     busy_start = 1500
-    clean_end = 5000
+    clean_end = 4600
     busy_end = 12000
     busy_spacing = 500
     preload = 6
@@ -392,14 +414,19 @@ def test_rt_room_return(sc):
     base_new = SCHED_REGION + 0x2000
     base_busy = SCHED_REGION + 0x1000
     slow_line = base_new + 4 * build.win * 4
-    tags = site_tests.PHASE_TAGS
+    phase_cycles = build.w_exh // build.phases
 
-    rt_centres = [beat * sm.LANES + 3 for beat in rt_beats]
-    stream_rt, windows_rt, threshold_rt = corner.stream_for(
-        sc, rt_site, rt_centres, g.SHAPES[rt_site])
-    files_rt = [sc.stream_file(rt_site, stream_rt, "_clean",
-                               end_beat=clean_end),
-                sc.stream_file(rt_site, stream_rt)]
+    windows_rt = {}
+    files_rt = {}
+    for phase, beats in rt_beats.items():
+        centres = [beat * sm.LANES + 3 for beat in beats]
+        stream, windows_rt[phase], threshold_rt = corner.stream_for(
+            sc, rt_site, centres, g.SHAPES[rt_site])
+        files_rt[phase] = sc.stream_file(rt_site, stream, "_%d" % phase)
+        if phase == IDLE:
+            files_rt[CLEAN] = sc.stream_file(rt_site, stream, "_clean",
+                                             end_beat=clean_end)
+            windows_rt[CLEAN] = windows_rt[IDLE][:2]
     busy_centres = g.pulse_centres(preload, BURST_GAP, first_beat=busy_start)
     beat = busy_start + preload * BURST_GAP + busy_spacing
     while beat < busy_end:
@@ -420,7 +447,7 @@ def test_rt_room_return(sc):
     sc.note("one line of the second template answers late")
     sc.cmd("SLOW", "%x" % slow_line, "%x" % (slow_line + corner.LINE_BYTES),
            SLOW_LINE_EXTRA)
-    for phase in (site_tests.CLEAN, site_tests.FAULTY):
+    for phase in (CLEAN, IN_FLIGHT, IDLE):
         sc.note("phase %d: setup" % phase)
         sc.contexts.clear()
         sc.cmd("MEMCFG", 10, 10, 0, 0)
@@ -434,10 +461,9 @@ def test_rt_room_return(sc):
                       dq_entries=8, cq_entries=64, ring_offset=ring)
         latched_rt = corner.configure(sc, rt_site, RT_CTX, base_old)
         latched_busy = corner.configure(sc, busy, BACKGROUND_CTX, base_busy)
-        rt_job = site_tests.add_job(sc, phase, rt_site, RT_CTX,
-                                    len(rt_beats), 1, rt=True)
-        busy_job = site_tests.add_job(sc, phase, busy, BACKGROUND_CTX,
-                                      len(windows_busy), 2)
+        rt_job = room_job(sc, phase, rt_site, RT_CTX, 3, rt=True)
+        busy_job = room_job(sc, phase, busy, BACKGROUND_CTX,
+                            len(windows_busy))
         sc.kick(rt_site)
         sc.kick(busy)
         sc.cmd("FILLMARK")
@@ -453,39 +479,61 @@ def test_rt_room_return(sc):
         sc.cmd("TMARK", phase)
         sc.cmd("WAIT", swap_cycle)
         corner.swap(sc, rt_site, RT_CTX, base_new, 2, wait=False)
-        sc.cmd("WAIT", room_cycle - swap_cycle)
+        if phase == IN_FLIGHT:
+            sc.poll(sm.reg_site(rt_site, "CAP_COMMITTED"), 3, g.MASK32,
+                    commit_limit)
+        else:
+            sc.cmd("WAIT", room_cycle - swap_cycle)
         sc.cmd("TMARK", ROOM_MARK + phase)
 
-        busy_tag = tags[phase] | busy << 16
+        busy_tag = ROOM_TAGS[phase] | busy << 16
         sc.cmd("WAITTAG", "%x" % SITE_TAG_MASK, "%x" % busy_tag, sc.cycles)
-        sc.note("the second real-time pulse took from site 1 what leaves "
-                "the job, with a first pulse of W_EXH and a switch, between "
-                "Q - W_EXH and Q")
-        sc.cmd("TAKEN", busy, "%x" % SITE_TAG_MASK, "%x" % busy_tag, phase,
-               ROOM_MARK + phase, build.w_exh,
-               sm.QUANTUM - 2 * build.w_exh,
-               sm.QUANTUM - build.w_exh - sm.SWITCH_MAX)
-        sc.cmd("POSTBY", rt_site, "%x" % rt_job.tag, 1, ROOM_MARK + phase)
         corner.expect_job(sc, busy_job, windows_busy,
                           [[(template_busy, busy_id, 1)]] *
                           len(windows_busy), latched_busy)
-        if phase == site_tests.CLEAN:
+        if phase == IN_FLIGHT:
+            sc.note("the third window committed with the second pulse in "
+                    "flight about 1,170 cycles in, so that the occupancy "
+                    "plus 512 is at or above Q")
+            sc.cmd("POSTAFTER", rt_site, "%x" % rt_job.tag, 1,
+                   ROOM_MARK + phase, 100, 250)
+        else:
+            sc.note("the second real-time pulse took from site 1 what "
+                    "leaves the job, with a first pulse of W_EXH and a "
+                    "switch, between Q - W_EXH and Q, and ended before the "
+                    "third window")
+            sc.cmd("TAKEN", busy, "%x" % SITE_TAG_MASK, "%x" % busy_tag,
+                   phase, ROOM_MARK + phase, build.w_exh,
+                   sm.QUANTUM - 2 * build.w_exh,
+                   sm.QUANTUM - build.w_exh - sm.SWITCH_MAX)
+            sc.cmd("POSTBY", rt_site, "%x" % rt_job.tag, 1,
+                   ROOM_MARK + phase)
+        if phase == CLEAN:
             sc.note("the real-time job waits for its third window")
-            expect_partial(sc, rt_job, windows_rt[:2], choices, latched_rt)
-            site_tests.next_phase(sc)
+            expect_partial(sc, rt_job, windows_rt[CLEAN], choices,
+                           latched_rt)
+            sc.cmd("WAITTAG", "%x" % site_tests.PHASE_MASK,
+                   "%x" % ROOM_TAGS[phase], sc.cycles)
+            sc.note("the same traffic again from a global reset")
+            sc.cmd("RESET", 16)
             continue
 
-        sc.note("demoted without room, the third pulse runs as background")
-        corner.expect_job(sc, rt_job, windows_rt, choices, latched_rt,
+        sc.note("the job is demoted, and every record is exact")
+        corner.expect_job(sc, rt_job, windows_rt[phase], choices, latched_rt,
                           rt=True, rt_overrun=True)
-        sc.cmd("WAITTAG", "%x" % site_tests.PHASE_MASK, "%x" % tags[phase],
-               sc.cycles)
+        sc.cmd("WAITTAG", "%x" % site_tests.PHASE_MASK,
+               "%x" % ROOM_TAGS[phase], sc.cycles)
+        if phase == IN_FLIGHT:
+            limit = build.group_cycles
+        else:
+            limit = build.w_exh + 2 * sm.SWITCH_MAX + phase_cycles
         sc.cmd("DISTURB", busy, "%x" % SITE_TAG_MASK,
-               "%x" % (tags[site_tests.CLEAN] | busy << 16),
-               "%x" % busy_tag, site_tests.CLEAN, site_tests.FAULTY,
-               build.group_cycles)
+               "%x" % (ROOM_TAGS[CLEAN] | busy << 16), "%x" % busy_tag,
+               CLEAN, phase, limit)
         sc.check_idle([rt_site, busy])
-        sc.check_capture(rt_site, len(rt_beats), len(rt_beats))
+        sc.check_capture(rt_site, 3, 3)
+        if phase == IN_FLIGHT:
+            sc.cmd("RESET", 16)
 
 
 def expect_partial(sc, job, windows, choices, latched):
