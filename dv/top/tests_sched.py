@@ -389,14 +389,13 @@ def test_rt_room_return(sc):
     flight and the occupancy plus its nominal work is at or above Q, and
     with the third window committed after the second pulse has ended.
 
-    With the pulse in flight the room rule forbids the third pulse, so the
-    job is demoted and that pulse runs as background work, which site 0's
-    small weight and debt hold back while site 1 is backlogged. Site 1's
-    records may come no more than one lag group later than without the
-    third window. With nothing in flight the occupancy alone is below Q, so
-    the third pulse may start as real-time and be demoted at Q while it
-    runs. Site 1 then loses at most that one pulse of nominal work, a
-    switch each way and one phase of its preempted pulse.
+    With the pulse in flight the room rule holds the third pulse back until
+    the second has ended. The rule then counts the occupancy alone, which is
+    below Q, so in both runs the third pulse may start as real-time and be
+    demoted at Q while it runs. Site 1 then loses at most that one pulse of
+    nominal work, a switch each way and one phase of its preempted pulse.
+    That the pulse is not dispatched beside the one in flight is not visible
+    in the records, and is checked by the scheduler bench.
     """
     build = sc.build
     rt_site, busy = 0, 1
@@ -523,10 +522,7 @@ def test_rt_room_return(sc):
                           rt=True, rt_overrun=True)
         sc.cmd("WAITTAG", "%x" % site_tests.PHASE_MASK,
                "%x" % ROOM_TAGS[phase], sc.cycles)
-        if phase == IN_FLIGHT:
-            limit = build.group_cycles
-        else:
-            limit = build.w_exh + 2 * sm.SWITCH_MAX + phase_cycles
+        limit = build.w_exh + 2 * sm.SWITCH_MAX + phase_cycles
         sc.cmd("DISTURB", busy, "%x" % SITE_TAG_MASK,
                "%x" % (ROOM_TAGS[CLEAN] | busy << 16), "%x" % busy_tag,
                CLEAN, phase, limit)

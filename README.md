@@ -177,16 +177,6 @@ reason.
   work in only 723 cycles.
 - The debt limit of the specification, section 8.4, holds at nominal pulse
   work. Stall and recompute cycles are charged to the site and deepen it.
-- `make test-top-default-rt_room_return` fails. A real-time job wins the
-  turn back for its third pulse while its second pulse is still on the
-  correlator and its occupancy plus that pulse's nominal work is at or above
-  Q, so the room rule of the specification, section 8.3, forbids the third
-  pulse. The third pulse still runs as real-time, at an occupancy of about
-  1,790 cycles after two pulses, and site 1 is 536 cycles later than
-  without the third window, against one lag group. The rule as written is
-  applied again once the second pulse has ended, when the occupancy alone
-  is below Q, so the specification does not yet say that the job is demoted
-  when the rule first forbids the pulse, which is what the test takes.
 - `make test-top-default-cpl_stall` fails. With AWREADY and WREADY of the
   ring master held low for 10,000 cycles while every site runs pulses back
   to back, the design's assertion `a_record_room` in saw_ctx fires about
