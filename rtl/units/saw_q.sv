@@ -213,23 +213,22 @@ module saw_q
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_valid_r <= 1'b0;
+      err_site_r  <= '0;
+      err_code_r  <= '0;
       quiet_r     <= '0;
       for (int s = 0; s < NUM_SITES; s++) begin
         err_pend_r[s] <= '0;
       end
     end else begin
       err_valid_r <= err_pick;
+      if (err_pick) begin
+        err_site_r <= err_pick_site;
+        err_code_r <= err_pend_r[err_pick_site];
+      end
       for (int s = 0; s < NUM_SITES; s++) begin
         err_pend_r[s] <= err_pend_nxt[s];
         quiet_r[s]    <= !fetch_busy[s] && !cpl_busy[s] && (err_pend_nxt[s] == '0);
       end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (err_pick) begin
-      err_site_r <= err_pick_site;
-      err_code_r <= err_pend_r[err_pick_site];
     end
   end
 

@@ -70,17 +70,21 @@ module saw_q_cpl
 
   logic  [ NUM_SITES-1:0] halt_r;
   logic  [ NUM_SITES-1:0] posted_r;
-  logic  [    RING_W-1:0] prod_r       [NUM_SITES];
+  logic  [    RING_W-1:0] prod_r         [NUM_SITES];
+  logic  [    RING_W-1:0] prod_nxt       [NUM_SITES];
   logic  [ NUM_SITES-1:0] prod_phase_r;
-  logic  [    RING_W-1:0] wr_idx_r     [NUM_SITES];
+  logic  [ NUM_SITES-1:0] prod_phase_nxt;
+  logic  [    RING_W-1:0] wr_idx_r       [NUM_SITES];
+  logic  [    RING_W-1:0] wr_idx_nxt     [NUM_SITES];
   logic  [ NUM_SITES-1:0] wr_phase_r;
-  addr_t                  wr_addr_r    [NUM_SITES];
-  logic  [    RING_W-1:0] alloc_r      [NUM_SITES];
-  logic  [    RING_W-1:0] alloc_nxt    [NUM_SITES];
-  logic  [    RING_W-1:0] credit_r     [NUM_SITES];
-  logic  [    RING_W-1:0] credit_nxt   [NUM_SITES];
-  logic  [     CNT_W-1:0] queued_r     [NUM_SITES];
-  logic  [    RING_W-1:0] inflight_r   [NUM_SITES];
+  logic  [ NUM_SITES-1:0] wr_phase_nxt;
+  addr_t                  wr_addr_r      [NUM_SITES];
+  logic  [    RING_W-1:0] alloc_r        [NUM_SITES];
+  logic  [    RING_W-1:0] alloc_nxt      [NUM_SITES];
+  logic  [    RING_W-1:0] credit_r       [NUM_SITES];
+  logic  [    RING_W-1:0] credit_nxt     [NUM_SITES];
+  logic  [     CNT_W-1:0] queued_r       [NUM_SITES];
+  logic  [    RING_W-1:0] inflight_r     [NUM_SITES];
 
   // Buffer and issue
   logic                   push;
@@ -175,14 +179,25 @@ module saw_q_cpl
     end
   end
 
+  // The channel payload is cleared in reset, so that every output of the unit
+  // is known from the first cycle after reset
   always_ff @(posedge i_clk) begin
-    if (load) begin
+    if (!i_rst_n) begin
+      aw_site_r <= '0;
+      aw_addr_r <= '0;
+      w_data_r  <= '0;
+    end else if (load) begin
       aw_site_r <= head.site;
       aw_addr_r <= wr_addr_r[head.site];
       w_data_r  <= head.data[AXI_DATA_W-1:0];
-      w_next_r  <= {wr_phase_r[head.site], head.data[PHASE_BIT-1:AXI_DATA_W]};
     end else if (w_valid_r && i_wready && !w_last_r) begin
       w_data_r <= w_next_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      w_next_r <= {wr_phase_r[head.site], head.data[PHASE_BIT-1:AXI_DATA_W]};
     end
   end
 
@@ -211,6 +226,43 @@ module saw_q_cpl
     end
   end
 
+  // The indices are written in every cycle, so that the reset stays outside
+  // their hold path. A conditional write of an unpacked array becomes a
+  // memory write port in synthesis, which puts the reset under the write
+  // enable, and the netlist then leaves reset only from a known index.
+  always_comb begin
+    for (int s = 0; s < NUM_SITES; s++) begin
+      prod_nxt[s]       = prod_r[s];
+      prod_phase_nxt[s] = prod_phase_r[s];
+      if (i_site_rst[s] && !i_site_keep[s]) begin
+        prod_nxt[s]       = '0;
+        prod_phase_nxt[s] = 1'b1;
+      end else if (b_ok[s]) begin
+        if (prod_r[s] == i_cq_size[s] - 1'b1) begin
+          prod_nxt[s]       = '0;
+          prod_phase_nxt[s] = !prod_phase_r[s];
+        end else begin
+          prod_nxt[s] = prod_r[s] + 1'b1;
+        end
+      end
+
+      // Writes restart at the producer index after an abort
+      wr_idx_nxt[s]   = wr_idx_r[s];
+      wr_phase_nxt[s] = wr_phase_r[s];
+      if (i_site_rst[s]) begin
+        wr_idx_nxt[s]   = i_site_keep[s] ? prod_r[s] : '0;
+        wr_phase_nxt[s] = i_site_keep[s] ? prod_phase_r[s] : 1'b1;
+      end else if (load_hit[s]) begin
+        if (wr_idx_r[s] == i_cq_size[s] - 1'b1) begin
+          wr_idx_nxt[s]   = '0;
+          wr_phase_nxt[s] = !wr_phase_r[s];
+        end else begin
+          wr_idx_nxt[s] = wr_idx_r[s] + 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < NUM_SITES; s++) begin
       if (!i_rst_n) begin
@@ -227,31 +279,10 @@ module saw_q_cpl
         posted_r[s] <= b_ok[s];
         queued_r[s] <= queued_r[s] + CNT_W'(push_hit[s]) - CNT_W'(pop_hit[s]);
         inflight_r[s] <= inflight_r[s] + RING_W'(load_hit[s]) - RING_W'(b_hit[s]);
-
-        if (i_site_rst[s] && !i_site_keep[s]) begin
-          prod_r[s]       <= '0;
-          prod_phase_r[s] <= 1'b1;
-        end else if (b_ok[s]) begin
-          if (prod_r[s] == i_cq_size[s] - 1'b1) begin
-            prod_r[s]       <= '0;
-            prod_phase_r[s] <= !prod_phase_r[s];
-          end else begin
-            prod_r[s] <= prod_r[s] + 1'b1;
-          end
-        end
-
-        // Writes restart at the producer index after an abort
-        if (i_site_rst[s]) begin
-          wr_idx_r[s]   <= i_site_keep[s] ? prod_r[s] : '0;
-          wr_phase_r[s] <= i_site_keep[s] ? prod_phase_r[s] : 1'b1;
-        end else if (load_hit[s]) begin
-          if (wr_idx_r[s] == i_cq_size[s] - 1'b1) begin
-            wr_idx_r[s]   <= '0;
-            wr_phase_r[s] <= !wr_phase_r[s];
-          end else begin
-            wr_idx_r[s] <= wr_idx_r[s] + 1'b1;
-          end
-        end
+        prod_r[s] <= prod_nxt[s];
+        prod_phase_r[s] <= prod_phase_nxt[s];
+        wr_idx_r[s] <= wr_idx_nxt[s];
+        wr_phase_r[s] <= wr_phase_nxt[s];
       end
     end
   end

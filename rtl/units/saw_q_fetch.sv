@@ -60,7 +60,9 @@ module saw_q_fetch
   logic  [NUM_SITES-1:0] halt_r;
   logic  [NUM_SITES-1:0] buf_valid_r;
   logic  [    REC_W-1:0] buf_r       [NUM_SITES];
+  logic  [    REC_W-1:0] buf_nxt     [NUM_SITES];
   logic  [   RING_W-1:0] cons_r      [NUM_SITES];
+  logic  [   RING_W-1:0] cons_nxt    [NUM_SITES];
   addr_t                 fetch_addr_r[NUM_SITES];
 
   logic  [NUM_SITES-1:0] req;
@@ -100,24 +102,23 @@ module saw_q_fetch
 
   assign ar_load = grant_valid && (!ar_valid_r || i_arready);
 
+  // The address and the descriptor buffers are cleared in reset as well, so
+  // that every output of the unit is known from the first cycle after reset.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ar_valid_r <= 1'b0;
+      ar_site_r  <= '0;
+      ar_addr_r  <= '0;
       rready_r   <= 1'b0;
     end else begin
       rready_r <= 1'b1;
       if (ar_load) begin
         ar_valid_r <= 1'b1;
+        ar_site_r  <= grant_site;
+        ar_addr_r  <= fetch_addr_r[grant_site];
       end else if (i_arready) begin
         ar_valid_r <= 1'b0;
       end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ar_load) begin
-      ar_site_r <= grant_site;
-      ar_addr_r <= fetch_addr_r[grant_site];
     end
   end
 
@@ -143,6 +144,26 @@ module saw_q_fetch
     end
   end
 
+  // The index and the buffer are written in every cycle, so that the reset
+  // stays outside their hold path. A conditional write of an unpacked array
+  // becomes a memory write port in synthesis, which puts the reset under the
+  // write enable, and the netlist then leaves reset only from known values.
+  always_comb begin
+    for (int s = 0; s < NUM_SITES; s++) begin
+      cons_nxt[s] = cons_r[s];
+      if (i_site_rst[s] && !i_site_keep[s]) begin
+        cons_nxt[s] = '0;
+      end else if (done_ok[s]) begin
+        cons_nxt[s] = (cons_r[s] == i_dq_size[s] - 1'b1) ? '0 : cons_r[s] + 1'b1;
+      end
+
+      buf_nxt[s] = buf_r[s];
+      if (r_hit[s]) begin
+        buf_nxt[s][beat_r[s]*AXI_DATA_W+:AXI_DATA_W] = i_rdata;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < NUM_SITES; s++) begin
       if (!i_rst_n) begin
@@ -152,6 +173,7 @@ module saw_q_fetch
         halt_r[s]      <= 1'b0;
         buf_valid_r[s] <= 1'b0;
         cons_r[s]      <= '0;
+        buf_r[s]       <= '0;
       end else begin
         if (ar_load && grant[s]) begin
           busy_r[s] <= 1'b1;
@@ -174,20 +196,14 @@ module saw_q_fetch
           buf_valid_r[s] <= 1'b0;
         end
 
-        if (i_site_rst[s] && !i_site_keep[s]) begin
-          cons_r[s] <= '0;
-        end else if (done_ok[s]) begin
-          cons_r[s] <= (cons_r[s] == i_dq_size[s] - 1'b1) ? '0 : cons_r[s] + 1'b1;
-        end
+        cons_r[s] <= cons_nxt[s];
+        buf_r[s]  <= buf_nxt[s];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < NUM_SITES; s++) begin
-      if (r_hit[s]) begin
-        buf_r[s][beat_r[s]*AXI_DATA_W+:AXI_DATA_W] <= i_rdata;
-      end
       fetch_addr_r[s] <= i_dq_base[s] + (addr_t'(cons_r[s]) << RING_LSB);
     end
   end
