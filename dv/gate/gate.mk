@@ -17,7 +17,8 @@ GATE_RUN    := +verilator+rand+reset+0 +verilator+seed+1 +verilator+quiet
 .PHONY: gate $(addprefix gate-,$(GATE_UNITS))
 
 # The netlists are results of the flow, kept like the files made from them
-.PRECIOUS: $(GATE_RESULTS)/saw_%/default/1_2_yosys.v $(GATE)/%/netlist.v $(GATE)/%/gate_ports.svh
+.PRECIOUS: $(GATE_RESULTS)/saw_%/default/1_2_yosys.v $(GATE)/%/netlist.v $(GATE)/%/gate_ports.svh \
+  $(GATE)/%/trace.sv $(GATE)/%/shell.sv
 
 gate: $(addprefix gate-,$(GATE_UNITS))
 
@@ -32,7 +33,7 @@ $(GATE_RESULTS)/saw_%/default/1_2_yosys.v: rtl/saw_pkg.sv $$(wildcard rtl/common
 	@$(MAKE) --no-print-directory synth-flow-$* SYN_BUILD=default
 	@test -s $@ || { echo "gate: no netlist $@"; exit 1; }
 
-# The netlist module is renamed, so that the shell in dv/gate takes the unit's
+# The netlist module is renamed, so that the generated shell takes the unit's
 # own name and port list
 $(GATE)/%/netlist.v: $(GATE_RESULTS)/saw_%/default/1_2_yosys.v
 	@mkdir -p $(@D)
@@ -43,13 +44,27 @@ $(GATE)/%/gate_ports.svh: $(GATE)/%/netlist.v dv/gate/ports.awk
 	@awk -f dv/gate/ports.awk $< > $@
 
 # -----------------------------------------------------------------------------
+# Port trace and netlist shell, generated from the unit's port list
+# -----------------------------------------------------------------------------
+# The trace is bound to the unit in both benches. The shell takes the unit's
+# name and ports around the netlist, and rebuilds the registers that the
+# bench reads inside the unit from the netlist's flops.
+$(GATE)/%/trace.sv: rtl/units/saw_%.sv dv/gate/gate_shell.py
+	@mkdir -p $(@D)
+	@$(PYTHON) dv/gate/gate_shell.py trace saw_$* $< $@
+
+$(GATE)/%/shell.sv: rtl/units/saw_%.sv $(GATE)/%/netlist.v dv/unit/$$*/tb_$$*.sv dv/gate/gate_shell.py
+	@$(PYTHON) dv/gate/gate_shell.py shell saw_$* $< $@ --netlist $(GATE)/$*/netlist.v \
+	  --bench dv/unit/$*/tb_$*.sv
+
+# -----------------------------------------------------------------------------
 # Benches on the RTL and on the netlist, replay in Icarus
 # -----------------------------------------------------------------------------
 # Both benches carry the same port trace, bound to the unit by name
-GATE_TRACE = dv/gate/saw_gate_trace.sv dv/gate/saw_$*_trace.sv
+GATE_TRACE = dv/gate/saw_gate_trace.sv $(GATE)/$*/trace.sv
 
 $(GATE)/%/rtl/Vtb: dv/unit/$$*/files.f $$(shell grep -v '^+' dv/unit/$$*/files.f) \
-    dv/gate/saw_gate_trace.sv dv/gate/saw_$$*_trace.sv | runtime
+    dv/gate/saw_gate_trace.sv $(GATE)/%/trace.sv | runtime
 	@mkdir -p $(GATE)/$*
 	@diff <(grep '^+define' dv/unit/$*/files.f) <(grep '^+define' rtl/saw_default.f) > /dev/null \
 	  || { echo "gate: the bench of saw_$* does not run the default build"; exit 1; }
@@ -58,12 +73,12 @@ $(GATE)/%/rtl/Vtb: dv/unit/$$*/files.f $$(shell grep -v '^+' dv/unit/$$*/files.f
 	  --Mdir $(GATE)/$*/rtl -o Vtb $(UNIT_LINK) > $(GATE)/$*/rtl_build.log 2>&1 \
 	  || { tail -40 $(GATE)/$*/rtl_build.log; exit 1; }
 
-$(GATE)/%/obj/Vtb: $(GATE)/%/netlist.v dv/gate/saw_%.sv dv/gate/saw_gate_trace.sv \
-    dv/gate/saw_%_trace.sv dv/unit/$$*/tb_$$*.sv rtl/saw_pkg.sv | runtime
+$(GATE)/%/obj/Vtb: $(GATE)/%/netlist.v $(GATE)/%/shell.sv dv/gate/saw_gate_trace.sv \
+    $(GATE)/%/trace.sv dv/unit/$$*/tb_$$*.sv rtl/saw_pkg.sv | runtime
 	@test -n "$(GATE_LIBS)" || { echo "gate: no ASAP7 cell models in $(GATE_CELLS)"; exit 1; }
 	@echo "gate: building saw_$* netlist"
 	@$(VERILATOR) $(GATE_VFLAGS) $(shell grep '^+define' dv/unit/$*/files.f) rtl/saw_pkg.sv \
-	  $< dv/gate/saw_$*.sv $(GATE_TRACE) dv/unit/$*/tb_$*.sv $(GATE_LIBS) \
+	  $< $(GATE)/$*/shell.sv $(GATE_TRACE) dv/unit/$*/tb_$*.sv $(GATE_LIBS) \
 	  --top-module tb_$* --Mdir $(GATE)/$*/obj -o Vtb $(UNIT_LINK) > $(GATE)/$*/build.log 2>&1 \
 	  || { tail -40 $(GATE)/$*/build.log; exit 1; }
 
