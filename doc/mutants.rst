@@ -240,7 +240,10 @@ carries the original update of the free-list read pointer. Row M15 left the
 table when the template lines of saw_tc became private to each context and
 its line was removed. Rows M32 to M35 were drawn in saw_tc with a control
 weight. Row M32 was set by hand to its line in the abort branch after later
-edits left its old text on two lines of saw_tc_lookup.
+edits left its old text on two lines of saw_tc_lookup. Row M25 was set by
+hand to the same site clear of the consumer index when that index of
+saw_q_fetch moved into next-state logic, where the statement reads
+``cons_nxt[s] = '0;``, and it was run again on its new text.
 
 Rows M36 to M45 were drawn in one commit, before their first run, in the five
 units with the most control logic, split by their candidate line counts. The
