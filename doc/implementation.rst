@@ -111,7 +111,7 @@ on the shared build machine.
 Unit       Copies  Cells      Area (um2)   Macros  Slack    Reg-reg  Time      Memory
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 saw_sched  1       10,950     1,245        0       887      1,518    0.7 min   0.2 GB
-saw_q      1       17,327     2,522        0       1,113    1,585    0.7 min   0.2 GB
+saw_q      1       18,891     2,653        0       1,145    1,595    0.6 min   0.2 GB
 saw_regs   1       17,838     2,336        0       1,452    1,907    0.7 min   0.2 GB
 saw_fault  1       416        57           0       1,450    2,374    0.1 min   0.2 GB
 saw_stat   1       67,801     8,486        0       1,568    2,003    2.4 min   0.3 GB
@@ -124,7 +124,7 @@ saw_ctx    1       105,177    13,625       0       583      1,024    7.3 min   1
 saw_tc     1       312,789    63,696       8       846      846      19 min    3.0 GB
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 
-The units hold 1,980,697 cells and 355,751 um2, with ``saw_cap`` counted
+The units hold 1,982,261 cells and 355,882 um2, with ``saw_cap`` counted
 four times and the 40 macros included, and the worst setup slack of the block
 is 583 ps in ``saw_ctx``. ``make synth-summary`` prints these totals when the
 reports of every unit are present. The rows of ``saw_sched``, ``saw_q``,
@@ -134,7 +134,9 @@ with ``make synth-flow-<name>`` after the changes of section 5.2, and
 ``make synth-unit-tc`` on the cache with its fetch of queued reads
 (microarchitecture document, section 3.5), and 86 % of its Yosys time went
 to ABC. The row of ``saw_sched`` was taken once more on its current RTL,
-which checks the room of every real-time context. The other rows are older.
+which checks the room of every real-time context, and the row of ``saw_q``
+with ``make synth-unit-q`` after the resets of section 7. The other rows are
+older.
 
 No synthesized unit has a failing path, and every one keeps more than 400 ps.
 The area of ``saw_seg`` includes its 32 macros (2,752 um2 each). The figures
@@ -190,7 +192,7 @@ saw_norm   ``i_ref``                   ``u_ref_energy.square_r``            780 
 saw_tc     ``i_run_slot``              ``u_lookup.g_tag[3].u_tag.o_rdata``  846 ps
 saw_tc     set index (merged flop)     ``u_lookup.u_repl.valid_r``          846 ps
 saw_seg    ``i_site_flush``            ``last_pick_r``                      936 ps
-saw_q      ``i_cpl_reserve``           ``u_cpl.alloc_r``                    1,113 ps
+saw_q      ``i_cpl_reserve``           ``u_cpl.alloc_r``                    1,145 ps
 saw_cap    ``i_site_rst``              ``seq_r``                            1,125 ps
 saw_frac   ``i_target_urgent``         ``o_rd``                             1,251 ps
 saw_regs   ``i_site_abort``            ``o_restart_req``                    1,452 ps
@@ -407,6 +409,10 @@ miss registers of the cache alone, so the lookup, the replacement state, the
 tag arrays and the data macros of ``saw_tc`` are not in it, and ``xcor_seq``
 holds the sequencer of ``saw_xcor`` without its window rows and MAC array. The hold slack of
 ``saw_q`` is 3 ps at both corners after the hold repair of the flow.
+The layout of ``saw_q`` was made before its ring indices were rewritten and
+its payload registers, descriptor buffers and error report were given a
+reset (section 7), which added about 1,600 cells. It has not been laid out
+again, so its row is that of the earlier RTL.
 
 The first attempt at ``saw_q`` and ``saw_frac`` stopped in clock tree
 synthesis, where the hold repair reached the buffer limit of the flow on
@@ -429,11 +435,10 @@ when its netlist is missing or older than its sources, and then runs each
 unit in four steps (``make gate-<name>`` runs one).
 
 #. The unit testbench runs in Verilator on the RTL and must pass. A trace
-   module bound to the unit (``dv/gate/saw_<name>_trace.sv``) writes the
-   value of every port at every rising edge.
+   module bound to the unit writes the value of every port at every rising
+   edge.
 #. The same testbench runs in Verilator on the netlist, which sits in a shell
-   with the unit's own module name and port list (``dv/gate/saw_<name>.sv``),
-   and must pass as well.
+   with the unit's own module name and port list, and must pass as well.
 #. The two traces must be equal in every cycle and every port bit. Both runs
    start every flop from zero, because random start values are drawn from the
    generator of the testbench and would change its stimulus.
@@ -441,6 +446,14 @@ unit in four steps (``make gate-<name>`` runs one).
    (``dv/gate/tb_gate.sv``), with every flop and input unknown at the start.
    From the first cycle with reset released after a reset edge, every output
    must be known and equal to the output of the RTL in the same cycle.
+
+The trace module and the shell are generated into the build folder by
+``dv/gate/gate_shell.py`` at each run, from the port list of the unit's RTL,
+so they follow every change of the ports. The shell packs unpacked ports as
+synthesis does, with element 0 at the top, and rebuilds from the netlist's
+flops any register that the unit testbench reads inside the unit (the site
+states of ``saw_fault``). The script fails when the ports of the netlist
+differ from those of the RTL or when a port line cannot be read.
 
 The benches use unpacked structures, which Icarus does not compile, so they
 run in Verilator, which has no unknown values. The unknown-value check is
@@ -458,30 +471,52 @@ Unit       Cells   Flops  Checks      Cycles     Traces  Unknown   Result
 =========  ======  =====  ==========  =========  ======  ========  ======
 saw_fault  416     72     1,884,896   63,747     equal   0         pass
 saw_sched  10,950  755    36,218      3,449,171  equal   0         pass
-saw_q      17,327  3,178  1,796,699   86,348     equal   86,343    fail
+saw_q      18,891  3,178  1,796,699   86,348     equal   0         pass
 =========  ======  =====  ==========  =========  ======  ========  ======
 
 Checks are the passing checks of the unit testbench, the same on the RTL and
 on the netlist, and cycles the length of each trace. Unknown is the number of
 cycles after reset in which the replay saw an unknown output. No replay found
 a known output that differs from the RTL. The table was measured with
-``make gate`` on the netlists of one run of the flow, whose cell counts differ
-slightly from those of section 4.
+``make gate`` on the current RTL, and the cells and flops are those of the
+netlists that it simulated.
 
 ``saw_sched`` left ``o_offer_ctx`` and ``o_disp`` unknown in the first four
-cycles after reset, because the offer register had no reset. It is now
-cleared in reset, and the row above is the run on the current RTL and its
-own netlist, with the cases of the unit testbench at the time.
+cycles after reset on an earlier RTL, because the offer register had no
+reset. It is now cleared in reset.
 
-``saw_q`` keeps its ring pointers (``o_dq_cons`` and ``o_cq_prod``), its read
-address channel (``o_mq_arvalid``, ``o_mq_arid``, ``o_mq_araddr``) and, in
-most cycles, ``o_site_quiet`` unknown after reset. Synthesis merged the
-synchronous reset of the consumer index ``u_fetch.cons_r`` into its
-next-state logic, which under reset reduces to NOT (Q OR NOT Q). That is 0
+``saw_q`` left its ring pointers (``o_dq_cons`` and ``o_cq_prod``), its read
+address channel and ``o_site_quiet`` unknown after reset on an earlier RTL,
+in every cycle of the replay. Its ring indices (``cons_r`` of the descriptor
+fetch, ``prod_r`` and ``wr_idx_r`` of the completion writes) are unpacked
+arrays, which the Yosys front end reads as memories, and each was written
+only under conditions. Every conditional write, the reset included, became a
+write port, so after the memory was mapped to flops the reset sat under the
+write enable, and the flop was mapped with its enable ahead of its reset.
+ASAP7 has no flop with a synchronous reset, so ABC then merged reset, enable
+and increment into one multiplexer on the flop's own output. For bit 0 of
+``u_fetch.cons_r[0]`` the next state became NOT ((NOT Q AND NOT A) OR (Q AND
+B)), with A at 0 and B at 1 in reset, which is NOT (Q OR NOT Q). That is 0
 for either value of a real flop but stays unknown in simulation while Q is
-unknown, so the reset never clears the start value. The netlist equals the
-RTL in two-state logic, but the check from X fails until the reset reaches
-these flops without passing through their own outputs.
+unknown, so the reset never cleared the start value.
+
+The indices are now computed as ``_nxt`` values and written in every cycle,
+with the reset outside, as ``alloc_r`` and ``credit_r`` always were.
+Synthesis then keeps the reset ahead of the enable, and the reset term
+reaches the last gate before the flop (for the same bit, a NOR of the reset
+term with the incremented value). The fix is made in the RTL rather than in
+the synthesis options, because the same flow builds the layout and the
+simulated netlist must be the one that is laid out. The replay then still
+found unknown outputs in 19,532 cycles, all on registers without a reset:
+the address and data of both AXI channels, the descriptor buffers and the
+site and code of the error report. The check covers every output, not only
+the control outputs, so these registers are now cleared in reset as well,
+which adds about 1,600 cells to the unit (section 4). The unit testbench and
+the top-level tests ``isolation``, ``ring_full``, ``site_cpl_error``,
+``site_desc_error``, ``reset`` and ``site_reset`` of the default build were
+run again on the changed RTL and pass. The other units are not simulated at
+gate level, so a reset that reaches a conditionally written unpacked array
+elsewhere has not been looked for in their netlists.
 
 8. Not Run
 ==========

@@ -117,7 +117,9 @@ Each figure below names the make target that measured it.
 | worst setup slack at the slow corner before placement, every unit | 0 ps | 583 ps (saw_ctx) | `make synth-unit-<name>`, then `make synth-summary` |
 | chains between saw_frac and saw_xcor, before placement | 0 ps | 1,047 and 959 ps | `make chain-timing` |
 | layout of saw_fault, saw_sched, saw_regs, saw_q, the miss registers of saw_tc and the sequencer of saw_xcor: worst setup and hold slack at WC and BC, DRC, unrouted nets | 0 ps, 0, 0 | setup 627 ps, hold 3 ps, 0 DRC, 0 unrouted (doc/implementation.rst, section 6) | `make pnr-<entry>`, then `make pnr-summary` |
-| gate-level netlists of saw_fault and saw_sched from unknown start values: outputs unknown after reset, mismatches with the RTL | 0 | 0 and 0 | `make gate` |
+| gate-level netlist of saw_fault (416 cells, 72 flops) under its unit testbench, 1,884,896 checks over 63,747 cycles, replayed from unknown start values: cycles with an unknown output after reset, outputs that differ from the RTL | 0 | 0 and 0 | `make gate` |
+| the same for saw_sched (10,950 cells, 755 flops), 36,218 checks over 3,449,171 cycles | 0 | 0 and 0 | `make gate` |
+| the same for saw_q (18,891 cells, 3,178 flops), 1,796,699 checks over 86,348 cycles | 0 | 0 and 0 | `make gate` |
 | line and branch coverage, every unit | 90 % | 99.1 % line (saw_norm) and 99.2 % branch (saw_tc) worst, every cover item of the test plan hit | `make ci` (or `make coverage`), then `make coverage-report` |
 | mutants killed or proven equivalent | every row | 43 of 43 (39 killed, 4 proven equivalent) | `make mutants` |
 
@@ -135,8 +137,8 @@ runs by `make coverage-report` after `make ci`, is given below.
 | common | 12/12 | 32/32 | | | |
 
 Synthesis of the default build, unit by unit because the whole block does
-not fit one run in 24 GiB (`make synth-unit-<name>`), gives 1,979,077 cells
-and 355,585 um2, with saw_cap counted four times and the 40 RAM macros
+not fit one run in 24 GiB (`make synth-unit-<name>`), gives 1,982,261 cells
+and 355,882 um2, with saw_cap counted four times and the 40 RAM macros
 (fakeram7_256x256, 32 in the window buffer and 8 in the template cache)
 included. The figures per unit are in
 `doc/implementation.rst`. Layout (`make pnr`) takes the units one at a time
@@ -210,12 +212,11 @@ reason.
   apart, exceed the one row write per cycle of the window buffer and are
   dropped with CAP_DROP_DRAIN, as the specification allows. The large-build
   real-time tests space their bursts 80 beats apart.
-- `make gate` fails for saw_q. From unknown start values in Icarus, its ring
-  pointers, read address channel and `o_site_quiet` stay unknown after reset,
-  because synthesis folds the reset of the consumer index into logic that
-  reads NOT (Q OR NOT Q). The netlist equals the RTL in every cycle in
-  two-state simulation. Only saw_fault, saw_sched and saw_q are simulated at
-  gate level, at zero delay.
+- Only saw_fault, saw_sched and saw_q are simulated at gate level
+  (`make gate`), at zero delay, and no top-level test has run on a netlist.
+  In another unit, a register array that is written only under conditions
+  and reset in the same process may leave reset unknown in its netlist, as
+  the ring indices of saw_q did, and no gate-level run would show it yet.
 - Two chains between saw_frac and saw_xcor remain, through `o_beat_full` and
   `o_switch_ready`. They meet timing with 1,047 and 959 ps before placement
   (`make chain-timing`). The reset chain through `o_frac_target_valid` is a
@@ -223,10 +224,11 @@ reason.
 - Only saw_fault, saw_sched, saw_regs, saw_q, the miss registers of saw_tc
   (`tc_mshr`) and the sequencer of saw_xcor (`xcor_seq`) are laid out, and
   saw_sched on its RTL before the reset of its offer register and the
-  demotion of a job without room. saw_frac and saw_seg at full size, saw_cap,
-  saw_stat, saw_ctx and the other submodules of saw_tc, saw_xcor and
-  saw_norm were not laid out for lack of machine time (doc/implementation.rst,
-  section 6).
+  demotion of a job without room, and saw_q on its RTL before its ring
+  indices were rewritten and its payload registers given a reset. saw_frac
+  and saw_seg at full size, saw_cap, saw_stat, saw_ctx and the other
+  submodules of saw_tc, saw_xcor and saw_norm were not laid out for lack of
+  machine time (doc/implementation.rst, section 6).
 - Verilator 5.052 does not count an `if` arm that leaves a function through
   `return`, so three such points of saw_norm_side and saw_tc_repl count as
   uncovered although they are reached. The displacement path of
