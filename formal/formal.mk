@@ -21,7 +21,19 @@ FORMAL_CI   := seg_refs.bmc \
                sched_wait.sites2 \
                sched_wait.steady2 \
                tc_lru.prove \
-               tc_preempt.bmc \
+               tc_preempt.lemma \
+               tc_preempt.state \
+               tc_preempt.order \
+               tc_preempt.link \
+               tc_preempt.back0 \
+               tc_preempt.back1 \
+               tc_preempt.back2 \
+               tc_preempt.back3 \
+               tc_preempt.back4 \
+               tc_preempt.back5 \
+               tc_preempt.back6 \
+               tc_preempt.back7 \
+               tc_preempt.prove4 \
                tc_owner.prove \
                tc_exclusive.bmc \
                tc_exclusive.cover
@@ -30,8 +42,6 @@ FORMAL_SLOW := sched_wait.steady3 \
                sched_wait.steady4 \
                sched_wait.borrow2 \
                sched_wait.borrow2_induct \
-               tc_preempt.prove \
-               tc_preempt.pdr \
                tc_exclusive.prove \
                tc_exclusive.pdr
 
@@ -102,7 +112,7 @@ formal-list:
 # Every listed task of one cache proof folder
 .PHONY: formal-tc_lru formal-tc_preempt formal-tc_owner formal-tc_exclusive
 formal-tc_lru: formal-tc_lru.prove
-formal-tc_preempt: formal-tc_preempt.bmc
+formal-tc_preempt: $(addprefix formal-,$(filter tc_preempt.%,$(FORMAL_CI)))
 formal-tc_owner: formal-tc_owner.prove
 formal-tc_exclusive: formal-tc_exclusive.bmc formal-tc_exclusive.cover
 

@@ -6,14 +6,17 @@ module saw_fv_tc_preempt
   import saw_pkg::*;
   import saw_tc_pkg::*;
 #(
-    parameter int unsigned LINE_W     = 3,
-    parameter bit          INVARIANTS = 1'b1
+    parameter int unsigned        LINE_W = 4,
+    parameter logic        [11:0] GOALS  = '1,
+    parameter logic        [ 7:0] WAYS   = '1,
+    parameter bit                 SPLIT  = 1'b0,
+    parameter bit                 DERIVE = 1'b0
 ) (
-    input logic                 i_clk,
-    input logic                 i_rst_n,
-    input logic                 i_access,
-    input logic    [LINE_W-1:0] i_access_line,
-    input logic                 i_resume
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic              i_access,
+    input logic [LINE_W-1:0] i_access_line,
+    input logic              i_resume
 );
 
   localparam tc_set_t SET = '0;
@@ -177,67 +180,116 @@ module saw_fv_tc_preempt
   end
 
   // ---------------------------------------------------------------------------
-  // Consistent start state
+  // Stacks of the preempted context
   // ---------------------------------------------------------------------------
-  // Ages form a permutation, every valid line is owned by the context in its
-  // tag, no two valid ways hold one tag, and the two copies are equal.
-  always_comb begin
-    start_ok = (phase_r == PHASE_PREEMPT) && (touched_r == '0) && (extra_r == '0);
-    for (int w = 0; w < TC_WAYS; w++) begin
-      if ((g_copy[0].u_repl.valid_r[SET][w] != g_copy[1].u_repl.valid_r[SET][w])
-          || (g_copy[0].u_repl.owner_r[SET][w] != g_copy[1].u_repl.owner_r[SET][w])
-          || (g_copy[0].u_repl.age_r[SET][w] != g_copy[1].u_repl.age_r[SET][w])
-          || (tag_r[0][w] != tag_r[1][w])) begin
-        start_ok = 1'b0;
-      end
-      if (g_copy[0].u_repl.valid_r[SET][w] && (g_copy[0].u_repl.owner_r[SET][w] != tag_r[0][w].ctx))
-          begin
-        start_ok = 1'b0;
-      end
-      for (int v = w + 1; v < TC_WAYS; v++) begin
-        if (g_copy[0].u_repl.age_r[SET][v] == g_copy[0].u_repl.age_r[SET][w]) begin
-          start_ok = 1'b0;
-        end
-        if (g_copy[0].u_repl.valid_r[SET][v] && g_copy[0].u_repl.valid_r[SET][w]
-            && (tag_r[0][v] == tag_r[0][w])) begin
-          start_ok = 1'b0;
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Invariants for induction
-  // ---------------------------------------------------------------------------
-  // The preempted context's lines are evicted oldest first and reordered only
-  // by its own accesses, so in the copy with the preemption they are always
-  // the youngest of its lines in the other copy, in the same order. Each line
-  // the preempting context brings in removes at most one of them, and a
-  // touched line can itself be evicted only once none of them is left. After
-  // the resumption every extra miss shrinks the gap between the two copies.
-  // The order is stated pair by pair and the gap as an explicit count,
-  // because counting arguments over the ways are hard for the solvers.
+  // Each copy keeps the preempted context's lines as a stack of ways, youngest
+  // first, and the position of each such way in it. The invariants compare
+  // positions, which the solvers handle far better than ages counted across
+  // the ways. An access of the context moves its way to the front exactly as
+  // the ages move, and an install of the preempting context over a line of
+  // the preempted one drops the last entry. The start state is any cache
+  // state with the stack that sorts its lines by age, which is unique.
   localparam int unsigned COUNT_UW = $clog2(TC_WAYS + 1);
 
   typedef logic [COUNT_UW-1:0] ucount_t;
 
-  logic    [TC_WAYS-1:0] own_way     [2];
-  ucount_t               own_count   [2];
-  logic                  copy_ok     [2];
-  logic    [TC_WAYS-1:0] partner_any;
-  tc_age_t               partner_age [TC_WAYS];
-  logic    [TC_WAYS-1:0] missing;
-  ucount_t               missing_count;
-  logic                  prefix_ok;
-  logic                  touched_ok;
+  tc_way_t               stack_r  [2] [TC_WAYS];
+  ucount_t               pos_r    [2] [TC_WAYS];
+  ucount_t               depth_r  [2];
+  tc_way_t               stack_nxt[2] [TC_WAYS];
+  ucount_t               pos_nxt  [2] [TC_WAYS];
+  ucount_t               depth_nxt[2];
+  logic    [TC_WAYS-1:0] own_way  [2];
+  ucount_t               own_count[2];
+  tc_way_t               touch_way[2];
+  logic                  touch_own[2];
+  ucount_t               touch_pos[2];
 
-  for (genvar k = 0; k < 2; k++) begin : g_check
+  for (genvar k = 0; k < 2; k++) begin : g_stack
     always_comb begin
-      copy_ok[k]   = 1'b1;
       own_count[k] = '0;
       for (int w = 0; w < TC_WAYS; w++) begin
         own_way[k][w] = copy_valid[k][w] && (tag_r[k][w].ctx == VICTIM_CTX);
         own_count[k]  = own_count[k] + ucount_t'(own_way[k][w]);
+      end
+
+      // A new line moves every entry back
+      touch_way[k] = copy_hit[k] ? copy_hit_way[k] : copy_victim[k];
+      touch_own[k] = own_way[k][touch_way[k]];
+      touch_pos[k] = touch_own[k] ? pos_r[k][touch_way[k]] : depth_r[k];
+
+      stack_nxt[k] = stack_r[k];
+      pos_nxt[k]   = pos_r[k];
+      depth_nxt[k] = depth_r[k];
+      if (copy_access[k] && (access_ctx == VICTIM_CTX)) begin
+        stack_nxt[k][0] = touch_way[k];
+        for (int i = 1; i < TC_WAYS; i++) begin
+          if (ucount_t'(i) <= touch_pos[k]) begin
+            stack_nxt[k][i] = stack_r[k][i-1];
+          end
+        end
+        for (int w = 0; w < TC_WAYS; w++) begin
+          if (tc_way_t'(w) == touch_way[k]) begin
+            pos_nxt[k][w] = '0;
+          end else if (pos_r[k][w] < touch_pos[k]) begin
+            pos_nxt[k][w] = pos_r[k][w] + 1'b1;
+          end
+        end
+        if (!touch_own[k]) begin
+          depth_nxt[k] = depth_r[k] + 1'b1;
+        end
+      end else if (copy_access[k] && !copy_hit[k] && touch_own[k]) begin
+        depth_nxt[k] = depth_r[k] - 1'b1;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      stack_r[k] <= stack_nxt[k];
+      pos_r[k]   <= pos_nxt[k];
+      depth_r[k] <= depth_nxt[k];
+    end
+  end
+
+  // Way of the same line in the other copy, for the lines of the first copy
+  // and for those of the second within the depth of the first, so that no
+  // invariant searches one copy for the lines of the other. An access after
+  // the resumption puts its line in both copies and links the two ways.
+  tc_way_t link_r[TC_WAYS];
+  tc_way_t back_r[TC_WAYS];
+
+  always_ff @(posedge i_clk) begin
+    if (access_shadow) begin
+      link_r[touch_way[0]] <= touch_way[1];
+      back_r[touch_way[1]] <= touch_way[0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Invariants
+  // ---------------------------------------------------------------------------
+  // The stack of each copy lists exactly the preempted context's lines, in
+  // age order, and the stack of the first copy is a prefix of the second,
+  // because those lines are evicted oldest first and reordered only by their
+  // own accesses. Each line the preempting context brings in shortens the
+  // prefix by at most one, and a touched line can itself be evicted only once
+  // the prefix is empty. After the resumption every extra miss lengthens the
+  // prefix again.
+  logic copy_ok[2];
+  logic stack_ok[2];
+  logic order_ok[2];
+  logic prefix_ok;
+  logic back_ok;
+  logic [TC_WAYS-1:0] link_ok;
+  logic [TC_WAYS-1:0] back_way_ok;
+  logic touched_ok;
+  count_t gap;
+
+  for (genvar k = 0; k < 2; k++) begin : g_check
+    always_comb begin
+      copy_ok[k]  = 1'b1;
+      stack_ok[k] = own_count[k] == depth_r[k];
+      order_ok[k] = 1'b1;
+      for (int w = 0; w < TC_WAYS; w++) begin
         if (copy_valid[k][w] && (g_copy[k].u_repl.owner_r[SET][w] != tag_r[k][w].ctx)) begin
           copy_ok[k] = 1'b0;
         end
@@ -248,65 +300,109 @@ module saw_fv_tc_preempt
           if (copy_valid[k][v] && copy_valid[k][w] && (tag_r[k][v] == tag_r[k][w])) begin
             copy_ok[k] = 1'b0;
           end
+
+          // Positions follow the ages
+          if (own_way[k][v] && own_way[k][w] &&
+              ((g_copy[k].u_repl.age_r[SET][v] < g_copy[k].u_repl.age_r[SET][w]) !=
+               (pos_r[k][v] < pos_r[k][w]))) begin
+            order_ok[k] = 1'b0;
+          end
+        end
+
+        // Every line of the context has a position on the stack
+        if (own_way[k][w] && (pos_r[k][w] >= depth_r[k])) begin
+          stack_ok[k] = 1'b0;
+        end
+      end
+
+      // Every entry is a line of the context at its own position
+      for (int i = 0; i < TC_WAYS; i++) begin
+        if ((ucount_t'(i) < depth_r[k]) &&
+            (!own_way[k][stack_r[k][i]] || (pos_r[k][stack_r[k][i]] != ucount_t'(i)))) begin
+          stack_ok[k] = 1'b0;
         end
       end
     end
   end
 
-  // Partner in the second copy of each own line of the first, and own lines
-  // of the second copy that the first has lost
+  // Every line of the first copy is held by the second at the same position,
+  // and so is every line of the second within the depth of the first
   always_comb begin
-    missing_count = '0;
     for (int w = 0; w < TC_WAYS; w++) begin
-      partner_any[w] = 1'b0;
-      partner_age[w] = '0;
-      missing[w]     = own_way[1][w];
-      for (int v = 0; v < TC_WAYS; v++) begin
-        if (own_way[1][v] && (tag_r[1][v] == tag_r[0][w])) begin
-          partner_any[w] = 1'b1;
-          partner_age[w] = g_copy[1].u_repl.age_r[SET][v];
-        end
-        if (own_way[0][v] && (tag_r[0][v] == tag_r[1][w])) begin
-          missing[w] = 1'b0;
-        end
-      end
-      missing_count = missing_count + ucount_t'(missing[w]);
+      link_ok[w] = !own_way[0][w] || (own_way[1][link_r[w]] && (tag_r[1][link_r[w]] == tag_r[0][w]) &&
+                                      (pos_r[1][link_r[w]] == pos_r[0][w]));
+      back_way_ok[w] = !own_way[1][w] || (pos_r[1][w] >= depth_r[0]) ||
+          (own_way[0][back_r[w]] && (tag_r[0][back_r[w]] == tag_r[1][w]) &&
+           (pos_r[0][back_r[w]] == pos_r[1][w]));
     end
-  end
+    prefix_ok = (depth_r[0] <= depth_r[1]) && (&(link_ok | ~WAYS[TC_WAYS-1:0]));
+    back_ok = &(back_way_ok | ~WAYS[TC_WAYS-1:0]);
+    gap = count_t'(depth_r[1]) - count_t'(depth_r[0]);
 
-  always_comb begin
-    prefix_ok = own_count[1] == own_count[0] + missing_count;
-    for (int w = 0; w < TC_WAYS; w++) begin
-      if (own_way[0][w] && !partner_any[w]) begin
-        prefix_ok = 1'b0;
-      end
-      for (int v = 0; v < TC_WAYS; v++) begin
-        // Same order in both copies
-        if (own_way[0][w] && own_way[0][v] &&
-            ((g_copy[0].u_repl.age_r[SET][w] < g_copy[0].u_repl.age_r[SET][v]) !=
-             (partner_age[w] < partner_age[v]))) begin
-          prefix_ok = 1'b0;
-        end
-        // Lost lines are older than every kept one
-        if (own_way[0][w] && missing[v] && (partner_age[w] >= g_copy[1].u_repl.age_r[SET][v])) begin
-          prefix_ok = 1'b0;
-        end
-      end
-    end
-
-    // A touched line missing from the preempted copy leaves no own line there
+    // A touched line missing from the first copy leaves the prefix empty
     touched_ok = 1'b1;
     for (int n = 0; n < LINES; n++) begin
       logic present;
       present = 1'b0;
       for (int w = 0; w < TC_WAYS; w++) begin
-        if (copy_valid[0][w] && (tag_r[0][w] == line_tag_t'{ctx: PREEMPT_CTX, line: line_t'(n)}))
-            begin
+        if (copy_valid[0][w] && (tag_r[0][w] == line_tag_t
+'{ctx: PREEMPT_CTX, line: line_t'(n)}
+            )) begin
           present = 1'b1;
         end
       end
-      if (touched_r[n] && !present && (own_count[0] != '0)) begin
+      if (touched_r[n] && !present && (depth_r[0] != '0)) begin
         touched_ok = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Start
+  // ---------------------------------------------------------------------------
+  // Ages form a permutation, every valid line is owned by the context in its
+  // tag, no two valid ways hold one tag, the two copies are equal, and the
+  // stacks sort the preempted context's lines.
+  always_comb begin
+    start_ok = (phase_r == PHASE_PREEMPT) && (touched_r == '0) && (extra_r == '0) &&
+        copy_ok[0] && stack_ok[0] && order_ok[0] && (depth_r[0] == depth_r[1]);
+    for (int w = 0; w < TC_WAYS; w++) begin
+      if ((g_copy[0].u_repl.valid_r[SET][w] != g_copy[1].u_repl.valid_r[SET][w])
+          || (g_copy[0].u_repl.owner_r[SET][w] != g_copy[1].u_repl.owner_r[SET][w])
+          || (g_copy[0].u_repl.age_r[SET][w] != g_copy[1].u_repl.age_r[SET][w])
+          || (tag_r[0][w] != tag_r[1][w]) || (stack_r[0][w] != stack_r[1][w])
+          || (pos_r[0][w] != pos_r[1][w]) || (link_r[w] != tc_way_t'(w))
+          || (back_r[w] != tc_way_t'(w))) begin
+        start_ok = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lemmas
+  // ---------------------------------------------------------------------------
+  // Facts about the access of the current cycle that follow from the
+  // invariants of the same cycle: a hit in the first copy is a hit at the
+  // linked way of the second at the same position, a line that only the
+  // second copy holds lies beyond the depth of the first, and a miss that
+  // evicts a line of the preempted context evicts its last entry.
+  logic lemma_ok;
+
+  always_comb begin
+    lemma_ok = 1'b1;
+    if (access_shadow) begin
+      if (copy_hit[0] && (!copy_hit[1] || (link_r[copy_hit_way[0]] != copy_hit_way[1]) ||
+                          (pos_r[0][copy_hit_way[0]] != pos_r[1][copy_hit_way[1]]))) begin
+        lemma_ok = 1'b0;
+      end
+      if (copy_hit[1] && !copy_hit[0] && (pos_r[1][copy_hit_way[1]] < depth_r[0])) begin
+        lemma_ok = 1'b0;
+      end
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (copy_access[k] && !copy_hit[k] && touch_own[k] &&
+          (pos_r[k][touch_way[k]] != depth_r[k] - 1'b1)) begin
+        lemma_ok = 1'b0;
       end
     end
   end
@@ -314,25 +410,95 @@ module saw_fv_tc_preempt
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
-  always_comb begin
-    if (i_rst_n) begin
-      a_extra_bounded : assert (extra_r <= touched_count);
-      a_copy_consistent : assert (copy_ok[0] && copy_ok[1]);
-    end
+  // GOALS selects the properties asserted, and WAYS the ways whose links are
+  // asserted. With SPLIT a task assumes that every property held in the cycle
+  // before, so tasks that together assert all of them are one induction, each
+  // step a smaller problem for the solver. With DERIVE a task assumes the
+  // invariants of the current cycle, from which the lemmas follow.
+  localparam int unsigned PROPS = 12;
 
-    // The bounded check leaves the invariants out, because they serve only
-    // the induction and slow its solver down several times
-    if (i_rst_n && INVARIANTS) begin
-      case (phase_r)
-        PHASE_PREEMPT: begin
-          a_prefix_preempt : assert (prefix_ok && touched_ok && (extra_r == '0));
-          a_gap_preempt : assert (count_t'(missing_count) <= touched_count);
-        end
-        PHASE_AFTER: begin
-          a_prefix_after : assert (prefix_ok && (extra_r >= '0));
-          a_gap_after : assert (extra_r + count_t'(missing_count) <= touched_count);
-        end
-      endcase
+  typedef enum int unsigned {
+    P_EXTRA   = 0,
+    P_COPY    = 1,
+    P_STACK   = 2,
+    P_ORDER   = 3,
+    P_PREFIX  = 4,
+    P_TOUCHED = 5,
+    P_GAP     = 6,
+    P_STACK1  = 7,
+    P_ORDER1  = 8,
+    P_COPY1   = 9,
+    P_BACK    = 10,
+    P_LEMMA   = 11
+  } prop_e;
+
+  logic [PROPS-1:0] held;
+  logic             held_r = 1'b1;
+
+  always_comb begin
+    held[P_EXTRA] = extra_r <= touched_count;
+    held[P_COPY] = copy_ok[0];
+    held[P_COPY1] = copy_ok[1];
+    held[P_STACK] = stack_ok[0];
+    held[P_STACK1] = stack_ok[1];
+    held[P_ORDER] = order_ok[0];
+    held[P_ORDER1] = order_ok[1];
+    held[P_PREFIX] = (depth_r[0] <= depth_r[1]) && (&link_ok);
+    held[P_BACK] = &back_way_ok;
+    held[P_LEMMA] = lemma_ok;
+    held[P_TOUCHED] = (phase_r != PHASE_PREEMPT) || touched_ok;
+    held[P_GAP]     = (phase_r == PHASE_PREEMPT) ? ((extra_r == '0) && (gap <= touched_count)) :
+        ((extra_r >= '0) && (extra_r + gap <= touched_count));
+  end
+
+  always_ff @(posedge i_clk) begin
+    held_r <= &held;
+  end
+
+  always_comb begin
+    if (SPLIT) begin
+      assume (held_r);
+    end
+    if (DERIVE) begin
+      assume (&held[P_BACK:0]);
+    end
+    if (i_rst_n) begin
+      if (GOALS[P_EXTRA]) begin
+        a_extra_bounded : assert (held[P_EXTRA]);
+      end
+      if (GOALS[P_COPY]) begin
+        a_copy_consistent : assert (held[P_COPY]);
+      end
+      if (GOALS[P_COPY1]) begin
+        a_copy_consistent1 : assert (held[P_COPY1]);
+      end
+      if (GOALS[P_STACK]) begin
+        a_stack : assert (held[P_STACK]);
+      end
+      if (GOALS[P_STACK1]) begin
+        a_stack1 : assert (held[P_STACK1]);
+      end
+      if (GOALS[P_ORDER]) begin
+        a_order : assert (held[P_ORDER]);
+      end
+      if (GOALS[P_ORDER1]) begin
+        a_order1 : assert (held[P_ORDER1]);
+      end
+      if (GOALS[P_PREFIX]) begin
+        a_prefix : assert (prefix_ok);
+      end
+      if (GOALS[P_BACK]) begin
+        a_prefix_back : assert (back_ok);
+      end
+      if (GOALS[P_LEMMA]) begin
+        a_lemma : assert (lemma_ok);
+      end
+      if (GOALS[P_TOUCHED]) begin
+        a_touched : assert (held[P_TOUCHED]);
+      end
+      if (GOALS[P_GAP]) begin
+        a_gap : assert (held[P_GAP]);
+      end
     end
   end
 

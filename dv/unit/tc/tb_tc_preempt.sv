@@ -136,12 +136,12 @@ module tb_tc_preempt
   // context that the mirror hits. An invalidate, or an access of a third
   // context during or after the preemption, ends the comparison until the
   // next reset.
-  logic    mirror_valid [TC_SETS] [TC_WAYS];
-  key_t    mirror_key   [TC_SETS] [TC_WAYS];
-  int      mirror_age   [TC_SETS] [TC_WAYS];
-  int      mirror_extra [TC_SETS];
-  int      mirror_touch [TC_SETS];
-  key_t    mirror_seen  [TC_SETS] [$];
+  logic    mirror_valid  [TC_SETS] [TC_WAYS];
+  key_t    mirror_key    [TC_SETS] [TC_WAYS];
+  int      mirror_age    [TC_SETS] [TC_WAYS];
+  int      mirror_extra  [TC_SETS];
+  int      mirror_touch  [TC_SETS];
+  key_t    mirror_seen   [TC_SETS] [      $];
   logic    event_valid;
   logic    event_install;
   key_t    event_key;
@@ -152,15 +152,60 @@ module tb_tc_preempt
   logic    settle_r;
   tc_set_t settle_set_r;
 
+  // Ways of each context's lines, youngest first, in the cache and in the
+  // mirror, kept as the proof keeps them. An access moves its way to the
+  // front, and an install over another context's line drops that context's
+  // last entry.
+  int      dut_stack     [TC_SETS] [NUM_CTX] [$];
+  int      mirror_stack  [TC_SETS] [NUM_CTX] [$];
+  int      dut_pos;
+  int      dut_depth;
+  logic    lemma_ok;
+  logic    lemma_ok_r;
+
   assign event_valid = saw_tc.u_lookup.u_repl.i_access;
   assign event_install = saw_tc.u_lookup.install;
-  assign event_key = '{ctx: saw_tc.u_lookup.s2_r.ctx, line: line_addr_t'(saw_tc.u_lookup.s2_r.line)};
+  assign event_key = '{
+          ctx: saw_tc.u_lookup.s2_r.ctx,
+          line: line_addr_t'(saw_tc.u_lookup.s2_r.line)
+      };
   assign event_set = saw_tc.u_lookup.set2;
   assign event_skip = i_preempt && (event_key.ctx == i_preempt_ctx);
 
   assign lost = saw_tc.u_lookup.u_repl.i_flash || saw_tc.u_lookup.u_repl.i_inval ||
       (event_valid && i_preempt && (event_key.ctx != i_preempt_ctx)) ||
       (event_valid && i_resume && (event_key.ctx != i_resume_ctx));
+
+  // An access of a held line of the same context moves its entry, found by
+  // way, and any other access pushes a new entry
+  function automatic void stack_update(ref int stack[NUM_CTX][$], input ctx_id_t ctx, input int way,
+                                       input logic held, input ctx_id_t owner);
+    if (held && (owner != ctx) && (stack[owner].size() != 0)) begin
+      void'(stack[owner].pop_back());
+    end
+    if (held && (owner == ctx)) begin
+      for (int i = 0; i < stack[ctx].size(); i++) begin
+        if (stack[ctx][i] == way) begin
+          stack[ctx].delete(i);
+          break;
+        end
+      end
+    end
+    stack[ctx].push_front(way);
+  endfunction
+
+  function automatic int stack_find(input int stack[$], input int way);
+    for (int i = 0; i < stack.size(); i++) begin
+      if (stack[i] == way) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic logic last_entry(input int stack[$], input int way);
+    return (stack.size() != 0) && (stack[stack.size()-1] == way);
+  endfunction
 
   function automatic int mirror_victim(input tc_set_t set, input ctx_id_t ctx);
     int best;
@@ -191,8 +236,13 @@ module tb_tc_preempt
         mirror_extra[s] = 0;
         mirror_touch[s] = 0;
         mirror_seen[s].delete();
+        for (int c = 0; c < NUM_CTX; c++) begin
+          dut_stack[s][c].delete();
+          mirror_stack[s][c].delete();
+        end
       end
       in_sync_r    <= 1'b1;
+      lemma_ok_r   <= 1'b1;
       settle_r     <= 1'b0;
       settle_set_r <= '0;
     end else begin
@@ -209,6 +259,21 @@ module tb_tc_preempt
           mirror_touch[event_set]++;
         end
       end
+      lemma_ok = 1'b1;
+      if (event_valid) begin
+        int      way;
+        ctx_id_t owner;
+        logic    held;
+        way       = int'(saw_tc.u_lookup.u_repl.i_access_way);
+        owner     = saw_tc.u_lookup.u_repl.owner_r[event_set][way];
+        held      = saw_tc.u_lookup.u_repl.valid_r[event_set][way];
+        dut_pos   = stack_find(dut_stack[event_set][event_key.ctx], way);
+        dut_depth = dut_stack[event_set][event_key.ctx].size();
+        if (event_install && held && !last_entry(dut_stack[event_set][owner], way)) begin
+          lemma_ok = 1'b0;
+        end
+        stack_update(dut_stack[event_set], event_key.ctx, way, held, owner);
+      end
       if (event_valid && !event_skip) begin
         logic hit;
         int   way;
@@ -222,8 +287,31 @@ module tb_tc_preempt
         end
         if (!hit) begin
           way = mirror_victim(event_set, event_key.ctx);
+        end
+        if (!hit && mirror_valid[event_set][way] && !last_entry(
+                mirror_stack[event_set][mirror_key[event_set][way].ctx], way
+            )) begin
+          lemma_ok = 1'b0;
+        end
+
+        // A hit of the resumed context in the cache is a hit at the same
+        // stack position in the mirror, and a line that only the mirror
+        // holds lies beyond the cache's stack
+        if (i_resume && (event_key.ctx == i_resume_ctx)) begin
+          int mirror_pos;
+          mirror_pos = stack_find(mirror_stack[event_set][event_key.ctx], way);
+          if (!event_install && (!hit || (mirror_pos != dut_pos))) begin
+            lemma_ok = 1'b0;
+          end
+          if (event_install && hit && (mirror_pos < dut_depth)) begin
+            lemma_ok = 1'b0;
+          end
+        end
+        stack_update(mirror_stack[event_set], event_key.ctx, way, mirror_valid[event_set][way],
+                     mirror_key[event_set][way].ctx);
+        if (!hit) begin
           mirror_valid[event_set][way] = 1'b1;
-          mirror_key[event_set][way] = event_key;
+          mirror_key[event_set][way]   = event_key;
         end
         for (int w = 0; w < TC_WAYS; w++) begin
           if (mirror_age[event_set][w] < mirror_age[event_set][way]) begin
@@ -236,6 +324,7 @@ module tb_tc_preempt
         end
       end
       in_sync_r    <= in_sync_r && !lost;
+      lemma_ok_r   <= lemma_ok;
       settle_r     <= event_valid;
       settle_set_r <= event_set;
     end
@@ -244,10 +333,11 @@ module tb_tc_preempt
   // ---------------------------------------------------------------------------
   // Invariants of the proof
   // ---------------------------------------------------------------------------
-  // The lines of a context other than the preempting one are, in the cache,
-  // the youngest of its lines in the mirror and in the same order. The lines
-  // missing from the cache number no more than the lines touched, and after
-  // the resumption the extra misses shrink that gap.
+  // The stack of every context lists its lines in age order, in the cache and
+  // in the mirror. For a context other than the preempting one the cache's
+  // stack is a prefix of the mirror's. The lines missing from the cache
+  // number no more than the lines touched, and after the resumption the extra
+  // misses shrink that gap.
   function automatic tag_entry_t tag_at(input tc_set_t set, input int way);
     case (way)
       0:       return saw_tc.u_lookup.g_tag[0].u_tag.mem_r[set];
@@ -272,6 +362,8 @@ module tb_tc_preempt
   logic check;
   logic phase_before;
   logic consistent_ok;
+  logic stack_ok;
+  logic order_ok;
   logic same_ok;
   logic prefix_ok;
   logic touched_ok;
@@ -285,11 +377,9 @@ module tb_tc_preempt
 
   always_comb begin
     tc_set_t    set;
-    logic       dut_valid [TC_WAYS];
-    tag_entry_t dut_tag   [TC_WAYS];
-    int         dut_age   [TC_WAYS];
-    tag_entry_t dut_list   [TC_WAYS];
-    tag_entry_t mirror_list[TC_WAYS];
+    logic       dut_valid    [TC_WAYS];
+    tag_entry_t dut_tag      [TC_WAYS];
+    int         dut_age      [TC_WAYS];
     int         dut_count;
     int         mirror_count;
     logic       other_left;
@@ -298,9 +388,9 @@ module tb_tc_preempt
     set           = settle_set_r;
     dut_count     = 0;
     mirror_count  = 0;
-    dut_list      = '{default: '0};
-    mirror_list   = '{default: '0};
     consistent_ok = 1'b1;
+    stack_ok      = 1'b1;
+    order_ok      = 1'b1;
     same_ok       = 1'b1;
     prefix_ok     = 1'b1;
     touched_ok    = 1'b1;
@@ -338,8 +428,44 @@ module tb_tc_preempt
     // Equal before the preemption
     for (int w = 0; w < TC_WAYS; w++) begin
       if ((dut_valid[w] != mirror_valid[set][w]) || (dut_age[w] != mirror_age[set][w]) ||
-          (dut_valid[w] && (dut_tag[w] != mirror_tag(set, tc_way_t'(w))))) begin
+          (dut_valid[w] && (dut_tag[w] != mirror_tag(
+              set, tc_way_t'(w)
+          )))) begin
         same_ok = 1'b0;
+      end
+    end
+
+    // Stacks of every context against the lines and ages of the set
+    for (int c = 0; c < NUM_CTX; c++) begin
+      dut_count    = 0;
+      mirror_count = 0;
+      for (int w = 0; w < TC_WAYS; w++) begin
+        dut_count += int'(dut_valid[w] && (dut_tag[w].ctx == ctx_id_t'(c)));
+        mirror_count += int'(mirror_valid[set][w] && (mirror_key[set][w].ctx == ctx_id_t'(c)));
+      end
+      if ((dut_stack[set][c].size() != dut_count) ||
+          (mirror_stack[set][c].size() != mirror_count)) begin
+        stack_ok = 1'b0;
+      end
+      for (int i = 0; i < dut_stack[set][c].size(); i++) begin
+        int way;
+        way = dut_stack[set][c][i];
+        if (!dut_valid[way] || (dut_tag[way].ctx != ctx_id_t'(c))) begin
+          stack_ok = 1'b0;
+        end
+        if ((i > 0) && (dut_age[dut_stack[set][c][i-1]] >= dut_age[way])) begin
+          order_ok = 1'b0;
+        end
+      end
+      for (int i = 0; i < mirror_stack[set][c].size(); i++) begin
+        int way;
+        way = mirror_stack[set][c][i];
+        if (!mirror_valid[set][way] || (mirror_key[set][way].ctx != ctx_id_t'(c))) begin
+          stack_ok = 1'b0;
+        end
+        if ((i > 0) && (mirror_age[set][mirror_stack[set][c][i-1]] >= mirror_age[set][way])) begin
+          order_ok = 1'b0;
+        end
       end
     end
 
@@ -348,26 +474,15 @@ module tb_tc_preempt
       logic watched;
       watched = i_preempt ? (ctx_id_t'(c) != i_preempt_ctx) : (ctx_id_t'(c) == i_resume_ctx);
       if (watched && !phase_before) begin
-        dut_count    = 0;
-        mirror_count = 0;
-        for (int a = 0; a < TC_WAYS; a++) begin
-          for (int w = 0; w < TC_WAYS; w++) begin
-            if (dut_valid[w] && (dut_age[w] == a) && (dut_tag[w].ctx == ctx_id_t'(c))) begin
-              dut_list[dut_count] = dut_tag[w];
-              dut_count++;
-            end
-            if (mirror_valid[set][w] && (mirror_age[set][w] == a) &&
-                (mirror_key[set][w].ctx == ctx_id_t'(c))) begin
-              mirror_list[mirror_count] = mirror_tag(set, tc_way_t'(w));
-              mirror_count++;
-            end
-          end
-        end
+        dut_count    = dut_stack[set][c].size();
+        mirror_count = mirror_stack[set][c].size();
         if (dut_count > mirror_count) begin
           prefix_ok = 1'b0;
         end else begin
-          for (int k = 0; k < dut_count; k++) begin
-            if (dut_list[k] != mirror_list[k]) begin
+          for (int i = 0; i < dut_count; i++) begin
+            if (dut_tag[dut_stack[set][c][i]] != mirror_tag(
+                    set, tc_way_t'(mirror_stack[set][c][i])
+                )) begin
               prefix_ok = 1'b0;
             end
           end
@@ -412,15 +527,23 @@ module tb_tc_preempt
   a_same_before :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check && phase_before |-> same_ok);
 
-  a_prefix_preempt :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   check && i_preempt |-> prefix_ok && touched_ok);
+  a_stack :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check |-> stack_ok);
+
+  a_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check |-> order_ok);
+
+  a_lemma :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check |-> lemma_ok_r);
+
+  a_prefix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check && !phase_before |-> prefix_ok);
+
+  a_touched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check && i_preempt |-> touched_ok);
 
   a_gap_preempt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check && i_preempt |-> gap_ok);
-
-  a_prefix_after :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) check && i_resume |-> prefix_ok);
 
   a_gap_after :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check && i_resume |-> gap_ok);
@@ -438,9 +561,9 @@ module tb_tc_preempt
       extra_checks += int'(extra_now > 0);
     end
     if (check) begin
-      before_checks  += int'(phase_before);
+      before_checks += int'(phase_before);
       preempt_checks += int'(i_preempt);
-      after_checks   += int'(i_resume);
+      after_checks += int'(i_resume);
     end
   end
 
