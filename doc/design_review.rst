@@ -137,7 +137,7 @@ column names the test or run that covers the case, or says that none does yet.
        included.
      - ``make test-unit-tc`` (preemption traces in which the preempting
        context reads the preempted context's addresses and hits its own
-       older line) and ``make formal-tc_preempt.prove`` (see row P2).
+       older line) and ``make formal-tc_preempt`` (see row P2).
 
 3. Second Review
 ================
@@ -239,7 +239,7 @@ failing case from a proof or a test.
      - Lines are private to their context (row C1), so the preempted context
        never relies on a line another context owns, and the bound of the
        Sawyer-UWB Interface Specification, section 9.2, holds for every line.
-     - ``make formal-tc_preempt.prove`` (any start state, lines of other
+     - ``make formal-tc_preempt`` (any start state, lines of other
        contexts at the same address included), ``make test-unit-tc``
        (preemption trace in which the preempting context hits its own older
        line, and the bound checked per set on random preemption traces) and

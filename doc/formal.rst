@@ -45,9 +45,12 @@ sched_wait.           saw_sched  as above                     as above          
 borrow2_induct                                                                       yices     k-induction
 tc_lru.prove          saw_tc     LRU equivalence without      1 set, 8 ways,         smtbmc    unbounded     pass
                                  preemption                   1 context, 16 lines    yices     k-induction
-tc_preempt.bmc        saw_tc     extra misses after a         1 set, 8 ways,         smtbmc    bounded, 5    pass
-                                 preemption, from any         4 contexts, 8 lines    yices
+tc_preempt.lemma to   saw_tc     extra misses after a         1 set, 8 ways,         smtbmc    unbounded     pass
+tc_preempt.back7                 preemption, from any         4 contexts, 16 lines   bitwuzla  k-induction
                                  preemption point             each
+tc_preempt.prove4     saw_tc     as above                     1 set, 4 ways,         smtbmc    unbounded     pass
+                                                              4 contexts, 16 lines   bitwuzla  k-induction
+                                                              each
 tc_owner.prove        saw_tc     exclusive ownership,         2 sets, 8 ways,        abc pdr   unbounded     pass
                                  replacement state            4 contexts, 8 lines
                                                               each
@@ -86,35 +89,38 @@ table. The CPU time of the CI set was measured by ``make formal`` with
 ``FORMAL_JOBS=2``, and that of a slow proof by its own target. The six
 proofs of the CI set that ran took 648 s of CPU time (10.8 minutes) in 6
 minutes of wall time, against a CI budget of 30 CPU minutes. After that run
-the whole-cache harness was brought up to the current saw_tc, the preemption
-proof became the bounded ``tc_preempt.bmc`` and joined the CI set, and the
-cache proofs were run again by their own targets. Their rows give those runs,
-which add 371 s of CPU time to the CI set. The unbounded cache attempts of the
-slow set were stopped or ended undecided (sections 5.3 and 5.4). The CPU time
-of a run that is stopped or times out counts only the processes that had
-finished.
+the whole-cache harness was brought up to the current saw_tc and its proofs
+were run again by their own targets, and the preemption proof became the
+unbounded tasks of ``tc_preempt``, run by ``make formal-tc_preempt``. Their
+rows give those runs, which add 396 s of CPU time, so the CI set takes about
+17.4 CPU minutes. The unbounded whole-cache attempts of the slow set were
+stopped or ended undecided (section 5.4). The CPU time of a run that is
+stopped or times out counts only the processes that had finished.
 
-=========================  ====  ============  ===========  =========  =======  ========
-Proof                      Set   Engine        Kind         Depth      Result   CPU time
-=========================  ====  ============  ===========  =========  =======  ========
-seg_refs.bmc               CI    abc bmc3      bounded      7          pass     111 s
-seg_refs.prove8            CI    smtbmc yices  k-induction  unbounded  pass     85 s
-sched_wait.sites2          CI    smtbmc yices  k-induction  unbounded  pass     206 s
-sched_wait.steady2         CI    smtbmc yices  k-induction  unbounded  pass     152 s
-tc_lru.prove               CI    smtbmc yices  k-induction  unbounded  pass     85 s
-tc_preempt.bmc             CI    smtbmc yices  bounded      5          pass     128 s
-tc_owner.prove             CI    abc pdr       PDR          unbounded  pass     9 s
-tc_exclusive.bmc           CI    abc bmc3      bounded      16         pass     168 s
-tc_exclusive.cover         CI    smtbmc yices  cover        16         pass     75 s
-sched_wait.steady3         slow  smtbmc yices  k-induction  unbounded  pass     525 s
-sched_wait.steady4         slow  smtbmc yices  k-induction  unbounded  pass     348 s
-sched_wait.borrow2         slow  abc bmc3      bounded      80         pass     565 s
-sched_wait.borrow2_induct  slow  smtbmc yices  k-induction  unbounded  pass     883 s
-tc_preempt.prove           slow  smtbmc yices  k-induction  -          stopped  -
-tc_preempt.pdr             slow  abc pdr       PDR          -          stopped  -
-tc_exclusive.prove         slow  smtbmc yices  k-induction  -          unknown  725 s
-tc_exclusive.pdr           slow  abc pdr       PDR          -          stopped  -
-=========================  ====  ============  ===========  =========  =======  ========
+==========================  ====  ===============  ===========  =========  =======  ===========
+Proof                       Set   Engine           Kind         Depth      Result   CPU time
+==========================  ====  ===============  ===========  =========  =======  ===========
+seg_refs.bmc                CI    abc bmc3         bounded      7          pass     111 s
+seg_refs.prove8             CI    smtbmc yices     k-induction  unbounded  pass     85 s
+sched_wait.sites2           CI    smtbmc yices     k-induction  unbounded  pass     206 s
+sched_wait.steady2          CI    smtbmc yices     k-induction  unbounded  pass     152 s
+tc_lru.prove                CI    smtbmc yices     k-induction  unbounded  pass     85 s
+tc_preempt.lemma            CI    smtbmc bitwuzla  k-induction  unbounded  pass     88 s
+tc_preempt.state            CI    smtbmc bitwuzla  k-induction  unbounded  pass     7 s
+tc_preempt.order            CI    smtbmc bitwuzla  k-induction  unbounded  pass     23 s
+tc_preempt.link             CI    smtbmc bitwuzla  k-induction  unbounded  pass     7 s
+tc_preempt.back0 to back7   CI    smtbmc bitwuzla  k-induction  unbounded  pass     2 to 3 s each
+tc_preempt.prove4           CI    smtbmc bitwuzla  k-induction  unbounded  pass     5 s
+tc_owner.prove              CI    abc pdr          PDR          unbounded  pass     9 s
+tc_exclusive.bmc            CI    abc bmc3         bounded      16         pass     168 s
+tc_exclusive.cover          CI    smtbmc yices     cover        16         pass     75 s
+sched_wait.steady3          slow  smtbmc yices     k-induction  unbounded  pass     525 s
+sched_wait.steady4          slow  smtbmc yices     k-induction  unbounded  pass     348 s
+sched_wait.borrow2          slow  abc bmc3         bounded      80         pass     565 s
+sched_wait.borrow2_induct   slow  smtbmc yices     k-induction  unbounded  pass     883 s
+tc_exclusive.prove          slow  smtbmc yices     k-induction  -          unknown  725 s
+tc_exclusive.pdr            slow  abc pdr          PDR          -          stopped  -
+==========================  ====  ===============  ===========  =========  =======  ===========
 
 3. Window Buffer
 ================
@@ -438,7 +444,8 @@ they are checked with real-time work present.
 5.1 Harnesses
 -------------
 
-The replacement proofs drive ``saw_tc_repl`` at its real size of 8 ways. All
+The replacement proofs drive ``saw_tc_repl`` at its real size of 8 ways, and
+one task of the preemption proof also at 4 ways (section 5.3). All
 accesses go to one set (two in ``tc_owner``), the other sets stay unused, and
 the harness keeps the tag of each way in place of the tag RAM. As in the
 cache, a tag holds the line and its owning context, a lookup hits only a valid
@@ -468,76 +475,115 @@ a_state_equal    the valid ways are the youngest, and the way of age k holds
 5.3 Preemption Bound
 --------------------
 
-``saw_fv_tc_preempt`` runs two copies of the set and starts at the
-preemption, from any consistent state of two equal copies instead of reset. In
-that state the ages form a permutation, every valid line is owned by the
-context in its tag, and no two valid ways hold one tag. Lines of all four
-contexts may be present, and one line address may be held by several
-contexts at once, so every cache state is a preemption point. During the
-preemption only the first copy sees accesses, all from context 1. After the
-resumption both copies see the same accesses, all from context 0. Lines are 8
-per context. The assertion ``a_extra_bounded`` states that the misses of
-context 0 after the resumption in the first copy exceed those in the second by
-no more than the number of distinct lines context 1 accessed during the
-preemption, hits included. It holds for every line, with no assumption on
-which lines context 0 reuses. ``a_copy_consistent`` states that both copies
-stay consistent.
+``saw_fv_tc_preempt`` runs two copies of the set and starts at the preemption,
+from any consistent state of two equal copies instead of reset. In that state
+the ages form a permutation, every valid line is owned by the context in its
+tag, and no two valid ways hold one tag. Lines of all four contexts may be
+present, and one line address may be held by several contexts at once, so
+every cache state is a preemption point. During the preemption only the first
+copy sees accesses, all from context 1. After the resumption both copies see
+the same accesses, all from context 0. Each context has 16 lines, twice the
+ways, so either context can evict its own lines. The assertion
+``a_extra_bounded`` states that the misses of context 0 after the resumption
+in the first copy exceed those in the second by no more than the number of
+distinct lines context 1 accessed during the preemption, hits included. It
+holds for every line, with no assumption on which lines context 0 reuses.
+``a_copy_consistent`` and ``a_copy_consistent1`` state that both copies stay
+consistent.
 
-The proof in the proof set is bounded at 5 cycles. It checks every run of up
-to four accesses from any preemption point, for example two accesses of the
-preempting context followed by two of the preempted one, and it passes in 2
-to 4 minutes. The start states cover every state reachable from reset, but
-a longer run is not checked. Each further cycle took the solver several times
-longer than the one before, and a run to 7 cycles was stopped after its sixth
-cycle had been open for 10 minutes.
+For the induction the harness keeps proof registers beside the copies. Each
+copy has a stack of the ways that hold lines of context 0, youngest first,
+with the position of each such way and the depth of the stack. An access of
+context 0 moves its way to the front exactly as the ages move, and a line it
+brings in enters in front of every entry. A line of context 0 that context 1
+evicts leaves the stack from its end. Each line of context 0 in the first copy
+is linked to the way of the same line in the second, and each line of the
+second within the depth of the first is linked back. An access after the
+resumption links the two ways it touches. The start state holds the stacks
+that sort the lines by age, which are unique, and links every way to itself.
+The invariants are listed in the following table.
 
-The harness also carries the invariants that would make the bound inductive.
-They are listed in the following table and are asserted only when the
-parameter ``INVARIANTS`` is set, which the bounded task clears.
+====================  ==========================================================
+Assertion             Statement
+====================  ==========================================================
+a_stack, a_stack1     in the first (second) copy every line of context 0 has a
+                      position below the depth, the entry at each position
+                      below the depth is such a line at that position, and the
+                      depth is their count
+a_order, a_order1     of two lines of context 0 in a copy, the younger has the
+                      lower position
+a_prefix              the depth of the first copy is no more than that of the
+                      second, and each line of context 0 in the first copy sits
+                      at its link in the second, with the same tag and position
+a_prefix_back         each line of context 0 in the second copy at a position
+                      below the depth of the first sits at its back link in the
+                      first, with the same tag and position
+a_touched             during the preemption, a touched line missing from the
+                      first copy leaves the stack of the first copy empty
+a_gap                 during the preemption there is no extra miss and the
+                      depth difference is at most the lines touched, and after
+                      it the extra misses plus the depth difference are at most
+                      the lines touched
+a_lemma               in the cycle of an access, a hit of context 0 in the first
+                      copy is a hit at the linked way of the second at the same
+                      position, a line of context 0 that only the second copy
+                      holds lies at or beyond the depth of the first, and an
+                      install over a line of context 0 evicts the last entry
+====================  ==========================================================
 
-=================  ===========================================================
-Assertion          Statement
-=================  ===========================================================
-a_prefix_preempt,  the lines of context 0 in the first copy are the youngest
-a_prefix_after     of its lines in the second copy, in the same order, and the
-                   lines of context 0 in the second copy number those of the
-                   first plus those missing from it. During the preemption a
-                   touched line of context 1 is missing from the first copy
-                   only when no line of context 0 is left there
-a_gap_preempt      the lines of context 0 missing from the first copy number
-                   no more than the lines touched
-a_gap_after        after the resumption, the extra misses plus the lines of
-                   context 0 still missing number no more than the lines
-                   touched
-=================  ===========================================================
+Together they say that the lines of context 0 in the first copy are the
+youngest of its lines in the second, in the same order. Context 0's lines are
+evicted oldest first and reordered only by its own accesses, so each line
+that context 1 brings in shortens that prefix by at most one, and a touched
+line is evicted only once the prefix is empty. After the resumption a line
+that only the second copy holds misses in the first, which then holds fewer
+lines of context 0 and evicts a line of another context, so each extra miss
+lengthens the prefix by one. The harness has no timer or epoch, and the miss
+difference and the touched lines are bounded by the lines of one context, so
+no counter needs to be abstracted.
 
-Worked by hand, each step of this argument covers one access, so induction
-at depth 1 should close, but the solvers did not decide that step. The
-unbounded attempts and their outcome are listed in the following table. Each
-was stopped by hand and none is a pass.
+The properties are proved by induction of depth 1, split over the tasks of
+the following table. Each task asserts some of the properties and assumes
+that all of them held in the cycle before, so together the tasks are one
+induction over all of them. ``lemma`` assumes the other properties in the
+same cycle instead, because ``a_lemma`` follows from them without a step.
+The CPU times are those of ``make formal-tc_preempt`` with
+``FORMAL_JOBS=2``.
 
-==================================  ================  ========================
-Attempt                             Engine            Stopped after
-==================================  ================  ========================
-ranks of the own lines, depth 2     smtbmc yices      7 minutes, step open
-ranks of the own lines, depth 1     smtbmc yices      15 minutes, step open
-ranks of the own lines, depth 1     smtbmc boolector  2 minutes, step open
-ranks of the own lines              abc PDR           5 minutes, frame 3
-pairwise order and counts, depth 1  smtbmc yices      5 minutes, step open
-pairwise order and counts, depth 1  smtbmc boolector  14 minutes, step open
-pairwise order and counts, depth 1  smtbmc bitwuzla   14 minutes, step open
-==================================  ================  ========================
+============  =================================================  ========
+Task          Assertions                                         CPU time
+============  =================================================  ========
+lemma         a_lemma                                            88 s
+state         a_extra_bounded, a_copy_consistent,                7 s
+              a_copy_consistent1, a_stack, a_stack1,
+              a_touched, a_gap
+order         a_order, a_order1                                  23 s
+link          a_prefix                                           7 s
+back0 to      a_prefix_back, one way each                        2 to 3 s
+back7
+prove4        every assertion in one induction, 4 ways           5 s
+============  =================================================  ========
 
-The first formulation stated the order by the rank of each line, the number of
-its own lines younger than it. The second states the order pair by pair and
-the gap as an explicit count, which made the first steps of a bounded check
-about ten times faster but did not close the step. Both ask the solver to
-relate two copies that are equal only through constraints, and to count lines
-across eight ways, and the age permutation makes that count a pigeonhole
-argument. An earlier form of the harness that ran both copies in lockstep
-before the preemption was slower still, so it starts at the preemption now.
-The unbounded tasks are kept as ``tc_preempt.prove`` and ``tc_preempt.pdr``
-in the slow set.
+``prove4`` reads the unchanged unit against a copy of the package with 4 ways
+(ages and way numbers of 2 bits), which the task checks, and proves every
+property in one induction without the split, as a check of the split. At 8
+ways the same single induction was stopped after 3 minutes.
+
+The proof closed after three changes, each found by timing the induction one
+property at a time. The earlier forms of the harness compared the copies by
+searching one for the lines of the other and ordered the lines by a count of
+younger lines or pair by pair, and none of their inductions finished in 14
+minutes with yices, boolector or bitwuzla, nor their PDR in 5 minutes. The
+position of each line replaced the search and the counts, the links replaced
+the search for a line's partner, and ``a_lemma`` gave every task the facts
+about the current access that each would otherwise derive through two
+lookups. Bitwuzla closes the order properties in under 30 s, where yices did
+not finish them in 5 minutes.
+
+The proof was run once against a copy of ``saw_tc_repl`` with the ownership
+bit taken out of the victim key, which is plain LRU. The induction of
+``prove4`` then fails, and a bounded run of the same harness at 4 ways finds
+``a_extra_bounded`` violated in the fourth cycle after the preemption.
 
 5.4 Exclusive Ownership
 -----------------------
@@ -642,15 +688,16 @@ a_state_equal          a_state_equal          probe, against a plain LRU stack
 a_extra_bounded        a_extra_bounded        each lookup of the resumed
                                               context in the trace sections
                                               with a preemption
-a_copy_consistent      a_copy_consistent,     the set of every access and
+a_copy_consistent*     a_copy_consistent,     the set of every access and
                        a_owner_tag,           install
                        a_unique_tag
-a_prefix_*, a_gap_*    a_prefix_*, a_gap_*,   the set of every access until
-                       a_same_before          an invalidate, against a copy
-                                              fed with the cache's own hits
-                                              and installs that skips the
-                                              preempting context and equals
-                                              the cache before a preemption
+a_stack*, a_order*,    a_stack, a_order,      the set of every access until
+a_prefix*, a_touched,  a_prefix, a_touched,   an invalidate, for every context,
+a_gap, a_lemma         a_gap_preempt,         against a copy fed with the
+                       a_gap_after, a_lemma,  cache's own hits and installs
+                       a_same_before          that skips the preempting
+                                              context and equals the cache
+                                              before a preemption
 a_one_owner            a_one_owner            the set of every change and
                                               every set after a flash,
                                               against a model of valid bits
@@ -667,6 +714,13 @@ a_gone_pipeline,       a_gone_pipeline,
 a_slot_range,          a_slot_range,
 a_fill_state           a_fill_state
 =====================  =====================  =================================
+
+The testbench keeps the stacks of the preemption harness for every context
+of every set, in the cache and in its copy, and checks them for every context.
+It keeps no links, so its ``a_prefix`` compares the two stacks position by
+position, which is the statement of ``a_prefix`` and ``a_prefix_back``
+together, and its ``a_lemma`` compares the positions of a hit in the two
+stacks.
 
 ``a_addr_range`` and ``a_tag_sets`` of the whole-cache harness state that the
 harness keeps to its reduced address space, and have no counterpart in the
@@ -690,7 +744,8 @@ The proofs do not cover the items below.
   take it as given (section 5.1).
 - Window buffers of more than 8 segments beyond the depth of 7 cycles of
   ``seg_refs.bmc`` (section 3.4).
-- The preemption bound for runs longer than 5 cycles from the preemption
-  point (section 5.3). The unit testbench checks it on longer runs.
+- The preemption bound with other contexts accessing during or after the
+  preemption, or with invalidates, and for more than one preemption in a row
+  (section 5.3). The unit testbench checks random traces with preemptions.
 - The whole cache beyond 16 cycles, for example a second fill of a line whose
   first fill was dropped by a purge (section 5.4).

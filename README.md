@@ -158,10 +158,6 @@ reason.
   and never 32 in a row, so the stall rule of row P13 does not take the
   correlator from it while a pulse of another site waits in the next slot.
   The stall cycles are charged to the faulty site.
-- The cache preemption bound of the specification, section 9.2, is proved
-  from any consistent state at the preemption point to a depth of 5 cycles
-  only (`make formal-tc_preempt`, in CI). Its induction and PDR tasks
-  (`formal-tc_preempt.prove`, `formal-tc_preempt.pdr`) stay undecided.
 - Exclusive ownership through the whole cache is proved to a depth of 16
   cycles only (`make formal-tc_exclusive`). k-induction fails on unreachable
   states for want of invariants on the fill and order registers, and PDR was
