@@ -635,39 +635,56 @@ the order queues.
 The whole-cache proof is bounded at 16 cycles and takes about 3 minutes. In
 16 cycles a read can miss, take a miss register, send its address, receive
 four beats and be installed, with a flash invalidate, a cancel, a touch or a
-swap at any point, but a second fill of the same line does not fit. Two
-attempts at an unbounded proof were made on the same harness, the ``prove``
-and ``pdr`` tasks of its sby file, and neither closed. They are listed in the
-following table.
+swap at any point, but a second fill of the same line does not fit. An
+unbounded proof was attempted with the ``prove`` and ``pdr`` tasks of its sby
+file, and with the ``prove`` task run by hand with bitwuzla at depth 2, and
+none closed. The attempts are listed in the following table.
 
-==================================  ============  ============================
-Attempt                             Engine        Outcome
-==================================  ============  ============================
-k-induction, depth 6, invariants    smtbmc yices  base case passes, step fails
-a_gone_* and a_addr_range                         on a replay arbiter holding
-                                                  slot 3, which does not
-                                                  exist
-as above with a_slot_range          smtbmc yices  step fails on a pending
-                                                  address phase that names a
-                                                  free miss register, whose
-                                                  stale request bit of an
-                                                  invalidated context comes
-                                                  alive again
-as above with a_fill_state          smtbmc yices  step fails on a_fill_state
-                                                  itself after 12 minutes
-PDR with a_gone_* and a_addr_range  abc pdr       stopped after 25 minutes in
-                                                  frame 9
-==================================  ============  ============================
+==================================  ===============  ============================
+Attempt                             Engine           Outcome
+==================================  ===============  ============================
+k-induction, depth 6, invariants    smtbmc yices     base case passes, step fails
+a_gone_* and a_addr_range                            on a replay arbiter holding
+                                                     slot 3, which does not
+                                                     exist
+as above with a_slot_range          smtbmc yices     step fails on a pending
+                                                     address phase that names a
+                                                     free miss register, whose
+                                                     stale request bit of an
+                                                     invalidated context comes
+                                                     alive again
+as above with a_fill_state          smtbmc yices     step fails on a_fill_state
+                                                     itself after 12 minutes
+as above, depth 2                   smtbmc bitwuzla  step fails on a_unique_tag
+                                                     after 2 minutes, from an
+                                                     install sequence and a
+                                                     miss register in unused
+                                                     encodings, with two
+                                                     installs back to back in
+                                                     the lookup
+as above, with legal encodings and  smtbmc bitwuzla  step fails on a_unique_tag
+each install in the lookup naming                    after 2 minutes, on an
+its own register, which is then                      install that misses
+resolving                                            because the tag read data
+                                                     in the lookup is not the
+                                                     tag memory of its set
+PDR with a_gone_* and a_addr_range  abc pdr          stopped after 25 minutes in
+                                                     frame 9
+==================================  ===============  ============================
 
 Each failed step starts from a state that no run from reset reaches, and each
 needs one more invariant that ties two parts of the cache together. The
 harness has about 15,700 flops, and the invariants still missing include the
-fill registers against the harness's bursts, the order queue entries against
-their miss registers, the install pair against its register, and the touch,
-purge and retry state against the templates. Writing them was not finished.
-The induction and PDR runs were made on the cache before the fetch of queued
-reads from the order queues was added, and the bounded proof and the cover
-were run again after it.
+tag read data of the lookup against the tag memory, the fill registers
+against the harness's bursts, the order queue entries against their miss
+registers, and the touch, purge and retry state against the templates.
+Writing them was not finished. The first three runs were made on the cache
+before the fetch of queued reads from the order queues was added, and the
+bounded proof, the cover and the two runs with bitwuzla after it. Bitwuzla
+decides a step of depth 2 in about 2 minutes, so each further invariant can
+be tried in minutes. The legal encodings and the install checks of the last
+run held in a bounded run of 12 cycles, but they are not in the harness,
+because they have no counterpart in the unit testbench yet.
 
 5.5 Properties in Simulation
 ----------------------------
