@@ -668,6 +668,21 @@ its own register, which is then                      install that misses
 resolving                                            because the tag read data
                                                      in the lookup is not the
                                                      tag memory of its set
+as above, with the tag read data    smtbmc bitwuzla  step fails on a_addr_range
+and match bits of the lookup                         after 2 minutes, on an
+against the tag memory                               empty order queue whose
+                                                     issue pointer lies outside
+                                                     its head and tail, so that
+                                                     it issues a stale entry
+as above, with the issue pointer    smtbmc bitwuzla  step fails on a_slot_range
+of each order queue between its                      after 2 minutes, on a touch
+head and tail                                        in the lookup that carries
+                                                     slot number 3 and passes it
+                                                     to the miss register it
+                                                     takes
+as above, with a slot number in     smtbmc bitwuzla  step fails on a_addr_range
+range in every operation of the                      after 3 minutes, for a
+lookup                                               cause not yet traced
 PDR with a_gone_* and a_addr_range  abc pdr          stopped after 25 minutes in
                                                      frame 9
 ==================================  ===============  ============================
@@ -675,16 +690,17 @@ PDR with a_gone_* and a_addr_range  abc pdr          stopped after 25 minutes in
 Each failed step starts from a state that no run from reset reaches, and each
 needs one more invariant that ties two parts of the cache together. The
 harness has about 15,700 flops, and the invariants still missing include the
-tag read data of the lookup against the tag memory, the fill registers
-against the harness's bursts, the order queue entries against their miss
-registers, and the touch, purge and retry state against the templates.
+order queue pointers and entries against their miss registers, the fill
+registers against the harness's bursts, and the touch, purge and retry state
+against the templates, besides those added by hand in the last four runs.
 Writing them was not finished. The first three runs were made on the cache
 before the fetch of queued reads from the order queues was added, and the
-bounded proof, the cover and the two runs with bitwuzla after it. Bitwuzla
+bounded proof, the cover and the runs with bitwuzla after it. Bitwuzla
 decides a step of depth 2 in about 2 minutes, so each further invariant can
-be tried in minutes. The legal encodings and the install checks of the last
-run held in a bounded run of 12 cycles, but they are not in the harness,
-because they have no counterpart in the unit testbench yet.
+be tried in minutes. The invariants added by hand for the last four runs are
+not in the harness, because they have no counterpart in the unit testbench
+yet. The legal encodings and the install checks held in a bounded run of 12
+cycles, and the tag read checks in one of 10 cycles.
 
 5.5 Properties in Simulation
 ----------------------------

@@ -160,9 +160,9 @@ reason.
   The stall cycles are charged to the faulty site.
 - Exclusive ownership through the whole cache is proved to a depth of 16
   cycles only (`make formal-tc_exclusive`). k-induction fails on unreachable
-  states for want of invariants that tie the lookup's tag read data, the
-  install sequence and the fill and order registers to the miss registers,
-  and PDR was undecided after 25 minutes.
+  states for want of invariants that tie the install sequence, the lookup's
+  tag read data, the order queue pointers and the fill registers to the miss
+  registers, and PDR was undecided after 25 minutes.
 - The segment proofs are unbounded only at 8 segments
   (`make formal-seg_refs.prove8`). The same induction at 16 segments did not
   finish in 30 minutes, and the full 256 segments are proved to a depth of 7
