@@ -681,8 +681,12 @@ head and tail                                        in the lookup that carries
                                                      to the miss register it
                                                      takes
 as above, with a slot number in     smtbmc bitwuzla  step fails on a_addr_range
-range in every operation of the                      after 3 minutes, for a
-lookup                                               cause not yet traced
+range in every operation of the                      after 3 minutes, on a
+lookup                                               replay in the lookup that
+                                                     rewinds its order queue to
+                                                     an entry before the head,
+                                                     which then waits with a
+                                                     stale address
 PDR with a_gone_* and a_addr_range  abc pdr          stopped after 25 minutes in
                                                      frame 9
 ==================================  ===============  ============================
@@ -690,9 +694,10 @@ PDR with a_gone_* and a_addr_range  abc pdr          stopped after 25 minutes in
 Each failed step starts from a state that no run from reset reaches, and each
 needs one more invariant that ties two parts of the cache together. The
 harness has about 15,700 flops, and the invariants still missing include the
-order queue pointers and entries against their miss registers, the fill
-registers against the harness's bursts, and the touch, purge and retry state
-against the templates, besides those added by hand in the last four runs.
+entries named by replays in the lookup against their order queues, the order
+queue entries against their miss registers, the fill registers against the
+harness's bursts, and the touch, purge and retry state against the
+templates, besides those added by hand in the last four runs.
 Writing them was not finished. The first three runs were made on the cache
 before the fetch of queued reads from the order queues was added, and the
 bounded proof, the cover and the runs with bitwuzla after it. Bitwuzla
