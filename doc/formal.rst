@@ -705,7 +705,8 @@ decides a step of depth 2 in about 2 minutes, so each further invariant can
 be tried in minutes. The invariants added by hand for the last four runs are
 not in the harness, because they have no counterpart in the unit testbench
 yet. The legal encodings and the install checks held in a bounded run of 12
-cycles, and the tag read checks in one of 10 cycles.
+cycles, the tag read checks in one of 10 cycles, and all of them with the
+pointer and slot checks in one of 8 cycles.
 
 5.5 Properties in Simulation
 ----------------------------
