@@ -165,7 +165,9 @@ port is enabled. CAP_CTRL resets to 0, so after a global reset a port accepts
 nothing until software enables it, and a beat presented meanwhile is held by
 the source and becomes sample 0. A site reset clears the
 counters and the sequence number of the site's port, cancels its windows in
-flight and holds TREADY low, and leaves the sample index running.
+flight and leaves the sample index running. TREADY is low from the first cycle
+of a site reset or site-error abort, in which IN_RESET first reads 1, and
+rises, if the port is enabled, in the second cycle after the reset ends.
 
 The window buffer holds 256 segments of 1 KiB. Allocation for site s succeeds
 only when s holds fewer than QUOTA_s segments and either holds fewer than

@@ -575,7 +575,12 @@ gone.
 =========  ========================  ========================  ======  ==========================================
 Unit       Outputs                   Inputs                    Budget  Reason
 =========  ========================  ========================  ======  ==========================================
-saw_cap    o_tready                  i_rst_n                   1,618   held low in reset
+saw_cap    o_tready                  i_rst_n, i_site_rst       1,618   held low in reset and from the first
+                                                                       cycle of a site reset or abort, which
+                                                                       saw_fault decodes from its sequencer
+                                                                       register, so at the top level the
+                                                                       path runs from that register to the
+                                                                       TREADY port
 saw_ctx    o_desc_ready              i_desc, i_desc_valid,     1,618   the take of a descriptor is decided in the
                                      i_site_down, i_site_rst           cycle of the offer, from its check and the
                                                                        slot of its context

@@ -86,8 +86,10 @@ module saw_cap
     end
   end
 
-  assign o_tready = tready_r && i_rst_n;
-  assign accept   = i_tvalid && tready_r;
+  // The site reset is taken straight into TREADY, because the register that
+  // raises it also sets SITE_STATUS.IN_RESET and cancels the windows.
+  assign o_tready = tready_r && i_rst_n && !i_site_rst;
+  assign accept   = i_tvalid && o_tready;
 
   // ---------------------------------------------------------------------------
   // Detector
@@ -582,7 +584,7 @@ module saw_cap
   end
 
   a_no_ready_in_site_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_site_rst |=> !o_tready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_site_rst |-> !o_tready);
 
   a_alloc_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

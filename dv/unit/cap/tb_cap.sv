@@ -209,7 +209,9 @@ module tb_cap #(
   task automatic observe();
     // Stream: never backpressure while enabled and out of reset
     if (prev_rst_n) begin
-      check(tready == (prev_enable && !prev_site_rst), "tready does not follow enable and reset");
+      check(tready == (prev_enable && !prev_site_rst && !site_rst),
+            "tready does not follow enable and reset");
+      check(!(tvalid && tready && site_rst), "beat accepted in a site reset");
     end
     if (prev_tvalid_wait) begin
       check(tvalid && (tdata == prev_tdata), "testbench changed a waiting beat");
