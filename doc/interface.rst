@@ -158,7 +158,10 @@ request drops the window and counts it in CAP_DROP_NOSEG. A window whose rows
 cannot be written before the port's staging buffer overflows is dropped and
 counted in CAP_DROP_DRAIN. A stored window is committed once its header is
 written, counted in CAP_COMMITTED, and given the next value of the port's
-sequence number, which counts committed windows from 0 after reset.
+sequence number, which counts committed windows from 0 after reset. A header
+that is written while its site is in reset or abort commits nothing, because
+the window buffer frees the segment with the site's others. It is not counted,
+and its sequence number is given to the next committed window.
 
 The capture counters wrap at 2^32. TREADY of a port rises one cycle after the
 port is enabled. CAP_CTRL resets to 0, so after a global reset a port accepts

@@ -362,6 +362,8 @@ module saw_cap
   logic       accepted;
   logic       out_cancel;
   logic       out_dropped;
+  logic       header_taken;
+  logic       header_lost;
 
   // A site reset counts as a cancel from its first cycle, before the table
   // flags are set, so no header can follow a flushed row.
@@ -371,6 +373,12 @@ module saw_cap
   assign out_dropped = win_dropped_r[win_out_r];
   assign head_mine   = !stage_empty && (stage_head.tag == win_out_r) && !i_site_rst;
   assign accepted    = out_valid_r && i_wr_ready;
+
+  // A header taken in a site reset or abort commits nothing, because the
+  // buffer frees the segment with the rest of the site's. Its sequence
+  // number is handed back so that a site-error abort leaves no gap.
+  assign header_taken = accepted && (out_final_r == FINAL_COMMIT);
+  assign header_lost  = header_taken && i_site_rst;
 
   // Rows of a window that will not commit are dropped here rather than
   // written, to leave the shared write port to the other ports.
@@ -441,6 +449,8 @@ module saw_cap
       end
       if (i_site_rst && !i_site_keep) begin
         seq_r <= '0;
+      end else if (header_lost) begin
+        seq_r <= seq_r - 1'b1;
       end else if (final_send && (final_nxt == FINAL_COMMIT)) begin
         seq_r <= seq_r + 1'b1;
       end
@@ -553,7 +563,7 @@ module saw_cap
       cnt_noseg_r <= cnt_noseg_r + count_t'(noseg_retire && !out_cancel);
       cnt_drain_r    <= cnt_drain_r + count_t'(start_drop)
                         + count_t'(accepted && (out_final_r == FINAL_DRAIN));
-      cnt_committed_r <= cnt_committed_r + count_t'(accepted && (out_final_r == FINAL_COMMIT));
+      cnt_committed_r <= cnt_committed_r + count_t'(header_taken && !i_site_rst);
     end
   end
 

@@ -139,6 +139,7 @@ module tb_cap #(
   int                        cancels;
   int                        headers;
   int                        headers_total;
+  int                        headers_lost;
   int                        seq_expect;
   int                        last_trig;
   int                        reset_beats;
@@ -182,6 +183,7 @@ module tb_cap #(
     prev_wr_wait = 1'b0;
     reset_beats  = 0;
     keep_beats   = 0;
+    headers_lost = 0;
   endfunction
 
   function automatic int find_trigger(logic [63:0] ts);
@@ -280,11 +282,16 @@ module tb_cap #(
                     "trigger %0d row %0d wrong", t, r));
             end
           end
-          committed[t] = 1'b1;
-          last_trig    = t;
-          seq_expect++;
-          headers++;
-          headers_total++;
+          // A header taken in a site reset or abort does not commit
+          last_trig = t;
+          if (site_rst) begin
+            headers_lost++;
+          end else begin
+            committed[t] = 1'b1;
+            seq_expect++;
+            headers++;
+            headers_total++;
+          end
           seg_status[seg] = S_FREE;
           seg_pool.push_back(seg);
           granted_open--;
@@ -423,15 +430,17 @@ module tb_cap #(
         ep_disable = 0;
       end
 
-      // Site reset or site-error abort in the middle of traffic
-      if ((ep_site_reset != 0) && (beat_ptr >= ep_site_reset) && (wr_valid || alloc_req)) begin
+      // Site reset or site-error abort in the middle of traffic. A site-error
+      // abort starts while a header is offered, so that it meets the abort.
+      if ((ep_site_reset != 0) && (beat_ptr >= ep_site_reset) && (ep_site_keep != 0 ?
+          (wr_valid && (wr.kind == WR_HEADER)) : (wr_valid || alloc_req))) begin
         int triggers_held = int'(cnt.triggers);
         site_rst  = 1'b1;
         site_keep = ep_site_keep != 0;
         repeat (SITE_RESET_CYCLES) begin
           step();
           if (site_keep) begin
-            check(int'(cnt.committed) == headers, "committed count lost in a site-error abort");
+            check(int'(cnt.committed) == headers, "committed count wrong in a site-error abort");
             check(int'(cnt.triggers) >= triggers_held, "trigger count lost in a site-error abort");
           end else begin
             check(cnt == '0, "counters not clear in a site reset");
@@ -443,9 +452,10 @@ module tb_cap #(
       end
     end
     tvalid = 1'b0;
+    check(ep_site_reset == 0, "site reset never started");
 
     // Drain
-    quiet  = 0;
+    quiet = 0;
     while (quiet < QUIET_CYCLES) begin
       step();
       quiet = (wr_valid || alloc_req || ack_pending) ? 0 : quiet + 1;
@@ -476,6 +486,7 @@ module tb_cap #(
     check(int'(cnt.committed) == headers, "committed count wrong");
     if (keep_beats != 0) begin
       check(headers > 0, "no window stored around the site-error abort");
+      check(headers_lost > 0, "no header met the site-error abort");
     end else if (reset_beats == 0) begin
       // A window dropped before its request gets no segment and no cancel
       check(int'(cnt.drop_noseg) == refusals, "drop_noseg count wrong");
