@@ -324,11 +324,32 @@ module saw_norm
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // Energy presence, kept for the checks only. A reference flag records only
-  // that its phase was measured once in the slot, so it cannot tell a fresh
-  // energy from that of an earlier pulse of the slot.
+  // Energy presence, kept for the checks only. Er of a slot and phase is
+  // held once per slot, so its flag is kept per entry and names the pulse
+  // whose reference beats were measured last. The begin token clears every
+  // flag of the entry it stages, so a record can only find an Er measured
+  // for its own pulse.
+  localparam int unsigned ENERGY_LATENCY = 4;
+
   logic [NUM_SLOTS-1:0][1:0] ex_ok_r;
-  logic [NUM_SLOTS-1:0][NUM_PHASES-1:0] er_ok_r;
+  logic [NUM_SLOTS-1:0][1:0][NUM_PHASES-1:0] er_ok_r;
+  logic ref_id;
+  logic [ENERGY_LATENCY-1:0] ref_id_r;
+  logic [ENERGY_LATENCY-1:0] ref_last_r;
+  slot_t ref_done_slot;
+  logic [PHASE_W-1:0] ref_done_phase;
+  logic ref_done_id;
+
+  // Reference beats belong to the staged pulse of their slot if there is one
+  assign ref_id = staged_r[i_ref.slot] ? !live_id_r[i_ref.slot] : live_id_r[i_ref.slot];
+  assign ref_done_slot = ref_done_tag[PHASE_TAG_W-1:PHASE_W];
+  assign ref_done_phase = ref_done_tag[PHASE_W-1:0];
+  assign ref_done_id = ref_id_r[ENERGY_LATENCY-1];
+
+  always_ff @(posedge i_clk) begin
+    ref_id_r   <= {ref_id_r[ENERGY_LATENCY-2:0], ref_id};
+    ref_last_r <= {ref_last_r[ENERGY_LATENCY-2:0], i_ref_valid && i_ref.last};
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -340,9 +361,11 @@ module saw_norm
       end
       if (i_begin_valid) begin
         ex_ok_r[i_begin.slot][!live_id_r[i_begin.slot]] <= 1'b0;
+        er_ok_r[i_begin.slot][!live_id_r[i_begin.slot]] <= '0;
       end
       if (ref_done) begin
-        er_ok_r[ref_done_tag[PHASE_TAG_W-1:PHASE_W]][ref_done_tag[PHASE_W-1:0]] <= 1'b1;
+        er_ok_r[ref_done_slot][ref_done_id][ref_done_phase]  <= 1'b1;
+        er_ok_r[ref_done_slot][!ref_done_id][ref_done_phase] <= 1'b0;
       end
     end
   end
@@ -405,7 +428,11 @@ module saw_norm
 
   a_energy_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rec_valid && alive_r[rec.slot][rec.id] |-> er_ok_r[rec.slot][rec.phase]);
+      rec_valid && alive_r[rec.slot][rec.id] |-> er_ok_r[rec.slot][rec.id][rec.phase]);
+
+  a_energy_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ref_done |-> ref_last_r[ENERGY_LATENCY-1]);
 
   a_final_alive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
