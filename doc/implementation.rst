@@ -116,7 +116,7 @@ saw_regs   1       17,838     2,336        0       1,452    1,907    0.7 min   0
 saw_fault  1       416        57           0       1,450    2,374    0.1 min   0.2 GB
 saw_stat   1       67,801     8,486        0       1,568    2,003    2.4 min   0.3 GB
 saw_frac   1       30,784     4,199        0       1,251    1,554    1.2 min   0.2 GB
-saw_cap    4       60,410     7,999        0       1,125    1,399    2.5 min   0.3 GB
+saw_cap    4       60,930     8,017        0       1,102    1,391    2.2 min   0.3 GB
 saw_seg    1       61,852     94,998       32      936      1,394    13 min    0.8 GB
 saw_norm   1       295,796    39,436       0       739      739      24 min    1.3 GB
 saw_xcor   1       818,327    93,156       0       1,013    1,591    21 min    12.8 GB
@@ -124,7 +124,7 @@ saw_ctx    1       105,177    13,625       0       583      1,024    7.3 min   1
 saw_tc     1       312,789    63,696       8       846      846      19 min    3.0 GB
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 
-The units hold 1,982,261 cells and 355,882 um2, with ``saw_cap`` counted
+The units hold 1,984,341 cells and 355,954 um2, with ``saw_cap`` counted
 four times and the 40 macros included, and the worst setup slack of the block
 is 583 ps in ``saw_ctx``. ``make synth-summary`` prints these totals when the
 reports of every unit are present. The rows of ``saw_sched``, ``saw_q``,
@@ -134,9 +134,10 @@ with ``make synth-flow-<name>`` after the changes of section 5.2, and
 ``make synth-unit-tc`` on the cache with its fetch of queued reads
 (microarchitecture document, section 3.5), and 86 % of its Yosys time went
 to ABC. The row of ``saw_sched`` was taken once more on its current RTL,
-which checks the room of every real-time context, and the row of ``saw_q``
-with ``make synth-unit-q`` after the resets of section 7. The other rows are
-older.
+which checks the room of every real-time context, the row of ``saw_q`` with
+``make synth-unit-q`` after the resets of section 7, and the row of
+``saw_cap`` with ``make synth-unit-cap`` after TREADY and the committed count
+were gated by the site reset. The other rows are older.
 
 No synthesized unit has a failing path, and every one keeps more than 400 ps.
 The area of ``saw_seg`` includes its 32 macros (2,752 um2 each). The figures
@@ -192,8 +193,8 @@ saw_norm   ``i_ref``                   ``u_ref_energy.square_r``            780 
 saw_tc     ``i_run_slot``              ``u_lookup.g_tag[3].u_tag.o_rdata``  846 ps
 saw_tc     set index (merged flop)     ``u_lookup.u_repl.valid_r``          846 ps
 saw_seg    ``i_site_flush``            ``last_pick_r``                      936 ps
+saw_cap    ``i_site_rst``              ``cnt_drain_r``                      1,102 ps
 saw_q      ``i_cpl_reserve``           ``u_cpl.alloc_r``                    1,145 ps
-saw_cap    ``i_site_rst``              ``seq_r``                            1,125 ps
 saw_frac   ``i_target_urgent``         ``o_rd``                             1,251 ps
 saw_regs   ``i_site_abort``            ``o_restart_req``                    1,452 ps
 =========  ==========================  ===================================  ========

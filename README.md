@@ -137,8 +137,8 @@ runs by `make coverage-report` after `make ci`, is given below.
 | common | 12/12 | 32/32 | | | |
 
 Synthesis of the default build, unit by unit because the whole block does
-not fit one run in 24 GiB (`make synth-unit-<name>`), gives 1,982,261 cells
-and 355,882 um2, with saw_cap counted four times and the 40 RAM macros
+not fit one run in 24 GiB (`make synth-unit-<name>`), gives 1,984,341 cells
+and 355,954 um2, with saw_cap counted four times and the 40 RAM macros
 (fakeram7_256x256, 32 in the window buffer and 8 in the template cache)
 included. The figures per unit are in
 `doc/implementation.rst`. Layout (`make pnr`) takes the units one at a time
