@@ -23,9 +23,9 @@ module tb_sched;
   logic                   global_enable;
   logic   [          7:0] weight        [NUM_SITES];
   logic   [NUM_SITES-1:0] site_rst;
-  logic   [  NUM_CTX-1:0] ready;
-  logic   [  NUM_CTX-1:0] rt;
-  logic   [  NUM_CTX-1:0] last;
+  logic   [  NUM_CTX-1:0] ready = '0;
+  logic   [  NUM_CTX-1:0] rt = '0;
+  logic   [  NUM_CTX-1:0] last = '0;
   pulse_t                 pulse         [  NUM_CTX];
   logic   [  NUM_CTX-1:0] job_end;
   logic                   abandon_valid;
@@ -180,18 +180,44 @@ module tb_sched;
     job_started[c] = 0;
   endfunction
 
+  // Job table inputs
+  logic    [NUM_CTX-1:0] table_ready;
+  logic    [NUM_CTX-1:0] table_rt;
+  logic    [NUM_CTX-1:0] table_last;
+  ticket_t               pulse_ticket  [NUM_CTX] = '{default: '0};
+  logic    [NUM_CTX-1:0] pulse_cf = '0;
+
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      ready[c] = active[c] && avail[c] > 0 && left[c] > 0 && drain[c] == 0 &&
-                 !abandon_pending[c] && !site_hold[c/CTX_PER_SITE];
-      rt[c] = active[c] && rt_live[c];
-      last[c] = left[c] == 1;
+      table_ready[c] = active[c] && avail[c] > 0 && left[c] > 0 && drain[c] == 0 &&
+                       !abandon_pending[c] && !site_hold[c/CTX_PER_SITE];
+      table_rt[c] = active[c] && rt_live[c];
+      table_last[c] = left[c] == 1;
+    end
+  end
+
+  // The model changes its job table with blocking assignments at the rising
+  // edge. The table reaches the scheduler one time unit later, so the
+  // scheduler and the model's own checks see at each edge the table of the
+  // cycle before. The copies start at the values of the empty table, because
+  // random start values would reach the scheduler's logic in the first time
+  // unit.
+  always @(table_ready) ready <= #1 table_ready;
+  always @(table_rt) rt <= #1 table_rt;
+  always @(table_last) last <= #1 table_last;
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_pulse
+    always @(ticket[c]) pulse_ticket[c] <= #1 ticket_t'(ticket[c]);
+    always @(mode_cf[c]) pulse_cf[c] <= #1 mode_cf[c];
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
       pulse[c] = '0;
-      pulse[c].ticket = ticket_t'(ticket[c]);
+      pulse[c].ticket = pulse_ticket[c];
       pulse[c].ctx = CTX_W'(c);
       pulse[c].site = SITE_W'(c / CTX_PER_SITE);
       pulse[c].seg = seg_id_t'(c);
-      pulse[c].mode = mode_cf[c] ? MODE_COARSE_FINE : MODE_EXHAUSTIVE;
+      pulse[c].mode = pulse_cf[c] ? MODE_COARSE_FINE : MODE_EXHAUSTIVE;
     end
   end
 
@@ -514,8 +540,11 @@ module tb_sched;
     log_cycle.delete();
     room_errors = 0;
     for (int c = 0; c < NUM_CTX; c++) rt_in_flight[c] = 0;
-    repeat (4) @(posedge clk);
-    rst_n <= 1;
+    // Released after the next rising edge, so the weights a test sets first
+    // reach the scheduler while it is still in reset and count as unchanged
+    // from the first cycle on.
+    repeat (4) @(negedge clk);
+    rst_n <= @(posedge clk) 1'b1;
   endtask
 
   task automatic add_job(input int c, input int pulses, input bit is_rt, input bit cf,
@@ -534,8 +563,20 @@ module tb_sched;
     avail[c] = BIG;
   endtask
 
+  // The sequence runs at the falling edge, where it cannot race the rising
+  // edge at which the scheduler and the model sample. A wait for the model
+  // ends at a rising edge, and the sequence goes on at the falling edge that
+  // follows. An input that must change only after the next rising edge is
+  // written with an intra-assignment event control. Verilator keeps one
+  // pending update per such statement, so none of them may run twice before
+  // that edge.
+  task automatic to_falling_edge();
+    if (clk) @(negedge clk);
+  endtask
+
   task automatic run(input int n);
-    repeat (n) @(posedge clk);
+    repeat (n) @(negedge clk);
+    to_falling_edge();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -655,6 +696,7 @@ module tb_sched;
       ahead_cycles = 0;
       ahead_on     = 1;
       wait (start_log[c].size() != 0);
+      to_falling_edge();
       ahead_on = 0;
       if (ahead_cycles > worst) worst = ahead_cycles;
       check(ahead_cycles <= limit, $sformatf(
@@ -711,6 +753,7 @@ module tb_sched;
     stall_shift[bg] = 1;
     wait (run_slot.valid && run_slot.ctx == bg && run_slot.stall_left > 0 &&
           run_slot.stall_left < 590);
+    to_falling_edge();
     add_job(c, 1, 1, 0, 0);
     avail[c] = 1;
     run(2000);
@@ -900,14 +943,14 @@ module tb_sched;
 
     // Global reset with pulses in flight, then work in the first cycle
     run(777);
-    rst_n <= 0;
-    @(posedge clk);
-    rst_n <= 1;
+    rst_n <= @(posedge clk) 1'b0;
+    run(1);
+    rst_n <= @(posedge clk) 1'b1;
     next_slot.valid = 0;
     run_slot.valid = 0;
     susp_slot.valid = 0;
     n = log_site.size();
-    @(posedge clk);
+    run(1);
     run(40);
     check(log_site.size() > n, "dispatch in the first cycles after reset");
   endtask
@@ -1048,12 +1091,14 @@ module tb_sched;
       add_job(b, PULSES_B, 1, 0, 0);
       avail[b] = PULSES_B;
       wait (rt_dispatch_count[a] == 10);
+      to_falling_edge();
       global_enable = 0;
       t_disable = cycle;
       run(2);
       n = log_site.size();
       check(t_first_mac[b] < 0, "waiting job had not started when dispatch was disabled");
       wait (cycle > t_ready[b] + QUANTUM + 200);
+      to_falling_edge();
       check(log_site.size() == n, "no dispatch while disabled");
       check(n_abandon[a] == 0, "turn holder abandoned for cycles with dispatch disabled");
       check(t_demote[b] < 0 && n_rewind[b] == 0, "waiting job kept real-time");
@@ -1103,6 +1148,7 @@ module tb_sched;
       add_job(a, PULSES, 1, 1, first + k);
       avail[a] = PULSES;
       wait (rt_dispatch_count[a] == 1);
+      to_falling_edge();
       stall[a] = 0;
       for (int i = 0; i < 30 && done_count[a] != PULSES; i++) run(1000);
 
@@ -1167,7 +1213,7 @@ module tb_sched;
     avail[c] = PULSES;
     strobes  = 0;
     for (int i = 0; i < QUANTUM + 600; i++) begin
-      @(posedge clk);
+      run(1);
       if (rewind_valid || demote_valid) strobes++;
     end
     check(log_site.size() == n, "no dispatch while disabled");
@@ -1218,7 +1264,7 @@ module tb_sched;
     avail[b] = PULSES;
     strobes  = 0;
     for (int i = 0; i < QUANTUM + 600; i++) begin
-      @(posedge clk);
+      run(1);
       if (rewind_valid || demote_valid) strobes++;
     end
     check(log_site.size() == n, "no dispatch while disabled");
@@ -1258,6 +1304,7 @@ module tb_sched;
     global_enable = 0;
     wait (run_slot.valid && !run_slot.rt && run_slot.progress > 16 && next_slot.valid &&
           next_slot.ctx != run_slot.ctx);
+    to_falling_edge();
     c = 1 * CTX_PER_SITE + 3 % CTX_PER_SITE;
     add_job(c, 1, 1, 0, 0);
     avail[c] = 1;
