@@ -236,8 +236,3 @@ reason.
   layout and other work beside it, against a limit of 150 CPU minutes. The
   proofs took 20 CPU minutes of it. The time on two cores has not been
   measured.
-- The scheduler bench (`make test-unit-sched`) does not yet keep the rule of
-  Sawyer-UWB Verification, section 3, on inputs at the sampling edge. Its
-  sequence writes inputs such as `site_rst` and `weight` with blocking
-  assignments right after a rising edge, so whether saw_sched takes the old
-  or the new value at that edge depends on the simulator.
