@@ -36,7 +36,10 @@ FORMAL_CI   := seg_refs.bmc \
                tc_preempt.prove4 \
                tc_owner.prove \
                tc_exclusive.bmc \
-               tc_exclusive.cover
+               tc_exclusive.cover \
+               rr_arb.n4 \
+               rr_arb.n16 \
+               rr_arb.n32
 
 FORMAL_SLOW := sched_wait.steady3 \
                sched_wait.steady4 \

@@ -16,25 +16,53 @@ module saw_rr_arb #(
 );
 
   logic [IDX_W-1:0] last_r;
-  logic [IDX_W:0]   cand;
+  logic [    N-1:0] above_last;
+  logic [    N-1:0] req_masked;
+  logic [    N-1:0] seen_masked;
+  logic [    N-1:0] seen_all;
+  logic [    N-1:0] grant_masked;
+  logic [    N-1:0] grant_all;
 
   // ---------------------------------------------------------------------------
-  // Grant search starting after the last winner
+  // Requests above the last winner
   // ---------------------------------------------------------------------------
   always_comb begin
-    o_grant     = '0;
-    o_grant_idx = '0;
-    o_valid     = 1'b0;
-    for (int unsigned step = 1; step <= N; step++) begin
-      cand = {1'b0, last_r} + (IDX_W + 1)'(step);
-      if (cand >= (IDX_W + 1)'(N)) begin
-        cand = cand - (IDX_W + 1)'(N);
+    for (int unsigned i = 0; i < N; i++) begin
+      above_last[i] = IDX_W'(i) > last_r;
+    end
+  end
+
+  assign req_masked = i_req & above_last;
+
+  // ---------------------------------------------------------------------------
+  // Lowest request, masked and unmasked
+  // ---------------------------------------------------------------------------
+  // Prefix OR in log2(N) levels, so the grant depth does not grow with N.
+  always_comb begin
+    seen_masked = req_masked;
+    seen_all    = i_req;
+    for (int unsigned level = 0; level < IDX_W; level++) begin
+      seen_masked = seen_masked | (seen_masked << (1 << level));
+      seen_all    = seen_all | (seen_all << (1 << level));
+    end
+  end
+
+  assign grant_masked = req_masked & ~(seen_masked << 1);
+  assign grant_all    = i_req & ~(seen_all << 1);
+
+  // ---------------------------------------------------------------------------
+  // Grant and index
+  // ---------------------------------------------------------------------------
+  assign o_valid = |i_req;
+  assign o_grant = (|req_masked) ? grant_masked : grant_all;
+
+  always_comb begin
+    for (int unsigned bit_idx = 0; bit_idx < IDX_W; bit_idx++) begin
+      logic [N-1:0] has_bit;
+      for (int unsigned i = 0; i < N; i++) begin
+        has_bit[i] = ((i >> bit_idx) & 1) != 0;
       end
-      if (!o_valid && i_req[cand[IDX_W-1:0]]) begin
-        o_valid                    = 1'b1;
-        o_grant_idx                = cand[IDX_W-1:0];
-        o_grant[cand[IDX_W-1:0]]   = 1'b1;
-      end
+      o_grant_idx[bit_idx] = |(o_grant & has_bit);
     end
   end
 
