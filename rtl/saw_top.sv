@@ -160,10 +160,6 @@ module saw_top
   logic        [  NUM_SLOTS-1:0] slot_busy;
   logic                          abandoned_valid;
   logic        [      CTX_W-1:0] abandoned_ctx;
-  // Reference errors reach the job table through the cache's poison strobe,
-  // so the correlator's own report is only checked here.
-  logic                          ref_err_valid;
-  logic        [      CTX_W-1:0] ref_err_ctx;
 
   // Scheduler and job table
   logic        [    NUM_CTX-1:0] sched_ready;
@@ -201,6 +197,8 @@ module saw_top
   logic        [  NUM_SLOTS-1:0] frac_slot_latched;
   line_addr_t                    frac_slot_base     [NUM_SLOTS];
   gen_t                          frac_slot_gen      [NUM_SLOTS];
+  // Fill errors poison their jobs through the cache, so the presenter's own
+  // error report is only read by the assertions below.
   logic                          frac_err_valid;
   slot_t                         frac_err_slot;
   logic                          frac_run_valid;
@@ -354,8 +352,6 @@ module saw_top
       .o_slot_busy         (slot_busy),
       .o_abandoned_valid   (abandoned_valid),
       .o_abandoned_ctx     (abandoned_ctx),
-      .o_ref_err_valid     (ref_err_valid),
-      .o_ref_err_ctx       (ref_err_ctx),
       .o_ld_valid          (ld_valid),
       .o_ld                (ld),
       .i_ld_data_valid     (ld_data_valid),
@@ -391,9 +387,7 @@ module saw_top
       .i_frac_beat         (frac_beat),
       .i_frac_switch_ready (frac_switch_ready),
       .i_frac_slot_latched (frac_slot_latched),
-      .i_frac_slot_gen     (frac_slot_gen),
-      .i_frac_err_valid    (frac_err_valid),
-      .i_frac_err_slot     (frac_err_slot)
+      .i_frac_slot_gen     (frac_slot_gen)
   );
 
   saw_frac u_frac (
@@ -780,12 +774,12 @@ module saw_top
 
   a_events_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {boundary, slot_busy, ref_err_valid}
+      {boundary, slot_busy, frac_err_valid}
   ));
 
-  a_ref_err_context :
+  a_ref_err_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   ref_err_valid |-> int'(ref_err_ctx) < NUM_CTX);
+                   frac_err_valid |-> int'(frac_err_slot) < NUM_SLOTS);
 `endif
 
 endmodule

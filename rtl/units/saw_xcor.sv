@@ -26,8 +26,6 @@ module saw_xcor
     output logic   [NUM_SLOTS-1:0] o_slot_busy,
     output logic                   o_abandoned_valid,
     output logic   [    CTX_W-1:0] o_abandoned_ctx,
-    output logic                   o_ref_err_valid,
-    output logic   [    CTX_W-1:0] o_ref_err_ctx,
 
     // Window loader
     output logic    o_ld_valid,
@@ -69,9 +67,7 @@ module saw_xcor
     input  beat_t                 i_frac_beat,
     input  logic                  i_frac_switch_ready,
     input  logic  [NUM_SLOTS-1:0] i_frac_slot_latched,
-    input  gen_t                  i_frac_slot_gen     [NUM_SLOTS],
-    input  logic                  i_frac_err_valid,
-    input  slot_t                 i_frac_err_slot
+    input  gen_t                  i_frac_slot_gen     [NUM_SLOTS]
 );
 
   localparam int unsigned ROW_IDX_W = WROW_W + 2;
@@ -250,27 +246,6 @@ module saw_xcor
       .o_group_valid   (group_valid_raw),
       .o_group         (o_group)
   );
-
-  // ---------------------------------------------------------------------------
-  // Reference errors
-  // ---------------------------------------------------------------------------
-  logic             ref_err_r;
-  logic [CTX_W-1:0] ref_err_ctx_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ref_err_r     <= 1'b0;
-      ref_err_ctx_r <= '0;
-    end else begin
-      ref_err_r <= i_frac_err_valid;
-      if (i_frac_err_valid) begin
-        ref_err_ctx_r <= slot_pulse[i_frac_err_slot].ctx;
-      end
-    end
-  end
-
-  assign o_ref_err_valid = ref_err_r && i_rst_n;
-  assign o_ref_err_ctx   = ref_err_ctx_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

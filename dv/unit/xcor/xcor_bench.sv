@@ -160,8 +160,6 @@ module xcor_bench
   logic        [          2:0] slot_busy;
   logic                        abandoned_valid;
   logic        [    CTX_W-1:0] abandoned_ctx;
-  logic                        ref_err_valid;
-  logic        [    CTX_W-1:0] ref_err_ctx;
   logic                        ld_valid;
   seg_rd_t                     ld;
   logic                        ld_data_valid;
@@ -233,8 +231,6 @@ module xcor_bench
       .o_slot_busy         (slot_busy),
       .o_abandoned_valid   (abandoned_valid),
       .o_abandoned_ctx     (abandoned_ctx),
-      .o_ref_err_valid     (ref_err_valid),
-      .o_ref_err_ctx       (ref_err_ctx),
       .o_ld_valid          (ld_valid),
       .o_ld                (ld),
       .i_ld_data_valid     (ld_data_valid),
@@ -270,9 +266,7 @@ module xcor_bench
       .i_frac_beat         (frac_beat),
       .i_frac_switch_ready (frac_switch_ready),
       .i_frac_slot_latched (frac_slot_latched),
-      .i_frac_slot_gen     (frac_slot_gen),
-      .i_frac_err_valid    (frac_err_valid),
-      .i_frac_err_slot     (frac_err_slot)
+      .i_frac_slot_gen     (frac_slot_gen)
   );
 
   saw_frac u_frac (
@@ -357,6 +351,7 @@ module xcor_bench
   int                     miss_pct = 0;
   int                     miss_lat = 40;
   int                     err_countdown = 0;
+  int                     err_slot = -1;
   logic       [CTX_W-1:0] err_ctx;
   int                     requests = 0;
   int                     stream1_requests = 0;
@@ -426,6 +421,7 @@ module xcor_bench
       if (err_countdown == 0) begin
         entry.err  = 1'b1;
         entry.data = {8{$urandom()}};
+        err_slot   = int'(req.slot);
       end
     end
     stream_q[req.slot].push_back(entry);
@@ -796,12 +792,12 @@ module xcor_bench
       prev_issue_pulse = -1;
     end else begin
       // A zeroed beat can reach the array in the cycle its error is reported
-      if (ref_err_valid) begin
+      if (frac_err_valid) begin
         ref_errors++;
-        check(ref_err_ctx == err_ctx, "reference error names the wrong context");
-        poisoned_ctx = int'(ref_err_ctx);
+        check(int'(frac_err_slot) == err_slot, "reference error names the wrong slot");
+        poisoned_ctx = int'(err_ctx);
         for (int s = 0; s < NUM_SLOTS; s++) begin
-          if (slot_pulse[s] >= 0 && ctx_of_tmpl(tmpl_of(slot_pulse[s])) == ref_err_ctx) begin
+          if (slot_pulse[s] >= 0 && ctx_of_tmpl(tmpl_of(slot_pulse[s])) == err_ctx) begin
             slot_poison[s] = 1'b1;
           end
         end

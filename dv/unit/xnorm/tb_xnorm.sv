@@ -141,8 +141,6 @@ module tb_xnorm #(
 
   logic abandoned_valid;
   logic [CTX_W-1:0] abandoned_ctx;
-  logic ref_err_valid;
-  logic [CTX_W-1:0] ref_err_ctx;
 
   logic [CTX_W-1:0] frac_slot_ctx[3];
   logic [2:0] frac_slot_release;
@@ -188,8 +186,6 @@ module tb_xnorm #(
       .o_slot_busy         (slot_busy),
       .o_abandoned_valid   (abandoned_valid),
       .o_abandoned_ctx     (abandoned_ctx),
-      .o_ref_err_valid     (ref_err_valid),
-      .o_ref_err_ctx       (ref_err_ctx),
       .o_ld_valid          (ld_valid),
       .o_ld                (ld),
       .i_ld_data_valid     (ld_data_valid),
@@ -224,9 +220,7 @@ module tb_xnorm #(
       .i_frac_beat         (frac_beat),
       .i_frac_switch_ready (frac_switch_ready),
       .i_frac_slot_latched (slot_base_valid),
-      .i_frac_slot_gen     (frac_slot_gen),
-      .i_frac_err_valid    (frac_err_valid),
-      .i_frac_err_slot     (frac_err_slot)
+      .i_frac_slot_gen     (frac_slot_gen)
   );
 
   saw_frac u_frac (
@@ -976,7 +970,7 @@ module tb_xnorm #(
     if (!rst_n && rst_seen && !reset_flagged) begin
       if (disp_ready || res_valid || rd_valid || ld_valid || begin_valid || win_valid
           || ref_valid || group_valid || lc_valid || start_valid || end_valid || occ_valid
-          || abandoned_valid || ref_err_valid) begin
+          || abandoned_valid || frac_err_valid) begin
         reset_flagged = 1'b1;
         fail($sformatf(
              "active during reset: disp_ready %b res %b rd %b ld %b tokens %b%b%b%b lc %b events %b%b%b%b%b",
@@ -993,7 +987,7 @@ module tb_xnorm #(
              end_valid,
              occ_valid,
              abandoned_valid,
-             ref_err_valid
+             frac_err_valid
              ));
       end
     end
