@@ -58,6 +58,13 @@ tc_exclusive.bmc      saw_tc     exclusive ownership, whole   32 sets, 8 ways,  
                                  cache                        4 contexts, 4 MSHRs
 tc_exclusive.cover    saw_tc     reachability of the          as above               smtbmc    cover, 16     pass
                                  ownership cases                                     yices
+xcor_slot.small       saw_xcor   no preemption finds the      2 ports, 4 contexts    abc pdr   unbounded     pass
+                                 suspended slot taken
+xcor_slot.default     saw_xcor   as above                     default build          abc pdr   unbounded     pass
+xcor_slot.large       saw_xcor   as above                     8 ports, 32 contexts   abc pdr   unbounded     pass
+rr_arb.n4             common     round-robin grant order      4 requesters           abc pdr   unbounded     pass
+rr_arb.n16            common     as above                     16 requesters          abc pdr   unbounded     pass
+rr_arb.n32            common     as above                     32 requesters          abc pdr   unbounded     pass
 ====================  =========  ===========================  =====================  ========  ============  ======
 
 2. Running
@@ -93,35 +100,12 @@ the whole-cache harness was brought up to the current saw_tc and its proofs
 were run again by their own targets, and the preemption proof became the
 unbounded tasks of ``tc_preempt``, run by ``make formal-tc_preempt``. Their
 rows give those runs, which add 396 s of CPU time, so the CI set takes about
-17.4 CPU minutes. The unbounded whole-cache attempts of the slow set were
+17.5 CPU minutes with the correlator slot and arbiter proofs, which were
+run later by their own targets. The unbounded whole-cache attempts of the slow set were
 stopped or ended undecided (section 5.4). The CPU time of a run that is
 stopped or times out counts only the processes that had finished.
 
-==========================  ====  ===============  ===========  =========  =======  ===========
-Proof                       Set   Engine           Kind         Depth      Result   CPU time
-==========================  ====  ===============  ===========  =========  =======  ===========
-seg_refs.bmc                CI    abc bmc3         bounded      7          pass     111 s
-seg_refs.prove8             CI    smtbmc yices     k-induction  unbounded  pass     85 s
-sched_wait.sites2           CI    smtbmc yices     k-induction  unbounded  pass     206 s
-sched_wait.steady2          CI    smtbmc yices     k-induction  unbounded  pass     152 s
-tc_lru.prove                CI    smtbmc yices     k-induction  unbounded  pass     85 s
-tc_preempt.lemma            CI    smtbmc bitwuzla  k-induction  unbounded  pass     88 s
-tc_preempt.state            CI    smtbmc bitwuzla  k-induction  unbounded  pass     7 s
-tc_preempt.order            CI    smtbmc bitwuzla  k-induction  unbounded  pass     23 s
-tc_preempt.link             CI    smtbmc bitwuzla  k-induction  unbounded  pass     7 s
-tc_preempt.back0 to back7   CI    smtbmc bitwuzla  k-induction  unbounded  pass     2 to 3 s each
-tc_preempt.prove4           CI    smtbmc bitwuzla  k-induction  unbounded  pass     5 s
-tc_owner.prove              CI    abc pdr          PDR          unbounded  pass     9 s
-tc_exclusive.bmc            CI    abc bmc3         bounded      16         pass     168 s
-tc_exclusive.cover          CI    smtbmc yices     cover        16         pass     75 s
-sched_wait.steady3          slow  smtbmc yices     k-induction  unbounded  pass     525 s
-sched_wait.steady4          slow  smtbmc yices     k-induction  unbounded  pass     348 s
-sched_wait.borrow2          slow  abc bmc3         bounded      80         pass     565 s
-sched_wait.borrow2_induct   slow  smtbmc yices     k-induction  unbounded  pass     883 s
-tc_exclusive.prove          slow  smtbmc yices     k-induction  -          unknown  725 s
-tc_exclusive.pdr            slow  abc pdr          PDR          -          stopped  -
-==========================  ====  ===============  ===========  =========  =======  ===========
-
+==========================  ====  ===============  ===========  =========  =======  ====
 3. Window Buffer
 ================
 
@@ -767,7 +751,34 @@ full-size testbench. The testbench form of ``a_fill_state`` checks the
 pending address phase only, because the burst part relates the cache to the
 harness's own memory model.
 
-6. Limits
+6. Correlator Slots
+===================
+
+A pulse is suspended only when a real-time pulse preempts a background pulse
+at a lag-group boundary, and the correlator has one suspended slot. A second
+preemption while that slot is taken would have to displace a pulse, but a
+background pulse never runs while another is suspended: the next slot is
+chosen over the suspended one only when it holds a real-time pulse, and a
+running real-time pulse is never preempted. ``saw_fv_xcor_slot`` instantiates
+``saw_xcor_seq`` alone with every input free, the dispatched pulse, abandons,
+coarse peaks and the readiness of windows and reference beats included, and
+asserts that the registered displacement event (``o_abandoned_valid``) never
+rises. No assumption is made beyond reset, so the result holds whatever the
+scheduler and job table do. PDR proves it in the small, default and large
+builds. The same condition is the assertion ``a_no_displace`` of the RTL,
+with ``a_suspended_under_rt`` as its invariant.
+
+7. Round-Robin Arbiter
+======================
+
+``saw_fv_rr_arb`` checks ``saw_rr_arb`` against the definition of its grant.
+The harness keeps the last winner itself, from the grant index and the
+advance input, and asserts that a grant is given exactly when a request is
+present, that it is one-hot and names a requester, and that no requester lies
+strictly between the last winner and the grant in cyclic order. PDR proves
+it for 4, 16 and 32 requesters with free requests and advances.
+
+8. Limits
 =========
 
 The proofs do not cover the items below.

@@ -168,8 +168,13 @@ dispatched again.
 
 ``o_slot_busy`` holds the running slot in bit 0, the next slot in bit 1 and
 the suspended slot in bit 2. ``o_abandoned_valid`` reports a pulse displaced
-because the suspended slot was taken, and ``o_ref_err_valid`` a reference beat
-that returned with an error. The MAC events are aligned to the cycle in which
+because the suspended slot was taken. That case cannot arise, because only a
+real-time pulse suspends another and the suspended pulse resumes ahead of any
+background pulse, so a background pulse never runs while one is suspended.
+The assertion ``a_no_displace`` checks this in simulation, and the proof
+``xcor_slot`` shows it for every input sequence. A reference beat that returns
+with an error poisons its job through the cache, so saw_xcor carries no error
+report of its own. The MAC events are aligned to the cycle in which
 a block sits in the operand register. A group token follows the issue of its
 last block by 5 cycles (``o_end_valid`` plus 4), and a begin token follows the
 header row by one cycle. A freed slot is held for 6 cycles before reuse, so an
@@ -635,7 +640,6 @@ saw_xcor   o_frac_target_valid,      i_rst_n                   1,618   held low 
            o_win_valid,
            o_begin_valid,
            o_ld_valid,
-           o_ref_err_valid,
            o_abandoned_valid,
            o_boundary, o_end_valid,
            o_start_valid,

@@ -913,7 +913,8 @@ xcor     72/72 100.0 %    120/120 100.0 %  99.5 %       99.9 %       0
 Every cover bin of section 6.1 was hit except the displaced pulse of
 ``rt_abandon``. It is excluded, because the suspended pulse resumes ahead of
 any background pulse, so a background pulse never runs while another pulse is
-suspended. The runs that hit each bin are printed by the report. The points
+suspended. The assertion ``a_no_displace`` of saw_xcor_seq checks this in
+every run, and the proof ``xcor_slot`` shows it for every input sequence. The runs that hit each bin are printed by the report. The points
 that no run hit are listed in the following table.
 
 =============================  ======  =========================================

@@ -37,6 +37,9 @@ FORMAL_CI   := seg_refs.bmc \
                tc_owner.prove \
                tc_exclusive.bmc \
                tc_exclusive.cover \
+               xcor_slot.small \
+               xcor_slot.default \
+               xcor_slot.large \
                rr_arb.n4 \
                rr_arb.n16 \
                rr_arb.n32

@@ -551,6 +551,13 @@ module saw_xcor_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    suspended_valid_r |-> !pulse_r[suspended_slot_r].rt);
 
+  a_suspended_under_rt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   suspended_valid_r && run_valid_r |-> run_rt);
+
+  a_no_displace :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !displace);
+
   a_lc_only_coarse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    wait_lc_r && run_valid_r |-> !run_exhaustive && !fine);

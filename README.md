@@ -228,9 +228,11 @@ reason.
   machine time (doc/implementation.rst, section 6).
 - Verilator 5.052 does not count an `if` arm that leaves a function through
   `return`, so three such points of saw_norm_side and saw_tc_repl count as
-  uncovered although they are reached. The displacement path of
-  saw_xcor_seq (a second preemption with the suspended slot taken) appears
-  unreachable, and its cover bin is excluded with that reason.
+  uncovered although they are reached.
+- The displacement path of saw_xcor_seq (a second preemption with the
+  suspended slot taken) and the rewind of saw_ctx that serves it are proved
+  unreachable (proof xcor_slot) but are still in the RTL, and its cover bin is
+  excluded with that reason.
 - A clean-clone `.ci/run` with an empty HOME took 21 minutes 37 seconds
   and 123 CPU minutes (7,198 s user, 174 s system) on eight cores, with a
   layout and other work beside it, against a limit of 150 CPU minutes. The
