@@ -37,7 +37,7 @@ module saw_rr_arb #(
   // ---------------------------------------------------------------------------
   // Lowest request, masked and unmasked
   // ---------------------------------------------------------------------------
-  // Prefix OR in log2(N) levels, so the grant depth does not grow with N.
+  // A prefix OR in log2(N) levels keeps the grant depth logarithmic in N.
   always_comb begin
     seen_masked = req_masked;
     seen_all    = i_req;
@@ -83,6 +83,30 @@ module saw_rr_arb #(
 
   a_grant_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_req) == '0);
+
+  // Requesters strictly between the last winner and the grant, in cyclic order
+  function automatic int unsigned cyclic_step(input int unsigned index);
+    int unsigned step;
+    step = index + N - 1 - int'(last_r);
+    return (step >= N) ? step - N : step;
+  endfunction
+
+  logic [N-1:0] passed_over;
+
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      passed_over[i] = cyclic_step(i) < cyclic_step(int'(o_grant_idx));
+    end
+  end
+
+  a_valid_any :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (|i_req));
+
+  a_grant_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_grant[o_grant_idx]);
+
+  a_cyclic_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (i_req & passed_over) == '0);
 `endif
 
 endmodule
