@@ -22,6 +22,8 @@ module saw_rr_arb #(
   logic [    N-1:0] seen_all;
   logic [    N-1:0] grant_masked;
   logic [    N-1:0] grant_all;
+  logic [    N-1:0] below_masked;
+  logic [    N-1:0] below_all;
 
   // ---------------------------------------------------------------------------
   // Requests above the last winner
@@ -41,20 +43,29 @@ module saw_rr_arb #(
   always_comb begin
     seen_masked = req_masked;
     seen_all    = i_req;
-    for (int unsigned level = 0; level < IDX_W; level++) begin
+    for (int unsigned level = 0; (1 << level) < N; level++) begin
       seen_masked = seen_masked | (seen_masked << (1 << level));
       seen_all    = seen_all | (seen_all << (1 << level));
     end
   end
 
-  assign grant_masked = req_masked & ~(seen_masked << 1);
-  assign grant_all    = i_req & ~(seen_all << 1);
+  always_comb begin
+    below_masked = '0;
+    below_all    = '0;
+    for (int unsigned i = 1; i < N; i++) begin
+      below_masked[i] = seen_masked[i-1];
+      below_all[i]    = seen_all[i-1];
+    end
+  end
+
+  assign grant_masked = req_masked & ~below_masked;
+  assign grant_all    = i_req & ~below_all;
 
   // ---------------------------------------------------------------------------
   // Grant and index
   // ---------------------------------------------------------------------------
-  assign o_valid = |i_req;
-  assign o_grant = (|req_masked) ? grant_masked : grant_all;
+  assign o_valid = seen_all[N-1];
+  assign o_grant = seen_masked[N-1] ? grant_masked : grant_all;
 
   always_comb begin
     for (int unsigned bit_idx = 0; bit_idx < IDX_W; bit_idx++) begin
