@@ -476,6 +476,13 @@ last pulse record of its job. Room in the completion ring is reserved for every
 record before the work that produces it starts, so a full completion ring
 delays the site's own work and never the work of another site.
 
+A stall of the ring master's write channel (``i_mq_awready`` or
+``i_mq_wready`` held low) never loses a record. Records wait in the block, and
+a pulse is dispatched only when room is left for every record it can produce,
+so a long stall pauses dispatch for every site until writes are accepted
+again. The figures of sections 8.4 and 10 hold while the write channel is not
+stalled.
+
 The interrupt of site s is the OR of the bits of IRQ_STATUS that are set in
 IRQ_ENABLE. IRQ_STATUS.ERR is set together with any bit of ERR_CAUSE.
 

@@ -210,7 +210,8 @@ i_rewind_ctx           ctx id       in      and replay them from its oldest clai
 The offers of saw_ctx come from registers. Ring room and the site enables
 reach ``o_sched_ready`` one cycle late, and the room is counted after the
 reservations of the current cycle, so a late flag can only withhold a pulse
-while room is being freed. saw_sched masks an aborting site and the global
+while room is being freed. Room in the record queue of saw_ctx (section 3.8)
+is counted the same way. saw_sched masks an aborting site and the global
 enable itself. The strobes ``o_rewind_valid`` and ``o_demote_valid`` of
 saw_sched are registered and reach saw_ctx one cycle after the decision.
 
@@ -413,6 +414,22 @@ Every record consumes one reservation of its site. A site reserves one entry
 for the job record when a job is accepted and one for each pulse record when
 the pulse is dispatched, so saw_q never has to refuse a record for want of
 ring space and a full ring never stalls the correlator.
+
+Records leave saw_ctx through an 8-entry record queue shared by all sites,
+because saw_norm cannot be held and a result may push a pulse record and a
+job record in the same cycle. Queue entries are reserved at dispatch in the
+same way as ring entries. A dispatched pulse holds one entry for its pulse
+record (if the job asks for pulse records) and one for the job record if it
+is the last pulse of its job, until its result arrives or its context drains.
+``o_sched_ready`` of a context is held low while the queue has fewer free
+entries than the context's next pulse needs, so a stalled write channel
+pauses dispatch instead of losing a record. The free count is registered and
+reduced by the previous cycle's dispatch and side record, so it is never above
+the true room and adds no path from an input of saw_ctx to the scheduler. Job
+records of aborts and BAD_DESCRIPTOR records take an entry only in a cycle
+without a result and when an entry is free that no dispatched pulse holds.
+Without a stall the reservations leave dispatch unchanged, because the records
+drain faster than the correlator produces them.
 
 3.9 Template Cache Maintenance
 ------------------------------

@@ -80,6 +80,7 @@ module saw_ctx
 
   localparam int unsigned RECQ_DEPTH = 8;
   localparam int unsigned RECQ_CNT_W = $clog2(RECQ_DEPTH + 1);
+  localparam int unsigned OWED_W = $clog2(NUM_CTX * (CLAIM_DEPTH + 1) + RECQ_DEPTH + 1);
 
   typedef logic [LCTX_FIELD_W-1:0] lctx_field_t;
 
@@ -90,129 +91,143 @@ module saw_ctx
   // ---------------------------------------------------------------------------
   // Context signals
   // ---------------------------------------------------------------------------
-  logic        [   NUM_CTX-1:0] ctx_accept;
-  logic        [   NUM_CTX-1:0] ctx_commit;
-  logic        [   NUM_CTX-1:0] ctx_claim;
-  logic        [   NUM_CTX-1:0] ctx_dispatch;
-  logic        [   NUM_CTX-1:0] ctx_rewind;
-  logic        [   NUM_CTX-1:0] ctx_demote;
-  logic        [   NUM_CTX-1:0] ctx_poison;
-  logic        [   NUM_CTX-1:0] ctx_abandon_req;
-  logic        [   NUM_CTX-1:0] ctx_abandon_grant;
-  logic        [   NUM_CTX-1:0] ctx_retire;
-  logic        [   NUM_CTX-1:0] ctx_release_req;
-  logic        [   NUM_CTX-1:0] ctx_release_grant;
-  logic        [   NUM_CTX-1:0] ctx_inval_req;
-  logic        [   NUM_CTX-1:0] ctx_inval_grant;
-  logic        [   NUM_CTX-1:0] ctx_touch_req;
-  logic        [   NUM_CTX-1:0] ctx_touch_grant;
-  logic        [   NUM_CTX-1:0] ctx_record_req;
-  logic        [   NUM_CTX-1:0] ctx_record_grant;
-  job_status_e                  ctx_record_status   [  NUM_CTX];
-  logic        [   NUM_CTX-1:0] ctx_ready;
-  logic        [   NUM_CTX-1:0] ctx_rt;
-  logic        [   NUM_CTX-1:0] ctx_last;
-  logic        [   NUM_CTX-1:0] ctx_need_credit;
-  pulse_t                       ctx_pulse           [  NUM_CTX];
-  job_t                         ctx_job             [  NUM_CTX];
-  ctx_state_e                   ctx_state           [  NUM_CTX];
-  seg_id_t                      ctx_head_seg        [  NUM_CTX];
-  ticket_t                      ctx_head_ticket     [  NUM_CTX];
-  logic        [   NUM_CTX-1:0] ctx_head_reserved;
-  logic        [   NUM_CTX-1:0] ctx_head_dispatched;
-  logic        [   NUM_CTX-1:0] ctx_slot_free;
-  logic        [   NUM_CTX-1:0] ctx_job_end;
-  logic        [   NUM_CTX-1:0] ctx_err_timeout;
-  logic        [   NUM_CTX-1:0] ctx_err_poison;
-  logic        [   NUM_CTX-1:0] ctx_down;
-  logic        [   NUM_CTX-1:0] ctx_overrun;
+  logic        [    NUM_CTX-1:0] ctx_accept;
+  logic        [    NUM_CTX-1:0] ctx_commit;
+  logic        [    NUM_CTX-1:0] ctx_claim;
+  logic        [    NUM_CTX-1:0] ctx_dispatch;
+  logic        [    NUM_CTX-1:0] ctx_rewind;
+  logic        [    NUM_CTX-1:0] ctx_demote;
+  logic        [    NUM_CTX-1:0] ctx_poison;
+  logic        [    NUM_CTX-1:0] ctx_abandon_req;
+  logic        [    NUM_CTX-1:0] ctx_abandon_grant;
+  logic        [    NUM_CTX-1:0] ctx_retire;
+  logic        [    NUM_CTX-1:0] ctx_release_req;
+  logic        [    NUM_CTX-1:0] ctx_release_grant;
+  logic        [    NUM_CTX-1:0] ctx_inval_req;
+  logic        [    NUM_CTX-1:0] ctx_inval_grant;
+  logic        [    NUM_CTX-1:0] ctx_touch_req;
+  logic        [    NUM_CTX-1:0] ctx_touch_grant;
+  logic        [    NUM_CTX-1:0] ctx_record_req;
+  logic        [    NUM_CTX-1:0] ctx_record_grant;
+  job_status_e                   ctx_record_status   [  NUM_CTX];
+  logic        [    NUM_CTX-1:0] ctx_ready;
+  logic        [    NUM_CTX-1:0] ctx_rt;
+  logic        [    NUM_CTX-1:0] ctx_last;
+  logic        [    NUM_CTX-1:0] ctx_need_credit;
+  logic        [CLAIM_CNT_W-1:0] ctx_records_owed    [  NUM_CTX];
+  logic        [            1:0] ctx_records_need    [  NUM_CTX];
+  logic        [    NUM_CTX-1:0] ctx_record_room;
+  pulse_t                        ctx_pulse           [  NUM_CTX];
+  job_t                          ctx_job             [  NUM_CTX];
+  ctx_state_e                    ctx_state           [  NUM_CTX];
+  seg_id_t                       ctx_head_seg        [  NUM_CTX];
+  ticket_t                       ctx_head_ticket     [  NUM_CTX];
+  logic        [    NUM_CTX-1:0] ctx_head_reserved;
+  logic        [    NUM_CTX-1:0] ctx_head_dispatched;
+  logic        [    NUM_CTX-1:0] ctx_slot_free;
+  logic        [    NUM_CTX-1:0] ctx_job_end;
+  logic        [    NUM_CTX-1:0] ctx_err_timeout;
+  logic        [    NUM_CTX-1:0] ctx_err_poison;
+  logic        [    NUM_CTX-1:0] ctx_down;
+  logic        [    NUM_CTX-1:0] ctx_overrun;
 
   // ---------------------------------------------------------------------------
   // Site signals
   // ---------------------------------------------------------------------------
-  logic        [ NUM_SITES-1:0] site_down;
-  logic        [ NUM_SITES-1:0] site_reset;
-  logic        [ NUM_SITES-1:0] site_enable;
-  logic        [ NUM_SITES-1:0] offer_enable_r;
-  logic        [ NUM_SITES-1:0] site_inval_req;
-  logic        [ NUM_SITES-1:0] site_inval_grant;
-  logic        [ NUM_SITES-1:0] site_contexts_down;
-  logic        [ NUM_SITES-1:0] site_quiet_r;
-  logic        [ NUM_SITES-1:0] claim_overrun_r;
-  logic        [ NUM_SITES-1:0] credit_ok;
-  logic        [ NUM_SITES-1:0] good_take;
-  logic        [ NUM_SITES-1:0] bad_req;
-  logic        [ NUM_SITES-1:0] bad_grant;
-  logic        [ NUM_SITES-1:0] site_spare_inc;
-  logic        [ NUM_SITES-1:0] dispatch_draw;
-  logic        [    SITE_W-1:0] release_site;
-  lctx_field_t                  desc_lctx           [NUM_SITES];
-  job_t                         desc_job            [NUM_SITES];
-  logic        [ NUM_SITES-1:0] err_timeout_r;
-  logic        [ NUM_SITES-1:0] err_poison_r;
-  logic        [ NUM_SITES-1:0] err_bad_desc_r;
+  logic        [  NUM_SITES-1:0] site_down;
+  logic        [  NUM_SITES-1:0] site_reset;
+  logic        [  NUM_SITES-1:0] site_enable;
+  logic        [  NUM_SITES-1:0] offer_enable_r;
+  logic        [  NUM_SITES-1:0] site_inval_req;
+  logic        [  NUM_SITES-1:0] site_inval_grant;
+  logic        [  NUM_SITES-1:0] site_contexts_down;
+  logic        [  NUM_SITES-1:0] site_quiet_r;
+  logic        [  NUM_SITES-1:0] claim_overrun_r;
+  logic        [  NUM_SITES-1:0] credit_ok;
+  logic        [  NUM_SITES-1:0] good_take;
+  logic        [  NUM_SITES-1:0] bad_req;
+  logic        [  NUM_SITES-1:0] bad_grant;
+  logic        [  NUM_SITES-1:0] site_spare_inc;
+  logic        [  NUM_SITES-1:0] dispatch_draw;
+  logic        [     SITE_W-1:0] release_site;
+  lctx_field_t                   desc_lctx           [NUM_SITES];
+  job_t                          desc_job            [NUM_SITES];
+  logic        [  NUM_SITES-1:0] err_timeout_r;
+  logic        [  NUM_SITES-1:0] err_poison_r;
+  logic        [  NUM_SITES-1:0] err_bad_desc_r;
 
   // ---------------------------------------------------------------------------
   // Result path
   // ---------------------------------------------------------------------------
-  logic        [     CTX_W-1:0] res_ctx;
-  lctx_field_t                  res_lctx;
-  logic        [    SITE_W-1:0] res_site;
-  job_report_t                  res_report;
-  logic        [  PCOUNT_W-1:0] res_pulses;
-  logic                         res_prec;
-  job_report_t                  res_report_done;
-  ctx_state_e                   res_state;
-  logic                         res_match;
-  logic                         res_normal;
-  logic                         res_discard;
-  logic                         res_close;
-  logic                         res_pulse_rec;
-  logic                         res_release;
+  logic        [      CTX_W-1:0] res_ctx;
+  lctx_field_t                   res_lctx;
+  logic        [     SITE_W-1:0] res_site;
+  job_report_t                   res_report;
+  logic        [   PCOUNT_W-1:0] res_pulses;
+  logic                          res_prec;
+  job_report_t                   res_report_done;
+  ctx_state_e                    res_state;
+  logic                          res_match;
+  logic                          res_normal;
+  logic                          res_discard;
+  logic                          res_close;
+  logic                          res_pulse_rec;
+  logic                          res_release;
 
   // Records
-  logic                         recq_push0;
-  logic                         recq_push1;
-  rec_entry_t                   recq_data0;
-  rec_entry_t                   recq_data1;
-  logic        [RECQ_CNT_W-1:0] recq_count;
-  logic                         side_room;
-  logic                         abort_rec_any;
-  logic        [   NUM_CTX-1:0] abort_rec_grant;
-  logic        [     CTX_W-1:0] abort_rec_ctx;
-  logic                         abort_rec_valid;
-  logic        [    SITE_W-1:0] bad_site;
-  logic                         bad_valid;
-  logic        [   NUM_CTX-1:0] abort_rec_onehot;
-  logic        [ NUM_SITES-1:0] bad_onehot;
-  logic        [   NUM_CTX-1:0] release_onehot;
-  logic                         bad_hold_valid_r;
-  rec_entry_t                   bad_hold_r;
-  logic                         bad_push;
+  logic                          recq_push0;
+  logic                          recq_push1;
+  rec_entry_t                    recq_data0;
+  rec_entry_t                    recq_data1;
+  logic        [ RECQ_CNT_W-1:0] recq_count;
+  logic        [     OWED_W-1:0] records_owed;
+  logic        [     OWED_W-1:0] records_held;
+  logic        [ RECQ_CNT_W-1:0] recq_free;
+  logic        [ RECQ_CNT_W-1:0] recq_free_r;
+  logic        [            1:0] pick_need_r;
+  logic                          side_push;
+  logic                          side_push_r;
+  logic                          side_want;
+  logic        [ RECQ_CNT_W-1:0] record_spend;
+  logic        [ RECQ_CNT_W-1:0] record_avail;
+  logic        [ RECQ_CNT_W-1:0] record_room;
+  logic                          side_room;
+  logic                          abort_rec_any;
+  logic        [    NUM_CTX-1:0] abort_rec_grant;
+  logic        [      CTX_W-1:0] abort_rec_ctx;
+  logic                          abort_rec_valid;
+  logic        [     SITE_W-1:0] bad_site;
+  logic                          bad_valid;
+  logic        [    NUM_CTX-1:0] abort_rec_onehot;
+  logic        [  NUM_SITES-1:0] bad_onehot;
+  logic        [    NUM_CTX-1:0] release_onehot;
+  logic                          bad_hold_valid_r;
+  rec_entry_t                    bad_hold_r;
+  logic                          bad_push;
 
   // Releases, abandons and maintenance
-  logic                         release_valid_r;
-  seg_id_t                      release_seg_r;
-  logic        [   NUM_CTX-1:0] release_grant_vec;
-  logic        [     CTX_W-1:0] release_grant_ctx;
-  logic                         release_grant_valid;
-  logic        [   NUM_CTX-1:0] abandon_req_masked;
-  logic        [   NUM_CTX-1:0] abandon_grant_vec;
-  logic        [     CTX_W-1:0] abandon_grant_ctx;
-  logic                         abandon_grant_valid;
-  logic                         abandon_valid_r;
-  logic        [     CTX_W-1:0] abandon_ctx_r;
-  logic        [   NUM_CTX-1:0] touch_grant_vec;
-  logic        [     CTX_W-1:0] touch_grant_ctx;
-  logic                         touch_grant_valid;
-  logic        [   NUM_CTX-1:0] inval_grant_vec;
-  logic        [     CTX_W-1:0] inval_grant_ctx;
-  logic                         inval_grant_valid;
-  logic                         maint_valid_r;
-  tc_maint_t                    maint_r;
-  logic                         maint_load;
-  logic                         claim_valid_r;
-  claim_t                       claim_r;
+  logic                          release_valid_r;
+  seg_id_t                       release_seg_r;
+  logic        [    NUM_CTX-1:0] release_grant_vec;
+  logic        [      CTX_W-1:0] release_grant_ctx;
+  logic                          release_grant_valid;
+  logic        [    NUM_CTX-1:0] abandon_req_masked;
+  logic        [    NUM_CTX-1:0] abandon_grant_vec;
+  logic        [      CTX_W-1:0] abandon_grant_ctx;
+  logic                          abandon_grant_valid;
+  logic                          abandon_valid_r;
+  logic        [      CTX_W-1:0] abandon_ctx_r;
+  logic        [    NUM_CTX-1:0] touch_grant_vec;
+  logic        [      CTX_W-1:0] touch_grant_ctx;
+  logic                          touch_grant_valid;
+  logic        [    NUM_CTX-1:0] inval_grant_vec;
+  logic        [      CTX_W-1:0] inval_grant_ctx;
+  logic                          inval_grant_valid;
+  logic                          maint_valid_r;
+  tc_maint_t                     maint_r;
+  logic                          maint_load;
+  logic                          claim_valid_r;
+  claim_t                        claim_r;
 
   // ---------------------------------------------------------------------------
   // Contexts
@@ -256,6 +271,7 @@ module saw_ctx
         .o_rt             (ctx_rt[c]),
         .o_last           (ctx_last[c]),
         .o_need_credit    (ctx_need_credit[c]),
+        .o_records_owed   (ctx_records_owed[c]),
         .o_pulse          (ctx_pulse[c]),
         .o_job            (ctx_job[c]),
         .o_state          (ctx_state[c]),
@@ -297,8 +313,11 @@ module saw_ctx
         !(i_pick_valid && (i_pick_ctx == CTX_W'(c))) &&
         !(i_offer_valid && (i_offer_ctx == CTX_W'(c)));
 
+    assign ctx_records_need[c] = 2'(ctx_job[c].pulse_records) + 2'(ctx_last[c]);
+    assign ctx_record_room[c] = RECQ_CNT_W'(ctx_records_need[c]) <= record_room;
+
     assign o_sched_ready[c] = ctx_ready[c] && offer_enable_r[SITE] &&
-                              (!ctx_need_credit[c] || credit_ok[SITE]);
+                              (!ctx_need_credit[c] || credit_ok[SITE]) && ctx_record_room[c];
     assign o_sched_rt[c] = ctx_rt[c];
     assign o_sched_last[c] = ctx_last[c];
     assign o_sched_pulse[c] = ctx_pulse[c];
@@ -460,12 +479,49 @@ module saw_ctx
       .o_valid    (bad_valid)
   );
 
-  // Side records keep two entries free for the result path. A BAD_DESCRIPTOR
-  // record waits one cycle in a holding register so that its reservation
-  // reaches the ring writer first.
-  assign side_room = !res_normal && (recq_count <= RECQ_CNT_W'(RECQ_DEPTH - 3));
+  // Queue reservations
+  // Every dispatched pulse holds queue entries for the records its result
+  // will push, so a result always finds room and a stalled drain holds off
+  // dispatch instead. The room is taken from last cycle's count and owed
+  // records, less what last cycle's dispatch and side record took, so it is
+  // never above the true room and no input reaches the dispatch view.
+  always_comb begin
+    records_owed = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      records_owed = records_owed + OWED_W'(ctx_records_owed[c]);
+    end
+    records_held = records_owed + OWED_W'(recq_count);
+    recq_free = '0;
+    if (records_held < OWED_W'(RECQ_DEPTH)) begin
+      recq_free = RECQ_CNT_W'(OWED_W'(RECQ_DEPTH) - records_held);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recq_free_r <= RECQ_CNT_W'(RECQ_DEPTH);
+      pick_need_r <= '0;
+      side_push_r <= 1'b0;
+    end else begin
+      recq_free_r <= recq_free;
+      pick_need_r <= i_pick_valid ? ctx_records_need[i_pick_ctx] : 2'd0;
+      side_push_r <= side_push;
+    end
+  end
+
+  assign side_want = bad_hold_valid_r || abort_rec_valid;
+  assign record_spend = RECQ_CNT_W'(pick_need_r) + RECQ_CNT_W'(side_push_r);
+  assign record_avail = (recq_free_r > record_spend) ? recq_free_r - record_spend : '0;
+  assign record_room = (record_avail > RECQ_CNT_W'(side_want)) ?
+                       record_avail - RECQ_CNT_W'(side_want) : '0;
+
+  // Side records wait for a cycle without a result and for an entry not held
+  // by a dispatched pulse. A BAD_DESCRIPTOR record waits one cycle in a
+  // holding register so that its reservation reaches the ring writer first.
+  assign side_room = !res_normal && (record_avail != '0);
   assign bad_push = side_room && bad_hold_valid_r;
   assign abort_rec_any = side_room && !bad_hold_valid_r && abort_rec_valid;
+  assign side_push = bad_push || abort_rec_any;
 
   always_comb begin
     abort_rec_grant = '0;
@@ -757,7 +813,14 @@ module saw_ctx
 
   a_record_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   res_normal |-> recq_count <= RECQ_CNT_W'(RECQ_DEPTH - 2));
+                   res_normal |-> recq_count + RECQ_CNT_W'(recq_push0) + RECQ_CNT_W'(recq_push1)
+                   <= RECQ_CNT_W'(RECQ_DEPTH));
+
+  a_record_reserve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) records_held <= OWED_W'(RECQ_DEPTH));
+
+  a_record_estimate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) record_avail <= recq_free);
 
   if (NUM_SITES < (1 << SITE_W)) begin : g_commit_range
     a_commit_site_range :

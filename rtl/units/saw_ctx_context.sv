@@ -30,6 +30,9 @@ module saw_ctx_context
     output pulse_t o_pulse,
     input  logic   i_dispatch,
 
+    // Record queue reservation
+    output logic [CLAIM_CNT_W-1:0] o_records_owed,
+
     // Abandon, demotion and abort
     input  logic i_rewind,
     input  logic i_demote,
@@ -390,8 +393,12 @@ module saw_ctx_context
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      job_r[0].valid   <= 1'b0;
-      job_r[1].valid   <= 1'b0;
+      for (int j = 0; j < 2; j++) begin
+        job_r[j].valid         <= 1'b0;
+        job_r[j].pulse_records <= 1'b0;
+        job_r[j].rt_live       <= 1'b0;
+        job_r[j].mode          <= MODE_EXHAUSTIVE;
+      end
       active_r         <= 1'b0;
       state_r          <= CTX_RUN;
       status_r         <= JOB_OK;
@@ -444,10 +451,22 @@ module saw_ctx_context
     if (push) begin
       fifo_seg_r[tail_r] <= i_commit_seg;
       fifo_job_r[tail_r] <= claim_slot;
-      fifo_reserved_r[tail_r] <= 1'b0;
     end
-    if (i_dispatch && active_job.pulse_records) begin
-      fifo_reserved_r[dispatch_r] <= 1'b1;
+  end
+
+  // The reserved bits reach the credit request unqualified, so they are reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int e = 0; e < CLAIM_DEPTH; e++) begin
+        fifo_reserved_r[e] <= 1'b0;
+      end
+    end else begin
+      if (push) begin
+        fifo_reserved_r[tail_r] <= 1'b0;
+      end
+      if (i_dispatch && active_job.pulse_records) begin
+        fifo_reserved_r[dispatch_r] <= 1'b1;
+      end
     end
   end
 
@@ -471,6 +490,19 @@ module saw_ctx_context
   assign o_rt = active_job.valid && active_job.rt_live;
   assign o_last = last_r;
   assign o_need_credit = active_job.pulse_records && !fifo_reserved_r[dispatch_r];
+
+  // Records owed by dispatched pulses, one per pulse record and one for the
+  // job record once the last pulse is out
+  always_comb begin
+    o_records_owed = '0;
+    if (active_job.pulse_records) begin
+      o_records_owed = dispatched_r;
+    end
+    if ((dispatched_r != '0) && (dispatch_index_r == active_job.pulses)) begin
+      o_records_owed = o_records_owed + 1'b1;
+    end
+  end
+
   assign o_job = active_job;
   assign o_state = state_r;
   assign o_head_seg = fifo_seg_r[head_r];

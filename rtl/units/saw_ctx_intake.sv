@@ -105,12 +105,11 @@ module saw_ctx_intake
 
   assign avail_next = credit - reserved - avail_t'(reserve_nxt) + avail_t'(spare_nxt);
 
-  // In reset nothing is reserved, so the flags follow the credit alone and
-  // are right in the first cycle after it.
+  // The credit of saw_q is zero in reset, so the flags leave reset clear
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      credit_ok_r <= credit > 0;
-      accept_ok_r <= credit > avail_t'(1);
+      credit_ok_r <= 1'b0;
+      accept_ok_r <= 1'b0;
     end else begin
       credit_ok_r <= avail_next > 0;
       accept_ok_r <= avail_next > avail_t'(1);

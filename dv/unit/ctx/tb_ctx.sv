@@ -261,6 +261,7 @@ module tb_ctx;
   int             n_poison        [NUM_SITES];
   int             n_bad           [NUM_SITES];
   int             n_records;
+  int             n_results;
   int             exp_present     [  NUM_CTX] [$];
   bit             check_latency;
   int             n_latency;
@@ -559,7 +560,9 @@ module tb_ctx;
   always_comb begin
     pick_valid = 1'b0;
     pick_ctx   = '0;
-    if (rst_n && pick_enable && !offer_valid_r) begin
+    // saw_sched masks the global enable itself, as the job table's offers
+    // see it one cycle late
+    if (rst_n && pick_enable && global_enable && !offer_valid_r) begin
       for (int k = 1; k <= NUM_CTX; k++) begin
         int c;
         c = (rr_last + k) % NUM_CTX;
@@ -707,7 +710,10 @@ module tb_ctx;
 
       // Result presented this cycle, before an abort of the same cycle
       for (int c = 0; c < NUM_CTX; c++) closed_now[c] = 0;
-      if (res_valid) model_result(res, now);
+      if (res_valid) begin
+        n_results++;
+        model_result(res, now);
+      end
 
       // Watchdog expiry in the model
       for (int c = 0; c < NUM_CTX; c++) begin

@@ -455,11 +455,57 @@ task automatic test_first_cycle();
   rst_n <= @(posedge clk) 1'b1;
   @(negedge clk);
   @(negedge clk);
-  check(desc_q[3].size() == 0, "descriptor taken in the first cycle after reset");
+  check(desc_q[3].size() == 1, "no descriptor taken before the room flags have seen the credit");
+  @(negedge clk);
+  check(desc_q[3].size() == 0, "descriptor taken in the second cycle after reset");
   commits(3, 2);
   settle(20000);
   expect_drained("first cycle");
   expect_no_leak("first cycle");
+endtask
+
+// ---------------------------------------------------------------------------
+// Completion drain stalled under full pulse load
+// ---------------------------------------------------------------------------
+task automatic test_record_stall();
+  int expected;
+  int stalled_results;
+  reset_all();
+  $display("tb_ctx: case record_stall from cycle %0d", cyc);
+  work_min = 4;
+  work_max = 12;
+  for (int c = 0; c < NUM_CTX; c++) set_cfg(c, 1, 3, 16'h4000, 16'h2000);
+  expected = 0;
+  for (int s = 0; s < NUM_SITES; s++) begin
+    for (int j = 0; j < 2; j++) begin
+      for (int k = 0; k < CPS; k++) begin
+        post(s, make_desc(k, 6, 0, 1, 0, 32'h5700_0000 + s * 256 + j * 16 + k));
+        expected += 7;
+      end
+    end
+  end
+  run(40);
+  check(&job_active && &job_pending, "every context holds two jobs");
+  for (int s = 0; s < NUM_SITES; s++) commits(s, 12);
+
+  // Hold the drain while every context has windows to run
+  cpl_ready_pct   = 0;
+  stalled_results = n_results;
+  run(10000);
+  stalled_results = n_results - stalled_results;
+  $display("tb_ctx: record_stall: %0d results taken during the stall", stalled_results);
+  check(stalled_results > 0, "results reached the job table during the stall");
+  check(n_records == 0, "no record handed while the drain was held");
+
+  cpl_ready_pct = 100;
+  settle(200000);
+  $display("tb_ctx: record_stall: %0d records of %0d", n_records, expected);
+  check(n_records == expected, "every record of the stalled case arrived once");
+  check(!(|job_active), "stalled jobs closed");
+  expect_drained("record_stall");
+  expect_no_leak("record_stall");
+  work_min = 8;
+  work_max = 60;
 endtask
 
 // ---------------------------------------------------------------------------
@@ -480,6 +526,7 @@ initial begin
   test_site_reset(0);
   test_site_reset(1);
   test_first_cycle();
+  test_record_stall();
   test_random(1500, 0);
   test_random(1500, 1);
   $display("tb_ctx: %0d records checked in the last case", n_records);
