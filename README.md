@@ -205,6 +205,14 @@ reason.
 - CI measures shares over 10^6 cycles in one run
   (`make test-top-default-fair4_skewed_long`). The other runs over 10^6
   cycles are outside CI, and the other share runs in CI span 250,000 cycles.
+- A stalled completion write channel is met by the record queue reservation
+  of saw_ctx, which holds off dispatch instead of losing records. Only the
+  job table bench (`make test-unit-ctx`, case record_stall, 10,000 cycles of
+  stall under load) and assertions check it. No top-level test stalls the
+  write channel yet, and no proof covers the reservation.
+- That the 16-entry record queue never holds back a pulse while the write
+  channel flows was seen with a probe on an instrumented copy in 14
+  default-build runs, not with a standing check.
 - In the large build, windows that arrive on four ports at once, 40 beats
   apart, exceed the one row write per cycle of the window buffer and are
   dropped with CAP_DROP_DRAIN, as the specification allows. The large-build
