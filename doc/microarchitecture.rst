@@ -415,7 +415,7 @@ for the job record when a job is accepted and one for each pulse record when
 the pulse is dispatched, so saw_q never has to refuse a record for want of
 ring space and a full ring never stalls the correlator.
 
-Records leave saw_ctx through a 16-entry record queue shared by all sites,
+Records leave saw_ctx through a 12-entry record queue shared by all sites,
 because saw_norm cannot be held and a result may push a pulse record and a
 job record in the same cycle. Queue entries are reserved at dispatch in the
 same way as ring entries. A dispatched pulse holds one entry for its pulse
@@ -428,12 +428,14 @@ reduced by the previous cycle's dispatch and side record, so it is never above
 the true room and adds no path from an input of saw_ctx to the scheduler. Job
 records of aborts and BAD_DESCRIPTOR records take an entry only in a cycle
 without a result and when an entry is free that no dispatched pulse holds.
-The depth keeps the reservations from holding back a pulse while the write
-channel is not stalled. A probe on an instrumented copy counted, in 14
-default-build runs (among them rt_sites, throughput, isolation and
-four_ports), no context held back and at most 7 entries queued or reserved at
-once. With 8 entries the real-time pulses of rt_sites were held back for 132
-context-cycles with the queue empty. No standing test checks this.
+The depth of 12 keeps the reservations from holding back a pulse while the
+write channel is not stalled, and keeps the queue under the 4,096-bit limit
+of the synthesis flow for memories built from flip-flops. A probe on an
+instrumented copy counted no context held back in the default-build runs
+rt_sites, throughput, isolation, four_ports, dispatch_rt_wait and rt_evict,
+with at most 7 entries queued or reserved at once. With 8 entries the
+real-time pulses of rt_sites were held back for 132 context-cycles with the
+queue empty. No standing test checks this.
 
 3.9 Template Cache Maintenance
 ------------------------------

@@ -78,7 +78,7 @@ module saw_ctx
     input  logic   [  CTX_W-1:0] i_rewind_ctx
 );
 
-  localparam int unsigned RECQ_DEPTH = 16;
+  localparam int unsigned RECQ_DEPTH = 12;
   localparam int unsigned RECQ_CNT_W = $clog2(RECQ_DEPTH + 1);
   localparam int unsigned OWED_W = $clog2(NUM_CTX * (CLAIM_DEPTH + 1) + RECQ_DEPTH + 1);
 

@@ -24,6 +24,18 @@ module saw_ctx_recq
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
 
+  typedef logic [PTR_W-1:0] ptr_t;
+
+  // Pointer step with wrap, for a depth that need not be a power of two
+  function automatic ptr_t advance(input ptr_t ptr, input logic [1:0] step);
+    logic [PTR_W:0] sum;
+    sum = {1'b0, ptr} + (PTR_W + 1)'(step);
+    if (sum >= (PTR_W + 1)'(DEPTH)) begin
+      sum = sum - (PTR_W + 1)'(DEPTH);
+    end
+    return sum[PTR_W-1:0];
+  endfunction
+
   rec_entry_t             mem_r         [DEPTH];
   logic       [PTR_W-1:0] wr_ptr_r;
   logic       [PTR_W-1:0] wr_ptr_nxt;
@@ -79,8 +91,8 @@ module saw_ctx_recq
       end
     end
 
-    wr_ptr_nxt = wr_ptr_r + PTR_W'(write0) + PTR_W'(write1);
-    rd_ptr_nxt = rd_ptr_r + PTR_W'(load && !bypass);
+    wr_ptr_nxt = advance(wr_ptr_r, 2'(write0) + 2'(write1));
+    rd_ptr_nxt = advance(rd_ptr_r, 2'(load && !bypass));
     count_nxt  = count_r + CNT_W'(write0) + CNT_W'(write1) - CNT_W'(load && !bypass);
   end
 
@@ -104,7 +116,7 @@ module saw_ctx_recq
       mem_r[wr_ptr_r] <= write0_entry;
     end
     if (write1) begin
-      mem_r[wr_ptr_r+1'b1] <= write1_entry;
+      mem_r[advance(wr_ptr_r, 2'd1)] <= write1_entry;
     end
   end
 
@@ -117,8 +129,8 @@ module saw_ctx_recq
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   initial begin
-    assert (DEPTH == (1 << PTR_W))
-    else $fatal(1, "saw_ctx_recq: DEPTH must be a power of two");
+    assert (DEPTH >= 2)
+    else $fatal(1, "saw_ctx_recq: DEPTH must be at least 2");
   end
 
   a_no_overflow :

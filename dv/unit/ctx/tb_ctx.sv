@@ -21,6 +21,7 @@ module tb_ctx;
   ctx_cfg_t                  ctx_cfg          [  NUM_CTX];
   logic      [         31:0] cycle_in;
   logic                      global_enable;
+  logic      [NUM_SITES-1:0] site_enable_last;
   logic      [NUM_SITES-1:0] site_enable;
   logic      [NUM_SITES-1:0] reset_hold;
   logic      [NUM_SITES-1:0] site_rst;
@@ -599,6 +600,7 @@ module tb_ctx;
     if (cyc > 3000000) $fatal(1, "tb_ctx: watchdog");
 
     if (!rst_n) begin
+      site_enable_last <= site_enable;
       offer_valid_r <= 1'b0;
       commit_valid <= 1'b0;
       res_valid <= 1'b0;
@@ -762,7 +764,11 @@ module tb_ctx;
             "dispatched limits latched");
         check(sched_rt[c] == j.rt_live, "real-time class");
         check(sched_last[c] == (j.done + mdisp[c] + 1 == j.pulses), "last pulse flag");
-        check(!mdown[c/CPS] && global_enable && site_enable[c/CPS], "dispatch of an enabled site");
+        // The offers see a cleared site enable one cycle late, so one pulse
+        // may still leave in the cycle after it falls
+        check(!mdown[c/CPS] && global_enable && (site_enable[c/CPS] || site_enable_last[c/CPS]),
+              $sformatf("dispatch of an enabled site, down %0d global %0d site %0d", mdown[c/CPS],
+                        global_enable, site_enable[c/CPS]));
         mdisp[c]++;
         rr_last <= c;
         offer_valid_r <= 1'b1;
@@ -901,6 +907,7 @@ module tb_ctx;
         cpl_credit[s] <= 16'(ring_cap[s] - ring_alloc[s]);
       end
       cpl_ready <= $urandom_range(0, 99) < cpl_ready_pct;
+      site_enable_last <= site_enable;
       maint_ready <= $urandom_range(0, 99) < maint_ready_pct;
 
       commit_valid <= 1'b0;

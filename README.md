@@ -210,9 +210,9 @@ reason.
   job table bench (`make test-unit-ctx`, case record_stall, 10,000 cycles of
   stall under load) and assertions check it. No top-level test stalls the
   write channel yet, and no proof covers the reservation.
-- That the 16-entry record queue never holds back a pulse while the write
-  channel flows was seen with a probe on an instrumented copy in 14
-  default-build runs, not with a standing check.
+- That the 12-entry record queue never holds back a pulse while the write
+  channel flows was seen with a probe on an instrumented copy in default-build
+  runs (microarchitecture document, section 3.8), not with a standing check.
 - In the large build, windows that arrive on four ports at once, 40 beats
   apart, exceed the one row write per cycle of the window buffer and are
   dropped with CAP_DROP_DRAIN, as the specification allows. The large-build
