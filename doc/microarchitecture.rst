@@ -431,9 +431,10 @@ without a result and when an entry is free that no dispatched pulse holds.
 The depth of 12 keeps the reservations from holding back a pulse while the
 write channel is not stalled, and keeps the queue under the 4,096-bit limit
 of the synthesis flow for memories built from flip-flops. A probe on an
-instrumented copy counted no context held back in the default-build runs
-rt_sites, throughput, isolation, four_ports, dispatch_rt_wait and rt_evict,
-with at most 7 entries queued or reserved at once. With 8 entries the
+instrumented copy counted no context held back in 14 default-build runs
+(one_port, four_ports, throughput, isolation, fair4_skewed, rt_sites, rt_admit,
+rt_evict, dispatch_rt_wait, the three preempt runs, ring_full and
+site_cpl_error), with at most 7 entries queued or reserved at once. With 8 entries the
 real-time pulses of rt_sites were held back for 132 context-cycles with the
 queue empty. No standing test checks this.
 
