@@ -120,13 +120,13 @@ saw_cap    4       60,930     8,017        0       1,102    1,391    2.2 min   0
 saw_seg    1       61,852     94,998       32      936      1,394    13 min    0.8 GB
 saw_norm   1       295,796    39,436       0       739      739      24 min    1.3 GB
 saw_xcor   1       818,327    93,156       0       1,013    1,591    21 min    12.8 GB
-saw_ctx    1       105,177    13,625       0       583      1,024    7.3 min   1.0 GB
+saw_ctx    1       112,250    14,588       0       626      1,076    7.1 min   1.0 GB
 saw_tc     1       312,789    63,696       8       846      846      19 min    3.0 GB
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 
-The units hold 1,984,341 cells and 355,954 um2, with ``saw_cap`` counted
+The units hold 1,991,414 cells and 356,917 um2, with ``saw_cap`` counted
 four times and the 40 macros included, and the worst setup slack of the block
-is 583 ps in ``saw_ctx``. ``make synth-summary`` prints these totals when the
+is 626 ps in ``saw_ctx``. ``make synth-summary`` prints these totals when the
 reports of every unit are present. The rows of ``saw_sched``, ``saw_q``,
 ``saw_regs``, ``saw_fault``, ``saw_ctx`` and ``saw_seg`` were taken again
 with ``make synth-flow-<name>`` after the changes of section 5.2, and
@@ -135,9 +135,11 @@ with ``make synth-flow-<name>`` after the changes of section 5.2, and
 (microarchitecture document, section 3.5), and 86 % of its Yosys time went
 to ABC. The row of ``saw_sched`` was taken once more on its current RTL,
 which checks the room of every real-time context, the row of ``saw_q`` with
-``make synth-unit-q`` after the resets of section 7, and the row of
-``saw_cap`` with ``make synth-unit-cap`` after TREADY and the committed count
-were gated by the site reset. The other rows are older.
+``make synth-unit-q`` after the resets of section 7, the row of ``saw_cap``
+with ``make synth-unit-cap`` after TREADY and the committed count were gated
+by the site reset, and the row of ``saw_ctx`` with ``make synth-unit-ctx``
+with the 12-entry record queue and its reservations. The other rows are
+older.
 
 No synthesized unit has a failing path, and every one keeps more than 400 ps.
 The area of ``saw_seg`` includes its 32 macros (2,752 um2 each). The figures
@@ -184,7 +186,7 @@ them start at an input port, because inputs arrive at a fifth of the cycle.
 =========  ==========================  ===================================  ========
 Unit       Start                       End                                  Slack
 =========  ==========================  ===================================  ========
-saw_ctx    ``i_res``                   ``u_context.o_last``                 583 ps
+saw_ctx    ``i_res``                   ``u_context.o_last``                 626 ps
 saw_sched  ``i_pulse``                 ``o_pick_valid``                     887 ps
 saw_norm   ``u_search.o_rec``          ``u_peak.u_peak_cmp.parts_b_r``      739 ps
 saw_norm   final slot (merged flop)    ``u_finish.m1_side_part_r``          756 ps

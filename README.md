@@ -114,7 +114,7 @@ Each figure below names the make target that measured it.
 | coarse-then-fine pulse | 160 + T_CF, T_CF at most 16 | 172 (T_CF 13) | `make test-unit-xnorm` |
 | last MAC to records | 64 | 45 (41 to the result) | `make test-unit-xnorm` |
 | preemption point to first MAC | 16 | 1 | `make test-unit-xcor` |
-| worst setup slack at the slow corner before placement, every unit | 0 ps | 583 ps (saw_ctx) | `make synth-unit-<name>`, then `make synth-summary` |
+| worst setup slack at the slow corner before placement, every unit | 0 ps | 626 ps (saw_ctx) | `make synth-unit-<name>`, then `make synth-summary` |
 | chains between saw_frac and saw_xcor, before placement | 0 ps | 1,047 and 959 ps | `make chain-timing` |
 | layout of saw_fault, saw_sched, saw_regs, saw_q, the miss registers of saw_tc and the sequencer of saw_xcor: worst setup and hold slack at WC and BC, DRC, unrouted nets | 0 ps, 0, 0 | setup 627 ps, hold 3 ps, 0 DRC, 0 unrouted (doc/implementation.rst, section 6) | `make pnr-<entry>`, then `make pnr-summary` |
 | gate-level netlist of saw_fault (416 cells, 72 flops) under its unit testbench, 1,884,896 checks over 63,747 cycles, replayed from unknown start values: cycles with an unknown output after reset, outputs that differ from the RTL | 0 | 0 and 0 | `make gate` |
