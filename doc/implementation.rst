@@ -120,7 +120,7 @@ saw_cap    4       60,930     8,017        0       1,102    1,391    2.2 min   0
 saw_seg    1       61,852     94,998       32      936      1,394    13 min    0.8 GB
 saw_norm   1       295,796    39,436       0       739      739      24 min    1.3 GB
 saw_xcor   1       818,327    93,156       0       1,013    1,591    21 min    12.8 GB
-saw_ctx    1       112,250    14,588       0       626      1,076    7.1 min   1.0 GB
+saw_ctx    1       112,250    14,588       0       626      1,076    9 min     1.0 GB
 saw_tc     1       312,789    63,696       8       846      846      19 min    3.0 GB
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 
