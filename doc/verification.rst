@@ -543,7 +543,7 @@ preemption in the middle of a fill                   preempt_fill         covere
 window FIFO overrun (WINDOW_SKIPPED)                 cap_faults           covered
 segment refused (CAP_DROP_NOSEG) and drain drop      cap_faults           covered
 descriptor fetch and completion write errors         site_cpl_error       covered
-completion write channel held for 10,000 cycles      cpl_stall            failing
+completion write channel held for 10,000 cycles      cpl_stall            covered
 site reset with lines, segments and a fill           site_lines           covered
 two site resets at once                              site_pair            covered
 real-time jobs on two to four sites                  rt_sites             covered
@@ -719,11 +719,12 @@ throughput_shared     pass     773 checks, busy 99.9 % over 480 burst pulses,
 isolation_shared      pass     1,475 checks, 120 real-time jobs, worst 467
                                cycles over own work against 2,112, none
                                abandoned
-cpl_stall             fail     the design's assertion ``a_record_room`` in
-                               saw_ctx fires about 6,400 cycles into the
-                               stall. The same model run with
-                               ``+verilator+noassert`` loses 16 records and
-                               writes 8 out of order, 41 of 266 checks failed
+cpl_stall             pass     241 checks, with the record queue reservation
+                               of saw_ctx holding off dispatch in the stall
+                               (``make test-top-default-cpl_stall``). Before
+                               it, ``a_record_room`` fired about 6,400 cycles
+                               into the stall, and without assertions 16
+                               records were lost and 8 written out of order
 ====================  =======  ===================================================
 
 The rows from default/isolation on are the default build and were measured

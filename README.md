@@ -176,15 +176,6 @@ reason.
   work in only 723 cycles.
 - The debt limit of the specification, section 8.4, holds at nominal pulse
   work. Stall and recompute cycles are charged to the site and deepen it.
-- `make test-top-default-cpl_stall` fails. With AWREADY and WREADY of the
-  ring master held low for 10,000 cycles while every site runs pulses back
-  to back, the design's assertion `a_record_room` in saw_ctx fires about
-  6,400 cycles into the stall, and with assertions off 16 completion
-  records are lost and 8 come out of order. This fits a completion queue
-  of 8 records in saw_ctx that is overwritten because nothing holds back
-  the work that produces the records. The specification, section 7, has
-  every record written at CQ_PROD in the order produced and makes no
-  exception for a stalled write channel.
 - `make test-top-default-site_abort_rt` fails. With real-time jobs of
   another site around the victim's aborts, a real-time job of site 2 ends
   930 cycles later than without the fault, and sites 0 and 3 254 cycles
@@ -205,11 +196,10 @@ reason.
 - CI measures shares over 10^6 cycles in one run
   (`make test-top-default-fair4_skewed_long`). The other runs over 10^6
   cycles are outside CI, and the other share runs in CI span 250,000 cycles.
-- A stalled completion write channel is met by the record queue reservation
-  of saw_ctx, which holds off dispatch instead of losing records. Only the
-  job table bench (`make test-unit-ctx`, case record_stall, 10,000 cycles of
-  stall under load) and assertions check it. No top-level test stalls the
-  write channel yet, and no proof covers the reservation.
+- The record queue reservation of saw_ctx, which holds off dispatch while
+  the completion write channel stalls, is checked by simulation only
+  (`make test-unit-ctx`, case record_stall, `make test-top-default-cpl_stall`
+  and assertions). No proof covers it.
 - That the 12-entry record queue never holds back a pulse while the write
   channel flows was seen with a probe on an instrumented copy in default-build
   runs (microarchitecture document, section 3.8), not with a standing check.
