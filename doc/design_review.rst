@@ -10,8 +10,9 @@ part in it and were given only the requirements and the plan. Each finding is a
 concrete failing case worked through the plan. The plan was fixed before RTL
 was written, and the fixes are part of the specification. A second review of
 the fixed plan added the cases of section 3. Section 4 lists faults found
-later by proofs and tests, and section 5 the review of the change to the
-template path.
+later by proofs and tests, section 5 the review of the change to the
+template path, and section 6 a reading of the RTL of every unit outside the
+scheduler, the queues and the cache.
 
 2. First Review
 ===============
@@ -446,3 +447,87 @@ specification. The findings are listed in the following table.
        site on the template and a sibling fill in flight, the sibling then
        hits every line) and ``make test-top-default-cache_swap_sibling`` (no
        fill of the sibling's copy after the swap, its job in 569 cycles).
+
+6. Review of the RTL
+====================
+
+The RTL of saw_cap, saw_seg, saw_frac, saw_xcor, saw_norm, saw_ctx, saw_stat,
+saw_regs, saw_fault, the packages and saw_top was read in full. The
+findings are listed in the following table, and the last
+column names the test or proof that covers each fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - Results entered the 8-entry record queue of saw_ctx without a
+       reservation, so a completion write channel stalled for some thousand
+       cycles let the queue overwrite records of every site.
+     - high
+     - Each dispatched pulse reserves its records in a 12-entry queue, and
+       saw_ctx holds off dispatch while the queue lacks room for the next
+       pulse. The specification, section 7, states that a stalled write
+       channel pauses dispatch and never loses a record.
+     - ``make test-unit-ctx`` (record_stall, the drain held 10,000 cycles
+       under full load) and ``make test-top-default-cpl_stall``.
+   * - V2
+     - A capture port accepted a beat in the first cycle of a site reset,
+       while IN_RESET already read 1.
+     - medium
+     - TREADY is gated by the site reset in the same cycle, and the path is
+       listed with its budget.
+     - ``make test-unit-cap`` (TREADY against the reset of every cycle).
+   * - V3
+     - A second preemption that finds the suspended slot taken was handled
+       by logic that no check showed to be unreachable.
+     - medium
+     - The assertion ``a_no_displace`` and a proof over saw_xcor_seq with
+       free inputs show the case unreachable. The logic is still in the RTL.
+     - ``make formal-xcor_slot.default`` (and ``.small``, ``.large``).
+   * - V4
+     - The normalizer's check that a reused slot reads its own reference
+       energy relied on a flag that was never cleared per pulse, so it could
+       not fail.
+     - medium
+     - The presence flag is kept per slot entry and cleared by the begin
+       token, and ``a_energy_latency`` checks the energy stage's latency.
+     - Assertions in ``make test-unit-norm``. No case sends the tokens out
+       of order.
+   * - V5
+     - Job fields of saw_ctx_context that reach other units under a valid
+       mask had no reset, and two intake flags were reset from an input.
+     - low
+     - The fields are cleared in reset and the flags reset to 0.
+     - ``make test-unit-ctx``.
+   * - V6
+     - CAP_COMMITTED counted a header taken during a site-error abort,
+       whose window the window buffer then frees.
+     - low
+     - Such a header is not counted and returns its sequence number.
+     - ``make test-unit-cap`` (abort started while a header is offered).
+   * - V7
+     - The round-robin arbiter searched its requesters serially, a 32-deep
+       chain in the large build.
+     - low
+     - A masked and an unmasked priority encoder, proven to grant as
+       before.
+     - ``make formal-rr_arb.n32`` (and ``.n4``, ``.n16``).
+   * - V8
+     - The correlator kept a reference-error register pair that only
+       assertions read.
+     - low
+     - Removed. Fill errors poison the job through the cache.
+     - ``make test-unit-xcor`` (the error names the slot of the request).
+   * - V9
+     - The normalizer's per-slot tables are sized for four slots, one more
+       than the correlator has, and saw_seg sizes its reserve sums for at
+       most eight sites without a check.
+     - low
+     - Not changed. Listed in the README.
+     - None.

@@ -330,7 +330,7 @@ M35   saw_tc_order assertion a_issue_order
 M36   tb_tc: a touch restarted after a swap misses a line of the new base
 M37   tb_tc: a touch sequence does not finish
 M38   tb_tc: a read returns the data of another line
-M40   saw_sched_wait_sva assertion a_next_turn
+M40   saw_sched_wait_sva assertion a_borrow_pending_held
 M41   tb_sched: a blocking job is abandoned and demoted
 M42   saw_seg_refs_sva assertion a_site_used
 M44   tb_ctx: a record without a reservation

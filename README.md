@@ -137,8 +137,8 @@ runs by `make coverage-report` after `make ci`, is given below.
 | common | 12/12 | 32/32 | | | |
 
 Synthesis of the default build, unit by unit because the whole block does
-not fit one run in 24 GiB (`make synth-unit-<name>`), gives 1,984,341 cells
-and 355,954 um2, with saw_cap counted four times and the 40 RAM macros
+not fit one run in 24 GiB (`make synth-unit-<name>`), gives 1,991,414 cells
+and 356,917 um2, with saw_cap counted four times and the 40 RAM macros
 (fakeram7_256x256, 32 in the window buffer and 8 in the template cache)
 included. The figures per unit are in
 `doc/implementation.rst`. Layout (`make pnr`) takes the units one at a time
@@ -231,6 +231,17 @@ reason.
   suspended slot taken) and the rewind of saw_ctx that serves it are proved
   unreachable (proof xcor_slot) but are still in the RTL, and its cover bin is
   excluded with that reason.
+- The normalizer's per-slot tables are sized for four slots, the range of
+  the slot number, although the correlator has three, so a quarter of those
+  flops is never used. saw_seg sizes its reserve sums for at most eight
+  sites with no elaboration check, and the margins of four entries in the
+  capture history and staging depths carry no stated derivation (design
+  review record, row V9).
+- saw_frac's error-report registers are read only by the assertions of
+  saw_top, because a fill error poisons its job through the cache.
+- The reference-energy order of the normalizer is checked by the assertions
+  `a_energy_ready` and `a_energy_latency` only. Probes on copies showed that
+  they fire, but no bench case sends the tokens out of order.
 - A clean-clone `.ci/run` with an empty HOME took 21 minutes 37 seconds
   and 123 CPU minutes (7,198 s user, 174 s system) on eight cores, with a
   layout and other work beside it, against a limit of 150 CPU minutes. The
