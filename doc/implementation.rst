@@ -398,35 +398,43 @@ regs@default      21,549  2,643       34 %   1,034     41       1,475     20    
 q@default         20,033  2,760       44 %   984       3        1,470     3        0    0         35 min
 tc_mshr@default   15,159  2,032       42 %   819       39       1,192     20       0    0         24 min
 xcor_seq@default  1,583   199         48 %   1,030     36       1,356     23       0    0         5 min
+frac@default      32,267  4,442       42 %   456       65       1,187     31       0    0         82 min
+xcor_win@default  29,749  4,216       42 %   490       46       1,062     21       0    0         51 min
 ================  ======  ==========  =====  ========  =======  ========  =======  ===  ========  ======
 
 Every layout of the table passes. ``saw_sched`` was laid out before three
 later changes to its RTL, the reset of its offer register, the demotion of a
 real-time job left without room and the room check of every real-time
 context with the waits counted only while dispatch is enabled, and before the
-port delays of the SDC
-counted from a register clock. Its sign-off timing was run again on the same
-layout with the SDC of the tree, which gives the row above. The other three
-rows were laid out from the RTL and the SDC of the tree. ``tc_mshr`` holds the
-miss registers of the cache alone, so the lookup, the replacement state, the
-tag arrays and the data macros of ``saw_tc`` are not in it, and ``xcor_seq``
-holds the sequencer of ``saw_xcor`` without its window rows and MAC array. The hold slack of
-``saw_q`` is 3 ps at both corners after the hold repair of the flow.
-The layout of ``saw_q`` was made before its ring indices were rewritten and
-its payload registers, descriptor buffers and error report were given a
-reset (section 7), which added about 1,600 cells. It has not been laid out
-again, so its row is that of the earlier RTL.
+port delays of the SDC counted from a register clock. Its sign-off timing was
+run again on the same layout with the SDC of the tree, which gives the row
+above. The layout of ``saw_q`` was made before its ring indices were
+rewritten and its payload registers, descriptor buffers and error report were
+given a reset (section 7), which added about 1,600 cells, and it has not been
+laid out again. ``saw_frac`` and ``xcor_win`` were laid out from the RTL
+before the widths and slot counts of the package were named and
+``row_to_beat`` became a package function. That change was proven equivalent
+for ``saw_frac``, and for the window rows it rests on the unit tests of
+``saw_xcor``.
+
+``tc_mshr`` holds the miss registers of the cache alone, so the lookup, the
+replacement state, the tag arrays and the data macros of ``saw_tc`` are not in
+it. ``xcor_seq`` holds the sequencer of ``saw_xcor`` and ``xcor_win`` its
+window rows, and neither holds the MAC array. The hold slack of ``saw_q`` is
+3 ps at both corners after the hold repair of the flow.
 
 The first attempt at ``saw_q`` and ``saw_frac`` stopped in clock tree
 synthesis, where the hold repair reached the buffer limit of the flow on
 some 2,900 endpoints, all fed from inputs, and the first attempt at
 ``saw_regs`` stopped at pin placement. Both led to the changes described
-above. The second attempt at ``saw_frac`` and the entries ``seg``, ``cap``,
-``stat``, ``ctx@small``, ``xcor_win``, ``norm_finish`` and ``tc_repl`` were
-not run, and ``norm_peak@small`` was stopped in detailed routing, for lack of machine
-time, so their routing, hold and DRC are not known. The routing time of
-``saw_seg`` with its 32 macros, ``saw_cap`` and ``saw_stat``, each near
-60,000 cells, is expected to be two hours or more.
+above, and the second attempt at ``saw_frac`` passed. ``tc_repl`` synthesizes
+to 77,172 cells, above the size that routes in an hour here, and its first
+attempt was stopped in clock tree synthesis for lack of machine time.
+``norm_peak@small`` (56,678 cells) was stopped in detailed routing once. The
+entries ``seg``, ``cap``, ``stat``, ``ctx@small`` and ``norm_finish@small``
+were not run, so the routing, hold and DRC of these units are not known. The
+routing time of ``saw_seg`` with its 32 macros, ``saw_cap`` and ``saw_stat``,
+each near 60,000 cells, is expected to be two hours or more.
 
 7. Gate-Level Simulation
 ========================
@@ -481,8 +489,14 @@ Checks are the passing checks of the unit testbench, the same on the RTL and
 on the netlist, and cycles the length of each trace. Unknown is the number of
 cycles after reset in which the replay saw an unknown output. No replay found
 a known output that differs from the RTL. The table was measured with
-``make gate`` on the current RTL, and the cells and flops are those of the
-netlists that it simulated.
+``make gate`` on the current RTL of each unit, and the cells and flops are
+those of the netlists that it simulated. After the unit benches were changed
+to keep their inputs off the sampling edge, ``make gate`` was run again for
+``saw_fault``, which gave the same figures, and for ``saw_sched``, whose
+benches passed on RTL and netlist with traces of 3,449,260 cycles equal. That
+replay was stopped before its end when the disk of the build machine filled,
+so the unknown column of ``saw_sched`` is that of the earlier run on the same
+RTL. ``saw_q`` was not run again.
 
 ``saw_sched`` left ``o_offer_ctx`` and ``o_disp`` unknown in the first four
 cycles after reset on an earlier RTL, because the offer register had no
