@@ -393,7 +393,7 @@ the fast (BC) corner, and cells count every placed cell except fill.
 Entry             Cells   Area (um2)  Util   Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Time
 ================  ======  ==========  =====  ========  =======  ========  =======  ===  ========  ======
 fault@default     594     67          48 %   1,386     25       1,514     18       0    0         4 min
-sched@default     11,079  1,203       45 %   627       86       1,161     38       0    0         43 min
+sched@default     12,045  1,322       43 %   627       64       1,168     34       0    0         23 min
 regs@default      21,549  2,643       34 %   1,034     41       1,475     20       0    0         39 min
 q@default         20,033  2,760       44 %   984       3        1,470     3        0    0         35 min
 tc_mshr@default   15,159  2,032       42 %   819       39       1,192     20       0    0         24 min
@@ -402,13 +402,10 @@ frac@default      32,267  4,442       42 %   456       65       1,187     31    
 xcor_win@default  29,749  4,216       42 %   490       46       1,062     21       0    0         51 min
 ================  ======  ==========  =====  ========  =======  ========  =======  ===  ========  ======
 
-Every layout of the table passes. ``saw_sched`` was laid out before three
-later changes to its RTL, the reset of its offer register, the demotion of a
+Every layout of the table passes. ``saw_sched`` was laid out again on its
+current RTL, with the reset of its offer register, the demotion of a
 real-time job left without room and the room check of every real-time
-context with the waits counted only while dispatch is enabled, and before the
-port delays of the SDC counted from a register clock. Its sign-off timing was
-run again on the same layout with the SDC of the tree, which gives the row
-above. The layout of ``saw_q`` was made before its ring indices were
+context, and its first layout (11,079 cells, 627 ps) predated these. The layout of ``saw_q`` was made before its ring indices were
 rewritten and its payload registers, descriptor buffers and error report were
 given a reset (section 7), which added about 1,600 cells, and it has not been
 laid out again. ``saw_frac`` and ``xcor_win`` were laid out from the RTL

@@ -218,10 +218,8 @@ reason.
   false path and is not timed.
 - Only saw_fault, saw_sched, saw_regs, saw_q, saw_frac, the miss registers
   of saw_tc (`tc_mshr`) and the sequencer and window rows of saw_xcor
-  (`xcor_seq`, `xcor_win`) are laid out. saw_sched was laid out on its RTL
-  before its offer register was reset and its room and wait rules changed,
-  and saw_q before its ring indices were rewritten and its payload registers
-  given a reset. saw_seg with its macros, saw_cap, saw_stat, saw_ctx and the
+  (`xcor_seq`, `xcor_win`) are laid out. saw_q was laid out before its ring
+  indices were rewritten and its payload registers given a reset. saw_seg with its macros, saw_cap, saw_stat, saw_ctx and the
   other submodules of saw_tc and saw_norm were not laid out for lack of
   machine time. The replacement state of saw_tc (`tc_repl`, 77,172 cells)
   and the peak search of saw_norm (`norm_peak@small`) were each stopped once
