@@ -763,9 +763,9 @@ The table was measured on the plain build before the proofs, the path check
 and the coverage build joined CI, and its total is about 4,900 s. The whole
 CI of ``.ci/run``, from a clean clone with an empty HOME and with the
 simulations built with coverage, the proofs, the path check and the coverage
-report, took 7,372 s of CPU time (123 minutes) and 21 minutes 37 seconds on
-eight cores, while a layout and other work ran beside it. Of that, the proofs
-took 1,221 s. The mutant figure of the table was measured with ``make
+report, took 8,655 s of CPU time (144 minutes) and 19 minutes 27 seconds on
+eight cores with nothing else running, and 9,401 s (157 minutes) with a
+layout beside it. Of that, the proofs took about 1,530 s. The mutant figure of the table was measured with ``make
 mutants`` on the 43 rows of the mutant table, two at a time and with an empty
 compiler cache, as section 6.4 of the mutant table document gives. Sharing the runtime saves about 13 s per model and
 bench, and the cache about half of each mutant build. Every accuracy pulse

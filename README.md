@@ -242,8 +242,10 @@ reason.
 - The reference-energy order of the normalizer is checked by the assertions
   `a_energy_ready` and `a_energy_latency` only. Probes on copies showed that
   they fire, but no bench case sends the tokens out of order.
-- A clean-clone `.ci/run` with an empty HOME took 21 minutes 37 seconds
-  and 123 CPU minutes (7,198 s user, 174 s system) on eight cores, with a
-  layout and other work beside it, against a limit of 150 CPU minutes. The
-  proofs took 20 CPU minutes of it. The time on two cores has not been
-  measured.
+- A clean-clone `.ci/run` with an empty HOME took 19 minutes 27 seconds
+  and 144 CPU minutes (8,460 s user, 195 s system) on eight cores with
+  nothing else running, against a limit of 150 CPU minutes, so the margin is
+  small. With a layout beside it, the same run took 157 CPU minutes (9,172 s
+  user, 229 s system), above the limit. The proofs took about 26 CPU minutes
+  and the mutants about a third of the total. The time on two cores has not
+  been measured.
