@@ -247,5 +247,5 @@ reason.
   nothing else running, against a limit of 150 CPU minutes, so the margin is
   small. With a layout beside it, the same run took 157 CPU minutes (9,172 s
   user, 229 s system), above the limit. The proofs took about 26 CPU minutes
-  and the mutants about a third of the total. The time on two cores has not
+  and the mutants about a quarter of the total. The time on two cores has not
   been measured.
