@@ -296,6 +296,8 @@ package saw_pkg;
     logic [SPAN_W-1:0] span;
     rho_t              main_min;
     rho_t              side_max;
+    line_addr_t        tmpl_base;
+    gen_t              gen;
   } pulse_t;
 
 
@@ -386,7 +388,15 @@ package saw_pkg;
     logic [CTX_W-1:0]  ctx;
     logic [SITE_W-1:0] site;
     line_addr_t        base;
+    gen_t              gen;
   } tc_maint_t;
+
+  // Touch completion from the cache
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    gen_t             gen;
+    logic             full;
+  } tc_touch_done_t;
 
   // Completion record to the rings
   typedef struct packed {
