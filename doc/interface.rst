@@ -263,8 +263,10 @@ w6      15:0    OVERRUNS        windows skipped while the job was claiming
 w7      31      PHASE_BIT       ring phase
 ======  ======  ==============  ====================================================
 
-A job becomes ready when it is accepted and its first window has been
-committed. For a job that never became ready, READY_CYCLE is its acceptance
+A job becomes ready in the first cycle in which it has been accepted, its
+first window has been committed and its context is warm (section 9.5). For a
+real-time job, warm means that the touch issued at its acceptance has been
+answered. For a job that never became ready, READY_CYCLE is its acceptance
 cycle. A BAD_DESCRIPTOR record carries zero counts.
 
 5. Measurement
@@ -500,9 +502,11 @@ context keeps a FIFO of 16 claimed windows. A context whose FIFO is full does
 not claim the window, counts an overrun and marks the job WINDOW_SKIPPED. A
 window with no claimant is freed at once.
 
-A pulse of a job is ready when it has a claimed window, its site has room in
-the completion ring for its pulse record (if the job asks for pulse records),
-and the site is enabled and not in reset. Pulses of one context run in window
+A pulse of a job is ready when it has a claimed window, its context is warm
+(section 9.5), its site has room in the completion ring for its pulse record
+(if the job asks for pulse records), and the site is enabled and not in
+reset. A pulse that is not ready is neither dispatched nor prefetched, and
+holds no turn, no correlator slot and no real-time count. Pulses of one context run in window
 order.
 
 8.2 Sharing
@@ -655,14 +659,18 @@ A miss merges into a live miss status register only when that register holds
 the same line for the same context. Misses of two contexts to one line take
 two registers and two fills. A fill answered with SLVERR or DECERR is not
 installed, the job of the requesting context is aborted with status POISONED,
-and the waiting reads are answered so that no read stalls. A fill is discarded
+the context's lines are invalidated, and the waiting reads are answered so
+that no read stalls. A fill is discarded
 when its context's job is aborted, its site is reset, or a template swap
 marks it to be dropped.
 
 The correlator reads the template for the running pulse and prefetches it for
 the next pulse. A prefetch holds at most two of the four miss status
 registers, so the running pulse always finds a register, and reads of the
-running pulse never wait behind a miss of a prefetch. When a pulse is
+running pulse never wait behind a miss of a prefetch. While a pulse occupies
+the correlator, touches (section 9.5) and prefetches together hold at most two
+registers and touches at most one. With the correlator empty, touches may
+take all four. When a pulse is
 abandoned, its reads that have not been answered are withdrawn, and a fill
 already requested for it stays on the bus and is installed.
 
@@ -671,25 +679,69 @@ already requested for it stays on the bus and is installed.
 
 Software replaces a template by writing the new template to a different buffer
 and then writing TMPL_BASE. A pulse latches the template base and generation
-when its first reference fetch is issued, including a prefetch, so a pulse
-never mixes two templates and reports the generation it used. Pulses whose
-first fetch came before the write finish with the old template. A real-time
-prefetch of the old template counts as a user of it, and is cancelled and
-restarted on the new base.
+when it is dispatched, from the base on which its context is warm, so a pulse
+never mixes two templates, never runs on a base its context was not warmed
+for, and reports the generation it used. Pulses dispatched before the write
+finish with the old template and count as its users. The write makes the
+context cold (section 9.5), so no later pulse of the context is dispatched
+until the new template has been touched.
 
 When the old base has no user left, the cache marks every miss of the
 swapping context in flight for a line of the old template to be dropped,
 invalidates every line of the old template held by that context, and then
 clears SWAP_PENDING. Lines of the same template held by other contexts are
 kept. A dropped fill is never installed, and a read still waiting for it is
-issued again. The old buffer may be reused by that context once SWAP_PENDING
+issued again. A touch read waiting for a dropped fill is not issued again. The old buffer may be reused by that context once SWAP_PENDING
 is clear, and by software in general once no context names it. Rewriting a
 template in place is a software error, whose only effect is wrong results for
 the contexts that use that template.
 
-When a real-time job is accepted, every line of its template is touched on
-behalf of its context, so the context's own copy is resident before its first
-window commits.
+9.5 Warm and Cold Contexts
+--------------------------
+
+The correlator never runs a pulse whose template is known to be absent. A
+context is cold after a global reset, after a reset or abort of its site,
+after a poisoned fill invalidates its lines, and after a write of its
+TMPL_BASE. It becomes warm when a touch of its whole template, issued for it,
+has been answered in full, with every line hit, installed or answered with an
+error, and the generation latched by the touch is still the context's current
+one.
+
+A touch reads the TMPL_LINES lines of the template as accesses of its
+context, so it is an ordinary access sequence for replacement, and a miss
+fills the context's own copy. It latches the template base and generation
+when it starts and counts as a user of that base for the purge of section
+9.4. A touch is issued as soon as a cold context has an active job, and at
+every acceptance of a real-time job whether the context is cold or warm,
+because Selfish-LRU takes an idle context's lines first. A real-time job is
+ready only when its acceptance touch has been answered and its first window
+has committed. A warm context whose lines are later evicted stays warm, and
+its pulses may miss and stall (section 8.3).
+
+A write of TMPL_BASE cancels the context's touch. The walk stops, the touch's
+outstanding fills are marked to be dropped, its dropped reads are not issued
+again, and it does not make the context warm. The purge of the old base
+follows, and then a touch of the new base, if the context has an active job.
+A site reset or a poisoned fill during a touch ends it in the same way and
+leaves the context cold. A touch answered with SLVERR or DECERR poisons the
+job (section 11.2) before any of its pulses runs.
+
+Each site walks the touches of its contexts one context at a time, in
+round-robin order of the contexts. The cache takes touch lines one line at a
+time, round robin over the sites with a touch in progress, in cycles in which
+no read of the correlator and no purge probe is offered. A touch line that
+misses takes a miss register within the limits of section 9.3, and otherwise
+waits in its site's walk until one frees.
+
+With the correlator busy and every line missing, the touch of one context
+completes within TMPL_LINES x NUM_PORTS x T_FILL cycles of its start, where
+T_FILL is the time from the issue of a fill to the install of its line,
+including the wait for the one register that touches may hold. The touches
+of other sites therefore slow the touch of a cold context by at most a factor
+of NUM_PORTS, its round-robin share, and the touches of its own site add the
+touch time of each context of the site queued before it. Touches take no
+correlator cycle, and take nothing from a warm context beyond the miss
+registers left to the running pulse.
 
 10. Latencies
 =============
@@ -744,13 +796,16 @@ not cleared and are never read before they are written.
 --------------
 
 A job is aborted when its watchdog expires (status TIMEOUT), or when a fill it
-requested returns an error (status POISONED). The watchdog expires exactly
-WATCHDOG x 1,024 cycles after the job becomes active. An aborted job's pulses are dropped at once, its claims
-are released after its pulses have left the datapath, its context's lines are
-invalidated, a job record with the status and the counts so far is written within 128
-cycles of the abort, the
+requested, a touch fill included, returns an error (status POISONED). The
+watchdog expires when the job has been active for WATCHDOG x 1,024 cycles in
+which its context was warm, so the time a cold context waits for its touch
+is not counted. An aborted job's pulses are dropped at once, its claims are
+released after its pulses have left the datapath, a job record with the
+status and the counts so far is written within 128 cycles of the abort, the
 matching bit of ERR_CAUSE is set, and the pending job of the context becomes
-active. A BAD_DESCRIPTOR descriptor sets ERR_CAUSE.BAD_DESC.
+active. A watchdog expiry keeps the context's lines, which still hold its
+valid template, so the context stays warm. A poisoned fill invalidates the
+context's lines and leaves it cold. A BAD_DESCRIPTOR descriptor sets ERR_CAUSE.BAD_DESC.
 
 11.3 Site Reset and Site Errors
 -------------------------------
@@ -760,7 +815,7 @@ SITE_STATUS.IN_RESET is set, the site's capture port holds TREADY low, every
 job of the site is aborted without a record, results of its pulses still in the
 datapath are discarded, its outstanding ring transfers complete without effect,
 every segment it holds is freed, and every cache line and miss request of its
-contexts is dropped. When all of this is done, the site's registers return to
+contexts is dropped, so every context of the site is cold. When all of this is done, the site's registers return to
 their reset values, its statistics are cleared and RESET reads 0. The first
 access after that is served normally.
 
@@ -831,4 +886,10 @@ completion write and CQ_PROD               CQ_PROD and the interrupt change only
 AXI4-Lite read and write in one cycle      the write is applied first
 hardware set and W1C clear of one bit      the bit stays set
 reservations of several sites              independent, each site has its own count
+TMPL_BASE write and touch of one context   the touch is cancelled and completes nothing, and
+                                           the context stays cold
+touch answered and TMPL_BASE write in one  the context stays cold, because the touch's
+cycle                                      generation is no longer current
+touch answered and poisoned fill of one    the context is cold and its job is poisoned
+context in one cycle
 =========================================  ====================================================

@@ -133,7 +133,8 @@ Signal (saw_xcor side)   Type         Dir     Meaning
 =======================  ===========  ======  ======================================
 i_disp_valid             logic        in      pulse offered
 o_disp_ready             logic        out     the next-pulse slot is free
-i_disp                   pulse_t      in      context, segment, mode, limits
+i_disp                   pulse_t      in      context, segment, mode, limits,
+                                                 template base and generation
 i_abandon_valid          logic        in      strobe, drop every pulse of a context
 i_abandon_ctx            ctx id       in      context to drop
 o_occ_valid              logic        out     correlator occupied this cycle
@@ -459,7 +460,21 @@ o_swap_pending[c]      logic        out     SWAP_PENDING of each context
 o_poison_valid         logic        out     strobe, an errored fill
 o_poison_ctx[c]        logic        out     the context whose miss it served
 o_site_clean[s]        logic        out     no valid line or MSHR bit of site s
+o_touch_done_valid     logic        out     strobe, a touch has ended
+o_touch_done           struct       out     ``tc_touch_done_t``: context, generation,
+                                            ``full`` when every line was answered
 =====================  ===========  ======  ======================================
+
+A touch operation carries the context, site, base and generation that it
+latches. saw_tc walks at most one touch per site at a time, and saw_ctx
+offers a touch of a site only when no earlier touch of that site is still
+open, so a touch never waits in the maintenance channel behind another site's
+walk. Every touch that saw_tc takes ends with exactly one
+``o_touch_done_valid``: ``full`` set when every line has been hit, installed
+or answered with an error, and clear when a TMPL_BASE write, an invalidate of
+its context or of its site, or a poisoned fill of its context ended it early.
+saw_ctx makes the context warm only on ``full`` with the generation still
+current, and takes the strobe in any cycle.
 
 Every operation acts on the lines of one context, or of every context of one
 site, and never on another context's copy. An invalidate clears the valid bits
