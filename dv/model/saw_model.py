@@ -826,6 +826,155 @@ class SelfishLru:
             assert set(self.recency[set_index]) == valid
 
 
+class WarmCache:
+    """Warm and cold contexts over the cache model.
+
+    Every access of a context, the lines of a touch included, goes through
+    one SelfishLru and is logged as (ctx, line address, hit), so the miss
+    order of the log is the expected fill order. A context is warm on the
+    (base, generation) its last complete touch latched, and None when cold.
+    """
+
+    def __init__(self, build, cache=None):
+        self.build = build
+        self.cache = cache or SelfishLru(contexts=build.contexts)
+        self.base = {}
+        self.gen = {}
+        self.warm = {}
+        self.users = {}
+        self.log = []
+
+    def lines(self, base):
+        first = base // LINE_BYTES
+        return list(range(first, first + self.build.tmpl_bytes // LINE_BYTES))
+
+    def access(self, ctx, line):
+        hit = self.cache.access(ctx, line)[0]
+        self.log.append((ctx, line, hit))
+        return hit
+
+    def is_warm(self, ctx):
+        return self.warm.get(ctx) is not None
+
+    # -------------------------------------------------------------------------
+    # Context events
+    # -------------------------------------------------------------------------
+    def write_base(self, ctx, base):
+        """TMPL_BASE write: new generation, cold until a touch of base.
+
+        The old base's lines are purged once it has no user, which is at
+        once unless a dispatched pulse still holds it (see release).
+        """
+        old = self.base.get(ctx)
+        self.base[ctx] = base
+        self.gen[ctx] = self.gen.get(ctx, 0) + 1
+        self.warm[ctx] = None
+        if old is not None and old != base and                 not self.users.get((ctx, old)):
+            self.cache.purge(ctx, old // LINE_BYTES,
+                             self.build.tmpl_bytes // LINE_BYTES)
+        return self.gen[ctx]
+
+    def touch(self, ctx, stop=None, error=None):
+        """Touch of the current base, line by line in address order.
+
+        stop ends the walk after that many lines (a cancel by a TMPL_BASE
+        write or a site reset). error is the index of a line answered with
+        an error, which poisons the job. Returns (misses, outcome), misses
+        as byte addresses and outcome "warm", "cancelled" or "poisoned".
+        """
+        base = self.base[ctx]
+        gen = self.gen[ctx]
+        misses = []
+        for index, line in enumerate(self.lines(base)):
+            if stop is not None and index >= stop:
+                return misses, "cancelled"
+            if index == error:
+                misses.append(line * LINE_BYTES)
+                self.poison(ctx)
+                return misses, "poisoned"
+            if not self.access(ctx, line):
+                misses.append(line * LINE_BYTES)
+        if self.gen[ctx] == gen:
+            self.warm[ctx] = (base, gen)
+        return misses, "warm"
+
+    def activate(self, ctx, rt=False, error=None):
+        """A job becomes active: a touch when cold, and at every real-time
+        acceptance. Returns the touch's (misses, outcome) or None."""
+        if rt or not self.is_warm(ctx):
+            return self.touch(ctx, error=error)
+        return None
+
+    def dispatch(self, ctx):
+        """Base and generation a pulse latches, only on a warm context."""
+        assert self.is_warm(ctx), "pulse of a cold context dispatched"
+        latched = self.warm[ctx]
+        key = (ctx, latched[0])
+        self.users[key] = self.users.get(key, 0) + 1
+        return latched
+
+    def run(self, ctx, latched):
+        """One pass of a dispatched pulse over its latched template, then its
+        release. Returns the missed byte addresses."""
+        misses = [line * LINE_BYTES for line in self.lines(latched[0])
+                  if not self.access(ctx, line)]
+        self.release(ctx, latched)
+        return misses
+
+    def release(self, ctx, latched):
+        key = (ctx, latched[0])
+        self.users[key] -= 1
+        if not self.users[key] and self.base.get(ctx) != latched[0]:
+            self.cache.purge(ctx, latched[0] // LINE_BYTES,
+                             self.build.tmpl_bytes // LINE_BYTES)
+
+    def timeout(self, ctx):
+        """A watchdog expiry keeps the lines, so the context stays warm."""
+
+    def poison(self, ctx):
+        self.cache.invalidate_ctx(ctx)
+        self.warm[ctx] = None
+
+    def site_reset(self, site):
+        per_site = self.build.ctx_per_site
+        self.cache.invalidate_site(site, per_site)
+        for ctx in range(site * per_site, (site + 1) * per_site):
+            self.warm[ctx] = None
+            self.base.pop(ctx, None)
+            self.gen.pop(ctx, None)
+
+    def misses(self, low, high, since=0):
+        """Missed byte addresses in low to high, in access order."""
+        return [line * LINE_BYTES for _, line, hit in self.log[since:]
+                if not hit and low <= line * LINE_BYTES < high]
+
+
+def ready_cycle(accepted, first_commit, warm_at):
+    """READY_CYCLE: accepted, first window committed and context warm. A
+    None argument means the job never became ready, which reports its
+    acceptance cycle."""
+    if first_commit is None or warm_at is None:
+        return accepted
+    return max(accepted, first_commit, warm_at)
+
+
+def watchdog_expiry(start, limit, cold):
+    """Cycle the watchdog of a job active from start expires, counting
+    limit x 1,024 cycles in which its context is warm. cold lists the
+    (first, end) cycle spans in which the context is cold."""
+    remaining = limit * WDOG_UNIT
+    now = start
+    for first, end in sorted(cold):
+        if end <= now:
+            continue
+        first = max(first, now)
+        if first - now >= remaining:
+            break
+        remaining -= first - now
+        now = end
+    return now + remaining
+
+
 # =============================================================================
 # Scheduling formulas
 # =============================================================================
@@ -1235,6 +1384,98 @@ def _selftest_cache(rng):
             assert count <= len(touched), (trial, set_index, count, touched)
 
 
+def _selftest_warm():
+    build = Build.named("default")
+    lines = build.tmpl_bytes // LINE_BYTES
+    base, other = 0x40_0000, 0x40_8000
+
+    # A touch is an ordinary access sequence, and a warm pulse then hits
+    model = WarmCache(build)
+    assert model.write_base(5, base) == 1 and not model.is_warm(5)
+    misses, outcome = model.activate(5)
+    assert outcome == "warm" and len(misses) == lines
+    assert model.activate(5) is None
+    latched = model.dispatch(5)
+    assert latched == (base, 1) and model.run(5, latched) == []
+    assert [hit for _, _, hit in model.log] == [False] * lines + \
+        [True] * lines
+    assert model.misses(base, base + 4096) == \
+        [line * LINE_BYTES for _, line in template_trace(5, base, 4096)]
+
+    # Every real-time acceptance touches, here a warm context: all hits
+    assert model.activate(5, rt=True) == ([], "warm")
+
+    # A timeout keeps the lines warm, a poisoned fill leaves them cold
+    model.timeout(5)
+    assert model.is_warm(5)
+    assert all(model.cache.lookup(5, line) is not None
+               for line in model.lines(base))
+    model.poison(5)
+    assert not model.is_warm(5) and model.cache.lookup(5, base // 64) is None
+    misses, outcome = model.activate(5)
+    assert outcome == "warm" and len(misses) == lines
+
+    # A poisoned touch line ends the touch cold, with no line kept
+    model.write_base(6, other)
+    misses, outcome = model.activate(6, error=10)
+    assert outcome == "poisoned" and len(misses) == 11
+    assert not model.is_warm(6) and \
+        all(model.cache.lookup(6, line) is None
+            for line in model.lines(other))
+
+    # A site reset makes every context of the site cold, none of another
+    model.write_base(9, base)
+    model.activate(9)
+    model.site_reset(1)
+    assert not model.is_warm(5) and model.is_warm(9)
+    assert model.cache.lookup(5, base // 64) is None
+    assert model.cache.lookup(9, base // 64) is not None
+
+    # A base write makes the context cold until a touch of the new base, and
+    # a pulse dispatched before it keeps and reports the old generation
+    model.write_base(9, other)
+    assert model.gen[9] == 2 and not model.is_warm(9)
+    model = WarmCache(build)
+    model.write_base(9, base)
+    model.activate(9)
+    early = model.dispatch(9)
+    model.write_base(9, other)
+    assert model.cache.lookup(9, base // 64) is not None
+    assert model.run(9, early) == [] and early == (base, 1)
+    assert model.cache.lookup(9, base // 64) is None
+    misses, outcome = model.activate(9)
+    assert outcome == "warm" and model.dispatch(9) == (other, 2)
+
+    # A touch cancelled by a base write warms nothing, and the purge that
+    # follows removes what it filled, so a swap back to the reused buffer
+    # misses on every line
+    model = WarmCache(build)
+    model.write_base(3, base)
+    misses, outcome = model.touch(3, stop=8)
+    assert outcome == "cancelled" and len(misses) == 8
+    model.write_base(3, other)
+    assert not model.is_warm(3)
+    assert all(model.cache.lookup(3, line) is None
+               for line in model.lines(base))
+    model.activate(3)
+    model.write_base(3, base)
+    mark = len(model.log)
+    misses, outcome = model.activate(3)
+    assert outcome == "warm" and len(misses) == lines
+    assert model.misses(base, base + 4096, mark) == misses
+    assert model.dispatch(3) == (base, 3)
+    model.cache.check()
+
+    # Ready cycle and a watchdog that does not count cold cycles
+    assert ready_cycle(100, 300, 250) == 300
+    assert ready_cycle(100, 120, 900) == 900
+    assert ready_cycle(100, None, 900) == 100
+    assert watchdog_expiry(0, 2, []) == 2048
+    assert watchdog_expiry(0, 2, [(0, 5000)]) == 7048
+    assert watchdog_expiry(1000, 1, [(1500, 1600), (3000, 4000)]) == 2124
+    assert watchdog_expiry(1000, 1, [(200, 300)]) == 2024
+
+
 def _selftest_scheduling():
     build = Build.named("default")
     assert rt_limit(build, MODE_EXHAUSTIVE) == 3
@@ -1260,6 +1501,7 @@ def selftest():
     _selftest_capture()
     _selftest_records()
     _selftest_cache(rng)
+    _selftest_warm()
     _selftest_scheduling()
     print("saw_model: selftest passed")
 
