@@ -44,6 +44,11 @@ Part                         Content
 ``ContextStats``             STAT register values of a context
 ``SelfishLru``               trace model of the template cache: private lines,
                              skewed sets and Selfish-LRU
+``WarmCache``                warm and cold contexts over ``SelfishLru``: touches,
+                             the base and generation latched at dispatch, purges,
+                             aborts and site resets, with every access logged
+``ready_cycle()``            READY_CYCLE of a job
+``watchdog_expiry()``        watchdog expiry over the warm cycles of a job
 ``rt_admitted()``, others    admission, L_RT, T_wait, credit and share
 ===========================  ====================================================
 
@@ -58,8 +63,22 @@ the build. A miss installs its line at once, so a later access of the same
 context to that line hits, which stands for a miss merged into a live fill.
 ``fills()`` returns the misses of a trace in order, which give the fills the
 template master must issue. With ``selfish=False`` it is plain LRU.
-Invalidation by context (job abort), by site (site reset) and of one context's
-lines of a template (template swap) is provided.
+Invalidation by context (poisoned fill), by site (site reset) and of one
+context's lines of a template (template swap) is provided.
+
+``WarmCache(build)`` keeps, for every context, its current base and
+generation and the (base, generation) it is warm on, or None while it is
+cold. ``activate(ctx, rt)`` stands for a job that becomes active and touches
+the template when the context is cold or the job is real-time, and
+``touch(ctx, stop, error)`` walks the lines in address order as accesses of
+the context, cut short by a cancel or ended by an error line. ``dispatch()``
+returns the latched (base, generation), only on a warm context, and ``run()``
+reads that template and releases it, so the old base of a swap is purged
+once its last dispatched pulse has run. ``write_base()`` makes the context
+cold, ``poison()`` and ``site_reset()`` invalidate lines and make contexts
+cold, and a timeout keeps them warm. ``misses(low, high, since)`` gives the
+misses of the log in access order, touches included, which are the fills the
+tests expect.
 
 The model checks itself with ``python3 dv/model/saw_model.py --selftest``. The
 self-test compares the correlation with a direct sum, checks that a template
@@ -75,7 +94,15 @@ and an invalid way, that a swap purge keeps a sibling's copy, LRU equivalence
 for one context against an independent LRU with other contexts' lines
 resident, and the preemption bound of the specification, section 9.2, over
 400 random preempted traces, half of them on a template that both contexts
-use. It also checks the scheduling limits of the default build.
+use. For warm and cold contexts it checks that a touch misses every line of
+a cold template and the pulse after it hits, that a real-time acceptance
+touches a warm context too, that a timeout keeps the lines and a poisoned
+fill or a poisoned touch line removes them, that a site reset makes only
+its own contexts cold, that a pulse dispatched before a base write keeps and
+reports the old generation and delays the purge, that a cancelled touch warms
+nothing and a swap back misses on every line, the ready cycle, and a watchdog
+that skips cold spans. It also checks the scheduling limits of the default
+build.
 
 3. Testbench
 ============
@@ -290,7 +317,53 @@ rt_room_return        a three-pulse real-time job   with its second pulse in fli
                       the second pulse is in        the third window. RT_OVERRUN set
                       flight and once after it      and every record exact in both
                       has ended                     runs
+bad_device            site 3 ends every job by a    every record of sites 0 to 2 at     containment
+                      poisoned touch or a watchdog  most one lag group later than in
+                      expiry, a pair every 6,000    the same run without the fault,
+                      cycles, beside three          shares within 2 %, every real-time
+                      backlogged sites, site 2      job within L_RT, POISONED and
+                      with a real-time job on       TIMEOUT records with DONE 0
+                      every window
+warm_swap_touch       TMPL_BASE written while a     no old line read after the write,   template cache
+                      cold context's touch walks,   records of the new GEN, every line
+                      the old buffer rewritten,     of the reused buffer filled once,
+                      swap back                     records of the rewritten template
+warm_all_cold         all 16 contexts cold at       every job OK with exact records,    containment
+                      power-up and after a reset    each template filled once per
+                      of every site, the shortest   round
+                      watchdog that covers the
+                      jobs once they are warm
+warm_rt_idle          another site's swap evicts    fills as the model predicts, L_RT   real-time bounds
+                      an idle real-time template    with k of 1 for both jobs,
+                      in full sets, then its next   READY_CYCLE after the last touch
+                      job beside another site's     fill, every record
+                      real-time job, and a cold
+                      real-time context whose
+                      window commits mid-touch
+warm_site_reset       site 1 reset and restarted    acceptance to READY_CYCLE within    template cache
+                      with four cold contexts       TMPL_LINES x NUM_PORTS x T_FILL,
+                      while two sites keep the      each cold template filled once,
+                      correlator busy, then a cold  no record of the aborted jobs,
+                      context of site 0             every other record
+warm_swap_dispatch    TMPL_BASE writes swept in     each record from the template of    template cache
+                      6-cycle steps across the      its GEN, a record of the new GEN
+                      dispatch and first fetch of   at least W_EXH after the last fill
+                      the next pulse, background    of the new touch, RT without
+                      and real-time                 RT_OVERRUN
+touch_poison          one SLVERR line in a          POISONED, DONE 0 and no pulse       containment
+                      template, caught by the       record, STAT_PULSES 0, then every
+                      touch with the job's windows  line filled again by the next job
+                      committed and the correlator  and its records exact
+                      busy
 ====================  ============================  ==================================  ==================
+
+The runs of the last seven rows form the list WARM_RUNS of
+``dv/top/top.mk``, each with its own target: ``make
+test-top-default-bad_device``, ``make test-top-default-warm_swap_touch``,
+``make test-top-default-warm_all_cold``, ``make
+test-top-default-warm_rt_idle``, ``make test-top-default-warm_site_reset``,
+``make test-top-default-warm_swap_dispatch`` and ``make
+test-top-default-touch_poison``.
 
 The specification does not give the order in which misses are issued, so
 the cache tests compare the fills of each step, between marks in the script,

@@ -891,6 +891,58 @@ class saw_tb_host;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Warm and cold contexts
+  // ---------------------------------------------------------------------------
+  int unsigned gen_after_count;
+
+  // READY_CYCLE of every matching job a number of cycles after a mark
+  function automatic void ready_from(word_t mask, word_t value, int mark, longint least,
+                                     longint most);
+    bit any;
+    longint after;
+    any = 0;
+    foreach (board.jobs[i]) begin
+      if ((board.jobs[i].tag & mask) != value) continue;
+      any   = 1;
+      after = longint'(int'(board.jobs[i].ready_cycle - word_t'(time_marks[mark])));
+      $display("tb_top %s: job %h on site %0d ready %0d cycles after mark %0d, expected %0d to %0d",
+               test, board.jobs[i].tag, board.jobs[i].site, after, mark, least, most);
+      check(after >= least && after <= most, $sformatf(
+            "job %h ready %0d cycles after mark %0d, outside %0d to %0d", board.jobs[i].tag,
+            after, mark, least, most));
+    end
+    if (!any) check_fail($sformatf("no job records %h under %h to time", value, mask));
+  endfunction
+
+  // A pulse record that reports the given generation must be written at
+  // least a number of cycles after a mark; one with another generation is
+  // left to the scoreboard
+  function automatic void gen_after(int site, word_t tag, int index, int gen, int mark,
+                                    longint unsigned least);
+    longint after;
+    foreach (board.record_log[i]) begin
+      if (board.record_log[i].site != site || board.record_log[i].tag != tag ||
+          board.record_log[i].word0[7:0] != REC_PULSE ||
+          int'(board.record_log[i].word6[31:16]) != index)
+        continue;
+      after = longint'(board.record_log[i].posted) - longint'(time_marks[mark]);
+      if (int'(board.record_log[i].word0[23:16]) != gen) begin
+        $display("tb_top %s: site %0d pulse %h index %0d reports GEN %0d, not %0d", test, site,
+                 tag, index, board.record_log[i].word0[23:16], gen);
+        return;
+      end
+      gen_after_count++;
+      $display("tb_top %s: site %0d pulse %h index %0d GEN %0d written %0d cycles after mark %0d, at least %0d",
+               test, site, tag, index, gen, after, mark, least);
+      check(after >= longint'(least), $sformatf(
+            "site %0d pulse %h index %0d GEN %0d written %0d cycles after mark %0d, before %0d",
+            site, tag, index, gen, after, mark, least));
+      return;
+    end
+    check_fail($sformatf("no pulse record %h index %0d of site %0d", tag, index, site));
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Script runner
   // ---------------------------------------------------------------------------
   task run_script(string file);
@@ -899,6 +951,7 @@ class saw_tb_host;
     string op;
     string text;
     logic [63:0] a, b, c, d, e;
+    logic [63:0] f;
     record_t words;
 
     fd = $fopen(file, "r");
@@ -1242,6 +1295,21 @@ class saw_tb_host;
           logic [63:0] most;
           rc = $fscanf(fd, "%d %h %h %d %d %d %d %d", a, mask, value, b, c, d, e, most);
           taken_from(int'(a), mask[31:0], value[31:0], int'(b), int'(c), d, e, most);
+        end
+        "READYFROM": begin
+          rc = $fscanf(fd, "%h %h %d %d %d", a, b, c, d, e);
+          ready_from(a[31:0], b[31:0], int'(c), longint'(d), longint'(e));
+        end
+        "GENAFTER": begin
+          rc = $fscanf(fd, "%d %h %d %d %d %d", a, b, c, d, e, f);
+          gen_after(int'(a), b[31:0], int'(c), int'(d), int'(e), f);
+        end
+        "GENCOUNT": begin
+          rc = $fscanf(fd, "%d", a);
+          $display("tb_top %s: %0d pulse records timed by their generation, at least %0d expected",
+                   test, gen_after_count, a);
+          check(gen_after_count >= int'(a), $sformatf(
+                "%0d pulse records timed by their generation, fewer than %0d", gen_after_count, a));
         end
         "END": break;
         default: begin

@@ -490,7 +490,12 @@ def test_preempt_repeat(sc):
 # =============================================================================
 
 def test_swap_job(sc):
-    """TMPL_BASE written while a job's pulse waits on fills of the old one."""
+    """TMPL_BASE written while a job's first pulse runs on the old one.
+
+    The pulse was dispatched on the old base, so it finishes with it and
+    holds SWAP_PENDING until it ends, and the later pulses wait for the touch
+    of the new base.
+    """
     build = sc.build
     shape = g.SHAPES[1]
     base_a = CORNER_REGION
@@ -524,24 +529,23 @@ def test_swap_job(sc):
     rt = configure(sc, 0, 1, base_v, span=5)
     sc.write(sm.reg_site(0, "CAP_CTRL"), 1)
 
-    sc.note("a four-pulse job whose first pulse fills slowly")
+    sc.note("a four-pulse job on a cold context, touched with slow fills")
     sc.cmd("MTLAT", SLOW_FILL)
+    sc.cmd("FILLMARK")
     job = sc.add_job(0, 0, count, tag=0x63000000)
     sc.kick(0)
     job_active(sc, 0, 0)
-    sc.cmd("FILLMARK")
+    fill_wait(sc, base_a, 64)
+    sc.cmd("WAIT", SLOW_FILL + 200)
     play(sc, 0, names[0])
-    fill_wait(sc, base_a, 8)
+    sc.cmd("WAIT", 150)
 
-    sc.note("swap while the pulse uses the old base, then a refused write")
+    sc.note("swap while the pulse runs on the old base, then a refused write")
     swap(sc, 0, 0, base_b, 2, wait=False)
     sc.read(sm.reg_ctx(0, 0, "CTX_STATUS"), 0x201, 0xFF01)
     sc.write(sm.reg_ctx(0, 0, "TMPL_BASE_LO"), base_unused, g.RESP_SLVERR)
     sc.read(sm.reg_ctx(0, 0, "TMPL_BASE_LO"), base_b & 0xFFFFFFC0,
             0xFFFFFFC0)
-    sc.read(sm.reg_ctx(0, 0, "CTX_STATUS"), 0x201, 0xFF01)
-    sc.note("still pending while the stalled pulse uses the old base")
-    sc.cmd("WAIT", 4 * SLOW_FILL)
     sc.read(sm.reg_ctx(0, 0, "CTX_STATUS"), 0x201, 0xFF01)
     swap_done(sc, 0, 0, 2)
     play(sc, 0, names[1])
@@ -557,7 +561,7 @@ def test_swap_job(sc):
     expect_fills(sc, base_b, misses(sc, trace_of(sc, 0, 0, base_b) * count,
                                     base_b, base_b + 0x1000, cache))
 
-    sc.note("swap during a real-time touch with its fills in flight")
+    sc.note("swap during a real-time touch, which is cancelled")
     rt_job = sc.add_job(0, 1, 1, rt=True, tag=0x64000000)
     sc.kick(0)
     job_active(sc, 0, 1)
@@ -663,7 +667,13 @@ def test_swap_prefetch(sc):
 
 
 def test_swap_rt_prefetch(sc):
-    """Swaps while a real-time job's next pulse is prefetched."""
+    """Swaps while a real-time job's next pulse is prefetched.
+
+    A next pulse dispatched before the write finishes on the old template
+    and reports its generation. One dispatched after it waits for the touch
+    of the new base, which takes no correlator time, so the job stays
+    real-time.
+    """
     shape = g.SHAPES[3]
     delays = (40, 100, 200, 300, 400)
     spacing = 800
@@ -700,10 +710,9 @@ def test_swap_rt_prefetch(sc):
 
         old, new = swap_pair(sc, pair, windows[2 * pair + 1], shape, latched,
                              (old_bases[pair], new_bases[pair]), old_gen)
-        sc.note("new template not touched in time, so a demotion is allowed")
         expect_job(sc, job, windows[2 * pair:2 * pair + 2], [[old],
-                                                              [new, old]],
-                   latched, rt=True, any_overrun=True)
+                                                              [old, new]],
+                   latched, rt=True)
     sc.cycles = 100000
     sc.cmd("WAITREC", 20000)
     sc.check_idle([0])

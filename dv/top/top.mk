@@ -106,8 +106,14 @@ CACHE_RUNS     := default/isolation_shared default/throughput_shared \
 COVER_RUNS     := default/site_each
 SCHED_RUNS     := default/dispatch_rt_wait default/dispatch_bg_pulse \
                   default/rt_room_return
+# Warm and cold contexts: touches, swaps around them and around dispatch, a
+# site reset beside a cold context, and a bad device beside backlogged sites
+WARM_RUNS      := default/bad_device default/warm_swap_dispatch \
+                  default/warm_all_cold default/warm_site_reset \
+                  default/warm_rt_idle default/warm_swap_touch \
+                  default/touch_poison
 CI_RUNS        := $(ISOLATION_RUNS) $(CI_RUNS) $(CORNER_RUNS) $(SITE_RUNS) \
-                  $(CACHE_RUNS) $(COVER_RUNS) $(SCHED_RUNS)
+                  $(CACHE_RUNS) $(COVER_RUNS) $(SCHED_RUNS) $(WARM_RUNS)
 
 SOURCES := $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv dv/top/*.sv dv/top/*.svh dv/top/files.f) \
            $(if $(RT_NAMES),$(wildcard dv/cover/saw_cov*))
