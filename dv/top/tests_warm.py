@@ -11,6 +11,8 @@ import tests_site as site_tests
 WARM_REGION = 0x00_5000_0000
 LINE_BYTES = 64
 SLOW_FILL = 300
+DISPATCH_FILL = 100
+TOUCH_LIMIT = 40000
 RESET_LIMIT = 20000
 SWAP_TAG = 0x6E000000
 COLD_TAG = 0x6F000000
@@ -644,15 +646,15 @@ def dispatch_sweep(sc, rt, first_pair, delays, windows, names, latched,
         job = sc.add_job(0, 0, 2, rt=rt, tag=DISPATCH_TAG | pair)
         sc.kick(0)
         corner.job_active(sc, 0, 0)
-        corner.fill_wait(sc, old_base, tmpl_lines(build), 100000)
-        sc.cmd("WAIT", SLOW_FILL + 200)
+        corner.fill_wait(sc, old_base, tmpl_lines(build), TOUCH_LIMIT)
+        sc.cmd("WAIT", DISPATCH_FILL + 200)
         corner.play(sc, 0, names[pair])
         sc.cmd("WAIT", delay)
         corner.swap(sc, 0, 0, new_base, old_gen + 1, wait=False)
-        corner.fill_wait(sc, new_base, tmpl_lines(build), 100000)
+        corner.fill_wait(sc, new_base, tmpl_lines(build), TOUCH_LIMIT)
         sc.cmd("TMARK", mark_base + pair)
         corner.swap_done(sc, 0, 0, old_gen + 1)
-        corner.job_idle(sc, 0, 0, 100000)
+        corner.job_idle(sc, 0, 0, TOUCH_LIMIT)
 
         old_template = g.template_for(build, 28 + 0.4 * pair, shape)
         new_template = g.template_for(build, 35 - 0.4 * pair, shape)
@@ -694,7 +696,7 @@ def test_warm_swap_dispatch(sc):
 
     sc.note("setup, fills slow enough that a touch outlasts a pulse")
     sc.cmd("MEMCFG", 4, 30, 0, 0)
-    sc.cmd("MTLAT", SLOW_FILL)
+    sc.cmd("MTLAT", DISPATCH_FILL)
     g.global_setup(sc)
     corner.site_setup(sc, 0, threshold, cq_entries=64)
     latched = corner.configure(sc, 0, 0, bases[0][0], span=3)
@@ -705,7 +707,7 @@ def test_warm_swap_dispatch(sc):
                    shape, 100)
     dispatch_sweep(sc, True, len(delays), delays, windows, names, latched,
                    bases, shape, 100)
-    sc.cycles = 1200000
+    sc.cycles = 2 * len(delays) * 3 * TOUCH_LIMIT
     sc.cmd("WAITREC", 20000)
     sc.note("the sweep reaches pulses dispatched after the write")
     sc.cmd("GENCOUNT", 2)
@@ -732,14 +734,16 @@ def test_touch_poison(sc):
         g.pulse_centres(2, 30, first_beat=600 + 20)
     stream, windows, threshold = corner.stream_for(sc, 0, centres, shape)
     names = corner.parts(sc, 0, stream, (600,))
-    busy_pulses = 12
+    busy_pulses = 16
     busy_stream, busy_windows, busy_threshold = corner.stream_for(
-        sc, 1, g.pulse_centres(busy_pulses, 500, first_beat=20), g.SHAPES[1])
+        sc, 1, g.pulse_centres(busy_pulses, 100, first_beat=20), g.SHAPES[1])
     sc.stream_file(1, busy_stream)
     template = g.template_for(build, 30, shape)
     template_id = corner.add_template(sc, base, template)
-    busy_template = g.template_for(build, 29, g.SHAPES[1])
-    busy_id = corner.add_template(sc, base_busy, busy_template)
+    busy_templates = [g.template_for(build, 29 + 3 * k, g.SHAPES[1])
+                      for k in range(2)]
+    busy_ids = [corner.add_template(sc, base_busy + 0x1000 * k, template)
+                for k, template in enumerate(busy_templates)]
 
     sc.note("setup")
     sc.cmd("MEMCFG", 4, 30, 0, 0)
@@ -748,21 +752,28 @@ def test_touch_poison(sc):
     corner.site_setup(sc, 0, threshold)
     latched = corner.configure(sc, 0, 0, base, span=3)
     corner.site_setup(sc, 1, busy_threshold, cq_entries=32)
-    busy_cfg = corner.configure(sc, 1, 0, base_busy, span=3)
+    busy_cfgs = [corner.configure(sc, 1, k, base_busy + 0x1000 * k, span=3)
+                 for k in range(2)]
     sc.cmd("MEMERR", "%x" % bad_line, "%x" % (bad_line + LINE_BYTES),
            g.RESP_SLVERR)
     sc.cmd("ERRALLOW", 0)
 
     sc.note("the busy site first, then the poisoned job with its windows")
-    busy_job = sc.add_job(1, 0, busy_pulses, tag=POISON_TAG | 1 << 16)
+    busy_jobs = [sc.add_job(1, k, busy_pulses, tag=POISON_TAG | 1 << 16 | k)
+                 for k in range(2)]
     sc.kick(1)
-    corner.job_active(sc, 1, 0)
+    for k in range(2):
+        corner.job_active(sc, 1, k)
+    sc.cmd("WAIT", 3000)
     g.start_streams(sc, [1])
+    sc.cmd("WAIT", 1500)
+    sc.cmd("TMARK", 0)
     poisoned = sc.add_job(0, 0, 2, tag=POISON_TAG)
     sc.kick(0)
     sc.write(sm.reg_site(0, "CAP_CTRL"), 1)
     corner.play(sc, 0, names[0])
     sc.cmd("WAITTAG", "ffffffff", "%x" % POISON_TAG, 100000)
+    sc.cmd("TMARK", 1)
     expect_poisoned(sc, poisoned)
     sc.read(sm.reg_ctx(0, 0, "CTX_STATUS"), 0x100, 0xFF07)
     sc.read(sm.reg_site(0, "ERR_CAUSE"), sm.ERR_POISON)
@@ -784,19 +795,24 @@ def test_touch_poison(sc):
     corner.job_active(sc, 0, 0)
     corner.play(sc, 0, names[1])
     corner.job_idle(sc, 0, 0, 100000)
-    corner.job_idle(sc, 1, 0, 100000)
+    for k in range(2):
+        corner.job_idle(sc, 1, k, 100000)
     model.activate(ctx)
     for _ in range(2):
         model.run(ctx, model.dispatch(ctx))
     fill_count(sc, 1, base, len(model.misses(base, base + size, mark)))
     corner.expect_job(sc, again, windows[2:], [[(template, template_id,
                                                  1)]] * 2, latched)
-    corner.expect_job(sc, busy_job, busy_windows,
-                      [[(busy_template, busy_id, 1)]] * busy_pulses,
-                      busy_cfg)
+    for job, template, tid, cfg in zip(busy_jobs, busy_templates, busy_ids,
+                                       busy_cfgs):
+        corner.expect_job(sc, job, busy_windows, [[(template, tid, 1)]] *
+                          busy_pulses, cfg)
     sc.cycles = 200000
     sc.cmd("WAITREC", 20000)
     sc.read(sm.reg_stat(0, 0, "STAT_PULSES"), 2)
+    sc.note("the busy site kept the correlator while the touch ran")
+    sc.cmd("TAKEN", 1, "fffffff0", "%x" % (POISON_TAG | 1 << 16), 0, 1,
+           build.w_exh, 0, build.w_exh // 2)
     sc.check_idle([0, 1])
     sc.check_capture(0, 4, 4)
 
