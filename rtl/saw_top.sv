@@ -194,9 +194,8 @@ module saw_top
   logic                          frac_beat_full;
   beat_t                         frac_beat;
   logic                          frac_switch_ready;
-  logic        [  NUM_SLOTS-1:0] frac_slot_latched;
-  line_addr_t                    frac_slot_base     [NUM_SLOTS];
-  gen_t                          frac_slot_gen      [NUM_SLOTS];
+  logic        [  NUM_SLOTS-1:0] slot_base_valid;
+  line_addr_t                    slot_base          [NUM_SLOTS];
   // Fill errors poison their jobs through the cache, so the presenter's own
   // error report is only read by the assertions below.
   logic                          frac_err_valid;
@@ -386,44 +385,41 @@ module saw_top
       .i_frac_beat_full    (frac_beat_full),
       .i_frac_beat         (frac_beat),
       .i_frac_switch_ready (frac_switch_ready),
-      .i_frac_slot_latched (frac_slot_latched),
-      .i_frac_slot_gen     (frac_slot_gen)
+      .o_slot_base_valid   (slot_base_valid),
+      .o_slot_base         (slot_base)
   );
 
   saw_frac u_frac (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_ctx_cfg        (ctx_cfg),
-      .i_slot_ctx       (frac_slot_ctx),
-      .i_slot_release   (frac_slot_release),
-      .i_target_valid   (frac_target_valid),
-      .i_target_urgent  (frac_target_urgent),
-      .i_target_slot    (frac_target_slot),
-      .i_target_phase   (frac_target_phase),
-      .i_switch_valid   (frac_switch_valid),
-      .i_switch_slot    (frac_switch_slot),
-      .i_switch_phase   (frac_switch_phase),
-      .i_stop           (frac_stop),
-      .i_advance        (frac_advance),
-      .i_issue_valid    (frac_issue_valid),
-      .i_issue_final    (frac_issue_final),
-      .i_beat_index     (frac_beat_index),
-      .o_beat_full      (frac_beat_full),
-      .o_beat           (frac_beat),
-      .o_switch_ready   (frac_switch_ready),
-      .o_slot_base_valid(frac_slot_latched),
-      .o_slot_base      (frac_slot_base),
-      .o_slot_gen       (frac_slot_gen),
-      .o_err_valid      (frac_err_valid),
-      .o_err_slot       (frac_err_slot),
-      .o_run_valid      (frac_run_valid),
-      .o_run_slot       (frac_run_slot),
-      .o_cancel         (frac_cancel),
-      .o_rd_valid       (tc_rd_valid),
-      .i_rd_ready       (tc_rd_ready),
-      .o_rd             (tc_rd),
-      .i_rsp_valid      (tc_rsp_valid),
-      .i_rsp            (tc_rsp)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_slot_ctx     (frac_slot_ctx),
+      .i_slot_base    (slot_base),
+      .i_slot_release (frac_slot_release),
+      .i_target_valid (frac_target_valid),
+      .i_target_urgent(frac_target_urgent),
+      .i_target_slot  (frac_target_slot),
+      .i_target_phase (frac_target_phase),
+      .i_switch_valid (frac_switch_valid),
+      .i_switch_slot  (frac_switch_slot),
+      .i_switch_phase (frac_switch_phase),
+      .i_stop         (frac_stop),
+      .i_advance      (frac_advance),
+      .i_issue_valid  (frac_issue_valid),
+      .i_issue_final  (frac_issue_final),
+      .i_beat_index   (frac_beat_index),
+      .o_beat_full    (frac_beat_full),
+      .o_beat         (frac_beat),
+      .o_switch_ready (frac_switch_ready),
+      .o_err_valid    (frac_err_valid),
+      .o_err_slot     (frac_err_slot),
+      .o_run_valid    (frac_run_valid),
+      .o_run_slot     (frac_run_slot),
+      .o_cancel       (frac_cancel),
+      .o_rd_valid     (tc_rd_valid),
+      .i_rd_ready     (tc_rd_ready),
+      .o_rd           (tc_rd),
+      .i_rsp_valid    (tc_rsp_valid),
+      .i_rsp          (tc_rsp)
   );
 
   // ===========================================================================
@@ -480,8 +476,8 @@ module saw_top
       .i_run_valid      (frac_run_valid),
       .i_run_slot       (frac_run_slot),
       .i_cancel         (frac_cancel),
-      .i_slot_base_valid(frac_slot_latched),
-      .i_slot_base      (frac_slot_base),
+      .i_slot_base_valid(slot_base_valid),
+      .i_slot_base      (slot_base),
       .i_ctx_cfg        (ctx_cfg),
       .i_maint_valid    (maint_valid),
       .o_maint_ready    (maint_ready),

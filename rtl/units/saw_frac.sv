@@ -10,10 +10,9 @@ module saw_frac
     input logic i_clk,
     input logic i_rst_n,
 
-    input ctx_cfg_t i_ctx_cfg[NUM_CTX],
-
     // Correlator side
-    input  logic       [    CTX_W-1:0] i_slot_ctx       [NUM_SLOTS],
+    input  logic       [    CTX_W-1:0] i_slot_ctx     [NUM_SLOTS],
+    input  line_addr_t                 i_slot_base    [NUM_SLOTS],
     input  logic       [NUM_SLOTS-1:0] i_slot_release,
     input  logic                       i_target_valid,
     input  logic                       i_target_urgent,
@@ -30,9 +29,6 @@ module saw_frac
     output logic                       o_beat_full,
     output beat_t                      o_beat,
     output logic                       o_switch_ready,
-    output logic       [NUM_SLOTS-1:0] o_slot_base_valid,
-    output line_addr_t                 o_slot_base      [NUM_SLOTS],
-    output gen_t                       o_slot_gen       [NUM_SLOTS],
     output logic                       o_err_valid,
     output slot_t                      o_err_slot,
     output logic                       o_run_valid,
@@ -97,9 +93,6 @@ module saw_frac
 
   logic       [NUM_SLOTS-1:0] epoch_r;
   logic       [NUM_SLOTS-1:0] cancel_r;
-  logic       [NUM_SLOTS-1:0] base_valid_r;
-  line_addr_t                 base_r         [NUM_SLOTS];
-  gen_t                       gen_r          [NUM_SLOTS];
 
   logic                       req_valid_r;
   tc_req_t                    req_r;
@@ -364,8 +357,7 @@ module saw_frac
   // reassigned in this cycle just skips its turn, which keeps the sequencer
   // decisions out of the address adder path.
   assign req_load = pick_valid && !kill[pick_buf] && (!req_valid_r || i_rd_ready);
-  assign pick_base = base_valid_r[pick_slot] ? base_r[pick_slot]
-      : i_ctx_cfg[i_slot_ctx[pick_slot]].tmpl_base;
+  assign pick_base = i_slot_base[pick_slot];
   assign pick_offset = OFFSET_W'(pick_phase) * OFFSET_W'(BEATS) + OFFSET_W'(pick_beat);
 
   always_ff @(posedge i_clk) begin
@@ -389,38 +381,6 @@ module saw_frac
 
   assign o_rd_valid = req_valid_r && i_rst_n;
   assign o_rd       = req_r;
-
-  // ---------------------------------------------------------------------------
-  // Template base and generation per slot
-  // ---------------------------------------------------------------------------
-  // The first fetch of a pulse, prefetch included, latches its base so that a
-  // later TMPL_BASE write never mixes two templates within one pulse.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      base_valid_r <= '0;
-    end else begin
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (i_slot_release[s]) begin
-          base_valid_r[s] <= 1'b0;
-        end else if (req_load && pick_slot == slot_t'(s)) begin
-          base_valid_r[s] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      if (req_load && pick_slot == slot_t'(s) && !base_valid_r[s]) begin
-        base_r[s] <= i_ctx_cfg[i_slot_ctx[s]].tmpl_base;
-        gen_r[s]  <= i_ctx_cfg[i_slot_ctx[s]].gen;
-      end
-    end
-  end
-
-  assign o_slot_base_valid = base_valid_r;
-  assign o_slot_base       = base_r;
-  assign o_slot_gen        = gen_r;
 
   // ---------------------------------------------------------------------------
   // Read tags and cancel

@@ -66,8 +66,10 @@ module saw_xcor
     input  logic                  i_frac_beat_full,
     input  beat_t                 i_frac_beat,
     input  logic                  i_frac_switch_ready,
-    input  logic  [NUM_SLOTS-1:0] i_frac_slot_latched,
-    input  gen_t                  i_frac_slot_gen     [NUM_SLOTS]
+
+    // Template base of each dispatched pulse
+    output logic       [NUM_SLOTS-1:0] o_slot_base_valid,
+    output line_addr_t                 o_slot_base      [NUM_SLOTS]
 );
 
   localparam int unsigned ROW_IDX_W = WROW_W + 2;
@@ -190,8 +192,13 @@ module saw_xcor
   assign o_frac_issue_valid  = issue_valid && i_rst_n;
   assign o_frac_slot_release = slot_release;
 
+  // A pulse reads the base it was dispatched with until its slot is released,
+  // and counts as a user of that base for the purge in the cache.
+  assign o_slot_base_valid   = slot_active;
+
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_ctx
     assign o_frac_slot_ctx[s] = slot_pulse[s].ctx;
+    assign o_slot_base[s]     = slot_pulse[s].tmpl_base;
   end
 
   // ---------------------------------------------------------------------------
@@ -202,9 +209,7 @@ module saw_xcor
       .i_rst_n        (i_rst_n),
       .i_slot_active  (slot_active),
       .i_slot_release (slot_release),
-      .i_slot_latched (i_frac_slot_latched),
       .i_slot_pulse   (slot_pulse),
-      .i_slot_gen     (i_frac_slot_gen),
       .i_run_slot     (run_slot),
       .i_row_index    (row_index),
       .o_rows         (rows),

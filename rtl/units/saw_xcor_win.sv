@@ -14,9 +14,7 @@ module saw_xcor_win
     // Slot table
     input logic   [NUM_SLOTS-1:0] i_slot_active,
     input logic   [NUM_SLOTS-1:0] i_slot_release,
-    input logic   [NUM_SLOTS-1:0] i_slot_latched,
     input pulse_t                 i_slot_pulse  [NUM_SLOTS],
-    input gen_t                   i_slot_gen    [NUM_SLOTS],
 
     // Array reads of the running slot
     input  slot_t                       i_run_slot,
@@ -58,7 +56,7 @@ module saw_xcor_win
   logic                    ld_start;
   slot_t                   start_slot;
 
-  assign load_wanted = i_slot_active & i_slot_latched & ~started_r & ~i_slot_release;
+  assign load_wanted = i_slot_active & ~started_r & ~i_slot_release;
   assign ld_last    = ld_active_r && ld_row_r == LD_ROW_W'(ROWS);
   assign ld_free    = !ld_active_r || ld_last || i_slot_release[ld_slot_r];
   assign ld_start   = ld_free && (|load_wanted);
@@ -244,7 +242,7 @@ module saw_xcor_win
       begin_r.side_max  <= i_slot_pulse[arrive_slot].side_max;
       begin_r.timestamp <= i_ld_data[HDR_TS_LSB+:HDR_TS_W];
       begin_r.seq       <= i_ld_data[HDR_SEQ_LSB+:HDR_SEQ_W];
-      begin_r.gen       <= i_slot_gen[arrive_slot];
+      begin_r.gen       <= i_slot_pulse[arrive_slot].gen;
     end
     if (arrive_valid && arrive_row != '0) begin
       win_r.slot <= arrive_slot;
@@ -270,8 +268,8 @@ module saw_xcor_win
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_ld_data_valid |-> tag_valid_r[SEG_RD_LAT-1]);
 
-  a_latched_before_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ld_start |-> i_slot_latched[start_slot]);
+  a_load_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ld_start |-> i_slot_active[start_slot]);
 
   a_rows_after_begin :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -119,6 +119,9 @@ module xcor_bench
     return gen_t'(8'h20 + t) + (copy ? GEN_SWAP : 8'h00);
   endfunction
 
+  // Template copy that each template's context is warm on
+  bit tmpl_copy[NT];
+
   function automatic pulse_t make_pulse(int id, bit rt);
     pulse_t p;
     p.ticket   = ticket_t'(id);
@@ -130,6 +133,8 @@ module xcor_bench
     p.span     = SPAN_W'(id);
     p.main_min = rho_t'(16'h1000 + id);
     p.side_max = rho_t'(16'h7000 - id);
+    p.tmpl_base = base_of(tmpl_of(id), tmpl_copy[tmpl_of(id)]);
+    p.gen = gen_of(tmpl_of(id), tmpl_copy[tmpl_of(id)]);
     return p;
   endfunction
 
@@ -195,13 +200,11 @@ module xcor_bench
   logic                        frac_beat_full;
   beat_t                       frac_beat;
   logic                        frac_switch_ready;
-  logic        [NUM_SLOTS-1:0] frac_slot_latched;
-  gen_t                        frac_slot_gen      [NUM_SLOTS];
-  line_addr_t                  frac_slot_base     [NUM_SLOTS];
+  logic        [NUM_SLOTS-1:0] slot_base_valid;
+  line_addr_t                  slot_base          [NUM_SLOTS];
   logic                        frac_err_valid;
   slot_t                       frac_err_slot;
 
-  ctx_cfg_t                    ctx_cfg            [  NUM_CTX];
   logic                        rd_valid;
   logic                        rd_ready;
   tc_req_t                     rd;
@@ -265,15 +268,15 @@ module xcor_bench
       .i_frac_beat_full    (frac_beat_full),
       .i_frac_beat         (frac_beat),
       .i_frac_switch_ready (frac_switch_ready),
-      .i_frac_slot_latched (frac_slot_latched),
-      .i_frac_slot_gen     (frac_slot_gen)
+      .o_slot_base_valid   (slot_base_valid),
+      .o_slot_base         (slot_base)
   );
 
   saw_frac u_frac (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
-      .i_ctx_cfg        (ctx_cfg),
       .i_slot_ctx       (frac_slot_ctx),
+      .i_slot_base      (slot_base),
       .i_slot_release   (frac_slot_release),
       .i_target_valid   (frac_target_valid),
       .i_target_urgent  (frac_target_urgent),
@@ -290,9 +293,6 @@ module xcor_bench
       .o_beat_full      (frac_beat_full),
       .o_beat           (frac_beat),
       .o_switch_ready   (frac_switch_ready),
-      .o_slot_base_valid(frac_slot_latched),
-      .o_slot_base      (frac_slot_base),
-      .o_slot_gen       (frac_slot_gen),
       .o_err_valid      (frac_err_valid),
       .o_err_slot       (frac_err_slot),
       .o_run_valid      (frac_run_valid),
@@ -556,8 +556,8 @@ module xcor_bench
       check(b.gen == gen_expect[id], $sformatf(
             "pulse %0d used generation %h, expected %h", id, b.gen, gen_expect[id]));
     end
-    check(frac_slot_latched[s] && frac_slot_base[s] == base_of(t, copy), $sformatf(
-          "latched base of slot %0d does not match generation", s));
+    check(slot_base_valid[s] && slot_base[s] == base_of(t, copy), $sformatf(
+          "base of slot %0d does not match generation", s));
     slot_clear(s);
     slot_pulse[s] = id;
     slot_copy[s]  = copy;
@@ -776,6 +776,8 @@ module xcor_bench
 
   logic             issue_prev;
   logic [CTX_W-1:0] issue_ctx_prev;
+  logic             taken_prev;
+  line_addr_t       taken_base_prev;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -789,6 +791,7 @@ module xcor_bench
         ended[id]   = completions[id];
       end
       issue_prev <= 1'b0;
+      taken_prev <= 1'b0;
       prev_issue_pulse = -1;
     end else begin
       // A zeroed beat can reach the array in the cycle its error is reported
@@ -822,6 +825,15 @@ module xcor_bench
       end else begin
         ready_prev = 1'b0;
       end
+
+      // A dispatched pulse counts as a user of its base from the next cycle
+      if (taken_prev) begin
+        check(dut.u_seq.next_valid_r && slot_base_valid[dut.u_seq.next_slot_r]
+              && slot_base[dut.u_seq.next_slot_r] == taken_base_prev,
+              "base of a dispatched pulse not shown from the next cycle");
+      end
+      taken_prev <= disp_valid && disp_ready && !(abandon_valid && abandon_ctx == disp.ctx);
+      taken_base_prev <= disp.tmpl_base;
 
       // Events
       if (issue_prev) begin
@@ -943,11 +955,12 @@ module xcor_bench
     miss_pct  = miss;
   endtask
 
-  // Called at a rising edge, so the new values are written as that edge's
-  // own updates
-  task automatic set_base(int t, bit copy);
-    ctx_cfg[ctx_of_tmpl(t)].tmpl_base <= @(posedge clk) base_of(t, copy);
-    ctx_cfg[ctx_of_tmpl(t)].gen       <= @(posedge clk) gen_of(t, copy);
+  // Dispatch on a given template copy, whose generation the result must carry
+  task automatic dispatch_copy(int id, bit rt, bit copy);
+    tmpl_copy[tmpl_of(id)] = copy;
+    gen_checked[id]        = 1'b1;
+    gen_expect[id]         = gen_of(tmpl_of(id), copy);
+    dispatch(id, rt);
   endtask
 
   task automatic do_reset(int n);
@@ -970,13 +983,8 @@ module xcor_bench
     abandon_valid = 1'b0;
     abandon_ctx   = '0;
     disp          = '0;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      ctx_cfg[c] = '0;
-      ctx_cfg[c].tmpl_base = TBASE + line_addr_t'(16'hF000);
-    end
     for (int t = 0; t < NT; t++) begin
-      ctx_cfg[ctx_of_tmpl(t)].tmpl_base = base_of(t, 1'b0);
-      ctx_cfg[ctx_of_tmpl(t)].gen       = gen_of(t, 1'b0);
+      tmpl_copy[t] = 1'b0;
     end
     for (int id = 0; id < NP; id++) begin
       dispatches[id]  = 0;
@@ -1202,24 +1210,37 @@ module xcor_bench
     $display("%s: random traffic: %0d steps, %0d abandons, %0d preemptions in all", NAME,
              RANDOM_STEPS, random_abandons, preemptions);
 
-    // Template base written while the next pulse prefetches
+    // Template swap while the next pulse prefetches, so the pulses dispatched
+    // before it keep the old base
     cache_mode(100, 4, 8, 0);
-    gen_checked[60] = 1'b1;
-    gen_expect[60]  = gen_of(2, 1'b0);
-    gen_checked[61] = 1'b1;
-    gen_expect[61]  = gen_of(2, 1'b0);
-    gen_checked[62] = 1'b1;
-    gen_expect[62]  = gen_of(2, 1'b1);
-    gen_checked[63] = 1'b1;
-    gen_expect[63]  = gen_of(2, 1'b1);
-    dispatch(60, 1'b0);
+    dispatch_copy(60, 1'b0, 1'b0);
     pick = stream1_requests;
-    dispatch(61, 1'b0);
+    dispatch_copy(61, 1'b0, 1'b0);
     while (stream1_requests == pick) tick();
-    set_base(2, 1'b1);
-    dispatch(62, 1'b0);
-    dispatch(63, 1'b0);
+    dispatch_copy(62, 1'b0, 1'b1);
+    dispatch_copy(63, 1'b0, 1'b1);
     wait_done(63);
+    wait_quiet();
+
+    // One context on two bases at once: the running real-time pulse on the
+    // new copy, the suspended and the next pulse on the old one
+    cache_mode(90, 3, 10, 5);
+    dispatch_copy(60, 1'b0, 1'b0);
+    tick(WORK_EXH / 4);
+    dispatch_copy(62, 1'b1, 1'b1);
+    while (first_issue[62] < 0) tick();
+    dispatch_copy(61, 1'b0, 1'b0);
+    tick(2);
+    check(
+        slot_base_valid == 3'b111
+          && slot_base[dut.u_seq.run_slot_r] == base_of(2, 1'b1)
+          && slot_base[dut.u_seq.suspended_slot_r] == base_of(2, 1'b0)
+          && slot_base[dut.u_seq.next_slot_r] == base_of(2, 1'b0),
+        "slot bases of one context on two copies");
+    dispatch_copy(63, 1'b0, 1'b1);
+    wait_done(63);
+    check(last_issue[62] < last_issue[60] && last_issue[60] < first_issue[61],
+          "order of the pulses on two copies");
     wait_quiet();
 
     // Closing checks

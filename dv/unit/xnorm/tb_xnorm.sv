@@ -137,8 +137,6 @@ module tb_xnorm #(
   logic res_valid;
   result_t res;
 
-  ctx_cfg_t ctx_cfg[NUM_CTX];
-
   logic abandoned_valid;
   logic [CTX_W-1:0] abandoned_ctx;
 
@@ -158,7 +156,6 @@ module tb_xnorm #(
   logic frac_beat_full;
   beat_t frac_beat;
   logic frac_switch_ready;
-  gen_t frac_slot_gen[3];
   logic frac_err_valid;
   slot_t frac_err_slot;
   logic frac_run_valid;
@@ -219,15 +216,15 @@ module tb_xnorm #(
       .i_frac_beat_full    (frac_beat_full),
       .i_frac_beat         (frac_beat),
       .i_frac_switch_ready (frac_switch_ready),
-      .i_frac_slot_latched (slot_base_valid),
-      .i_frac_slot_gen     (frac_slot_gen)
+      .o_slot_base_valid   (slot_base_valid),
+      .o_slot_base         (slot_base)
   );
 
   saw_frac u_frac (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
-      .i_ctx_cfg        (ctx_cfg),
       .i_slot_ctx       (frac_slot_ctx),
+      .i_slot_base      (slot_base),
       .i_slot_release   (frac_slot_release),
       .i_target_valid   (frac_target_valid),
       .i_target_slot    (frac_target_slot),
@@ -243,9 +240,6 @@ module tb_xnorm #(
       .o_beat_full      (frac_beat_full),
       .o_beat           (frac_beat),
       .o_switch_ready   (frac_switch_ready),
-      .o_slot_base_valid(slot_base_valid),
-      .o_slot_base      (slot_base),
-      .o_slot_gen       (frac_slot_gen),
       .o_err_valid      (frac_err_valid),
       .o_err_slot       (frac_err_slot),
       .o_run_valid      (frac_run_valid),
@@ -519,21 +513,13 @@ module tb_xnorm #(
     end
   end
 
-  logic [2:0] slot_base_valid_q;
-  line_addr_t slot_base_q[3];
-
-  // A slot may keep its base after its pulse, so only a new latch is checked
+  // Every slot in use shows the base its pulse was dispatched with
   always @(posedge clk) begin
-    slot_base_valid_q <= slot_base_valid;
-    slot_base_q <= slot_base;
     if (rst_n) begin
       for (int s = 0; s < 3; s++) begin
-        if (slot_base_valid[s] && (!slot_base_valid_q[s] || slot_base[s] != slot_base_q[s])) begin
-          bit known;
-          known = 1'b0;
-          for (int c = 0; c < NUM_CTX; c++) known |= (slot_base[s] == ctx_base[c]);
-          if (!known) fail($sformatf("slot %0d latched base %h of no context", s, slot_base[s]));
-        end
+        if (slot_base_valid[s] && slot_base[s] != ctx_base[frac_slot_ctx[s]])
+          fail($sformatf("slot %0d shows base %h, its context %0d is on %h", s, slot_base[s],
+                         frac_slot_ctx[s], ctx_base[frac_slot_ctx[s]]));
       end
     end
   end
@@ -552,6 +538,8 @@ module tb_xnorm #(
     value.span = SPAN_W'(pw(pulse, P_SPAN));
     value.main_min = rho_t'(pw(pulse, P_MAIN_MIN));
     value.side_max = rho_t'(pw(pulse, P_SIDE_MAX));
+    value.tmpl_base = ctx_base[value.ctx];
+    value.gen = ctx_gen[value.ctx];
     return value;
   endfunction
 
@@ -1013,12 +1001,6 @@ module tb_xnorm #(
       ctx_tmpl[c] = int'(ctx_mem[base+C_TMPL]);
       ctx_gen[c] = gen_t'(ctx_mem[base+C_GEN]);
       ctx_base[c] = line_addr_t'((tmpl_area + 64'(ctx_tmpl[c]) * 64'(TMPL_BYTES)) >> 6);
-      ctx_cfg[c].tmpl_base = ctx_base[c];
-      ctx_cfg[c].gen = ctx_gen[c];
-      ctx_cfg[c].mode = mode_e'(ctx_mem[base+C_MODE]);
-      ctx_cfg[c].span = SPAN_W'(ctx_mem[base+C_SPAN]);
-      ctx_cfg[c].main_min = rho_t'(ctx_mem[base+C_MAIN_MIN]);
-      ctx_cfg[c].side_max = rho_t'(ctx_mem[base+C_SIDE_MAX]);
     end
     next_pulse = batch_first;
     gap_left   = 0;
