@@ -345,7 +345,9 @@ module saw_sched
   end
 
   // A waiting job past its limit abandons the real-time job of another site
-  // that stands in front of it.
+  // that stands in front of it. The turn blocks only while its context is
+  // ready. A turn whose context is not ready is given up in the next cycle,
+  // and its pulses still in flight block through flight_block.
   logic [NUM_SITES-1:0] flight_block;
   logic [    CTX_W-1:0] flight_blocker[NUM_SITES];
   logic [  NUM_CTX-1:0] cur_block;
@@ -369,8 +371,9 @@ module saw_sched
     waiter  = '0;
     blocker = '0;
     for (int c = NUM_CTX - 1; c >= 0; c--) begin
-      cur_block[c] = cur_valid_r && !is_cur[c] && (ctx_site(cur_ctx_r) != ctx_site(CTX_W'(c)));
-      blocked[c]   = cur_block[c] || flight_block[ctx_site(CTX_W'(c))];
+      cur_block[c] = cur_valid_r && ready_v[cur_ctx_r] && !is_cur[c] &&
+          (ctx_site(cur_ctx_r) != ctx_site(CTX_W'(c)));
+      blocked[c] = cur_block[c] || flight_block[ctx_site(CTX_W'(c))];
       if (due[c] && blocked[c]) begin
         trigger = 1'b1;
         waiter  = CTX_W'(c);
@@ -832,6 +835,11 @@ module saw_sched
 
   a_one_abandon :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trigger |-> blocker != waiter);
+
+  // Only a ready job or one with real-time pulses in flight is abandoned
+  a_blocker_holds_work :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   trigger |-> ready_v[blocker] || (flight_rt_r[blocker] != '0));
 
   a_rt_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load && pick_rt_r |-> room[pick_ctx_r]);

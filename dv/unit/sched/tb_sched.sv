@@ -135,6 +135,7 @@ module tb_sched;
   int        end_at           [  NUM_CTX];
   int        ticket           [  NUM_CTX];
   bit        site_hold        [NUM_SITES];
+  bit        cold             [  NUM_CTX];
 
   // Observations
   int        t_ready          [  NUM_CTX];
@@ -190,7 +191,7 @@ module tb_sched;
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       table_ready[c] = active[c] && avail[c] > 0 && left[c] > 0 && drain[c] == 0 &&
-                       !abandon_pending[c] && !site_hold[c/CTX_PER_SITE];
+                       !abandon_pending[c] && !site_hold[c/CTX_PER_SITE] && !cold[c];
       table_rt[c] = active[c] && rt_live[c];
       table_last[c] = left[c] == 1;
     end
@@ -516,6 +517,7 @@ module tb_sched;
       n_abandon[c] = 0;
       drain[c] = 0;
       abandon_pending[c] = 0;
+      cold[c] = 0;
       end_at[c] = -1;
       ticket[c] = 0;
       t_ready[c] = -1;
@@ -1364,6 +1366,101 @@ module tb_sched;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Real-time jobs of a cold context
+  // ---------------------------------------------------------------------------
+  // Job A has its windows while its context stays cold for longer than Q, and
+  // background pulses of another site stall in the correlator. A cold context
+  // is not ready, so A is never picked, holds no turn and counts no wait, and
+  // no stalled pulse is abandoned for it. Once warm, A starts within the
+  // stall bound. Then job A goes cold once its first pulse runs, while job B
+  // of a third site becomes ready. B runs within Q, and A, which holds nothing
+  // while cold, is neither abandoned nor demoted and finishes as real-time.
+  // No other context of A's site is ready when A goes cold, because the wait
+  // bound checks assume that a ready flag never drops alone in its site.
+  task automatic test_rt_cold();
+    const int PULSES = 3;
+    int sent;
+    int a;
+    int b;
+    int bg;
+    int strobes;
+    int held;
+    int wait_a;
+    int wait_b;
+    if (NUM_SITES < 3) return;
+    reset_all();
+    a  = 1 * CTX_PER_SITE + 1 % CTX_PER_SITE;
+    b  = 2 * CTX_PER_SITE + 1 % CTX_PER_SITE;
+    bg = 2 * CTX_PER_SITE;
+    backlog(0);
+    add_job(bg, 65535, 0, 0, 600);
+    avail[bg] = BIG;
+    stall_shift[bg] = 1;
+    run(2000);
+    cold[a] = 1;
+    add_job(a, PULSES, 1, 0, 0);
+    avail[a] = PULSES;
+    strobes  = 0;
+    held     = 0;
+    for (int i = 0; i < QUANTUM + 600; i++) begin
+      run(1);
+      if (rewind_valid || demote_valid) strobes++;
+      if ((dut.cur_valid_r && int'(dut.cur_ctx_r) == a) || dut.wait_r[a] != '0 ||
+          dut.hold_r != '0) begin
+        held++;
+      end
+    end
+    check(rt_dispatch_count[a] == 0 && t_ready[a] < 0, "cold real-time job not dispatched");
+    check(held == 0, "cold real-time job held a turn, a wait or a hold count");
+    check(strobes == 0, "abandon or demotion while the only real-time job was cold");
+    cold[a] = 0;
+    run(3000);
+    wait_a = t_first_mac[a] - t_ready[a];
+    $display("tb_sched: real-time job of a cold context: first MAC %0d cycles after warm", wait_a);
+    check(t_first_mac[a] >= 0 && wait_a <= 64, "real-time job starts once warm");
+    check(t_demote[a] < 0 && n_rewind[a] == 0, "job of a cold context kept real-time");
+    check(done_count[a] == PULSES && rt_dispatch_count[a] == PULSES,
+          "job of a cold context ran every pulse as real-time");
+
+    reset_all();
+    a = 1 * CTX_PER_SITE + 1 % CTX_PER_SITE;
+    b = 3 * CTX_PER_SITE + 1 % CTX_PER_SITE;
+    for (int s = 0; s < NUM_SITES; s++) begin
+      if (s != 1) backlog(s * CTX_PER_SITE);
+    end
+    run(2000);
+    add_job(a, PULSES, 1, 0, 0);
+    avail[a] = PULSES;
+    wait (t_first_mac[a] >= 0);
+    to_falling_edge();
+    cold[a] = 1;
+    add_job(b, PULSES, 1, 0, 0);
+    avail[b] = PULSES;
+    run(4);
+    sent = rt_dispatch_count[a];
+    held = 0;
+    for (int i = 0; i < QUANTUM + 600; i++) begin
+      run(1);
+      if ((rewind_valid && int'(rewind_ctx) == a) || (demote_valid && int'(demote_ctx) == a) ||
+          (dut.cur_valid_r && int'(dut.cur_ctx_r) == a) || dut.wait_r[a] != '0) begin
+        held++;
+      end
+    end
+    check(held == 0, "cold real-time job held a turn or a wait, or was abandoned");
+    check(rt_dispatch_count[a] == sent, "no pulse of the cold context dispatched");
+    cold[a] = 0;
+    for (int i = 0; i < 10 && done_count[a] != PULSES; i++) run(1000);
+    wait_b = t_first_mac[b] - t_ready[b];
+    $display("tb_sched: real-time job beside a cold one: first MAC %0d cycles after ready", wait_b);
+    check(t_first_mac[b] >= 0 && wait_b <= QUANTUM, "real-time job beside a cold one waited");
+    check(t_demote[b] < 0 && n_rewind[b] == 0 && rt_dispatch_count[b] == PULSES,
+          "real-time job beside a cold one kept real-time");
+    check(t_demote[a] < 0 && n_rewind[a] == 0, "job that went cold kept real-time");
+    check(done_count[a] == PULSES && rt_dispatch_count[a] == PULSES,
+          "job that went cold ran every pulse as real-time");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -1399,6 +1496,7 @@ module tb_sched;
     test_rt_disabled_bg();
     test_rt_room_return(880);
     test_rt_room_return(960);
+    test_rt_cold();
     test_enable_and_reset();
 
     $display("tb_sched: %0d passed, 0 failed", passed);
