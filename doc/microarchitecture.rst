@@ -147,6 +147,13 @@ o_boundary               logic        out     a lag-group boundary is this cycle
 o_slot_busy              [2:0]        out     running, next and suspended slots
 =======================  ===========  ======  ======================================
 
+A pulse carries the template base and generation on which its context was
+warm when saw_ctx offered it. saw_xcor keeps both in the pulse's slot until
+the slot is released. saw_frac addresses every reference read of the pulse
+from that base, and the begin token carries the generation into the result,
+so a TMPL_BASE write after the dispatch changes neither. The window load of a
+slot starts as soon as the slot is taken.
+
 A pulse with ``rt`` set preempts a running pulse that has ``rt`` clear at the
 next lag-group boundary, once its window and first phase are ready. The
 preempted pulse moves to the suspended slot, or is abandoned and rerun when
@@ -224,6 +231,12 @@ real-time pulse needs the slot. A blocking real-time job is abandoned when the
 waiting job has waited Q - 24 cycles with its pulse already in the correlator,
 or Q - 64 cycles when it is not yet dispatched.
 
+A context whose ready flag is low, because it is cold, waits for a window or
+has no ring room, holds no turn and counts no wait. Its turn is given up in
+the cycle after the flag drops and blocks no waiting job in that cycle, so
+only its pulses already in flight can be abandoned for a waiter. Those pulses
+were dispatched while the context was warm and run on the base they carry.
+
 A running background pulse is rewound once a real-time job has waited behind it
 for 32 cycles (``HOLD_MAX``), because a pulse stalled on a fill reaches no
 lag-group boundary. An unstalled pulse reaches a boundary well within that
@@ -273,8 +286,8 @@ o_rsp                  tc_rsp_t     out     slot, epoch, error, 256-bit data
 i_run_valid            logic        in      a pulse runs
 i_run_slot             slot_t       in      its slot
 i_cancel[3]            logic        in      strobe, withdraw the reads of a slot
-i_slot_base_valid[3]   logic        in      slot holds a latched template base
-i_slot_base[3]         line_addr_t  in      that base
+i_slot_base_valid[3]   logic        in      slot holds a dispatched pulse
+i_slot_base[3]         line_addr_t  in      the template base of that pulse
 =====================  ===========  ======  ======================================
 
 Every read carries the slot of its pulse and the epoch of that slot, and its
@@ -318,6 +331,13 @@ drops every beat whose epoch is not the current one of its slot. A cancel
 withdraws reads only. A fill already requested stays on the bus and is
 installed for its context, so the replay of an abandoned pulse hits. A fill is
 discarded only on a job abort, a site reset or a swap drop mark (section 3.9).
+
+saw_xcor drives ``i_slot_base_valid`` and ``i_slot_base`` from its slot
+table. A slot counts as a user of its base from the cycle after the dispatch
+through the cycle of its release, so a pulse dispatched before a TMPL_BASE
+write holds off the purge of the old base even before its first read, and
+the purge can find no user left only after that pulse has ended or been
+abandoned.
 
 Assertions check both sides: saw_frac takes a live beat only against a read
 still routed for its slot and sees stale beats only in the two cycles after
