@@ -6,42 +6,44 @@ module saw_tc
   import saw_pkg::*;
   import saw_tc_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_rd_valid,
-    output logic                        o_rd_ready,
-    input  tc_req_t                     i_rd,
-    output logic                        o_rsp_valid,
-    output tc_rsp_t                     o_rsp,
-    input  logic                        i_run_valid,
-    input  slot_t                       i_run_slot,
-    input  logic       [     SLOTS-1:0] i_cancel,
-    input  logic       [     SLOTS-1:0] i_slot_base_valid,
-    input  line_addr_t                  i_slot_base      [  SLOTS],
-    input  ctx_cfg_t                    i_ctx_cfg        [NUM_CTX],
-    input  logic                        i_maint_valid,
-    output logic                        o_maint_ready,
-    input  tc_maint_t                   i_maint,
-    input  logic                        i_swap_valid,
-    input  logic       [     CTX_W-1:0] i_swap_ctx,
-    input  line_addr_t                  i_swap_old_base,
-    output logic       [   NUM_CTX-1:0] o_swap_pending,
-    output logic                        o_poison_valid,
-    output logic       [   NUM_CTX-1:0] o_poison_ctx,
-    output logic       [ NUM_SITES-1:0] o_site_clean,
-    output logic                        o_arvalid,
-    input  logic                        i_arready,
-    output logic       [   TC_ID_W-1:0] o_arid,
-    output logic       [AXI_ADDR_W-1:0] o_araddr,
-    output logic       [           7:0] o_arlen,
-    output logic       [           2:0] o_arsize,
-    output logic       [           1:0] o_arburst,
-    input  logic                        i_rvalid,
-    output logic                        o_rready,
-    input  logic       [   TC_ID_W-1:0] i_rid,
-    input  logic       [AXI_DATA_W-1:0] i_rdata,
-    input  logic       [           1:0] i_rresp,
-    input  logic                        i_rlast
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_rd_valid,
+    output logic                            o_rd_ready,
+    input  tc_req_t                         i_rd,
+    output logic                            o_rsp_valid,
+    output tc_rsp_t                         o_rsp,
+    input  logic                            i_run_valid,
+    input  slot_t                           i_run_slot,
+    input  logic           [     SLOTS-1:0] i_cancel,
+    input  logic           [     SLOTS-1:0] i_slot_base_valid,
+    input  line_addr_t                      i_slot_base       [  SLOTS],
+    input  ctx_cfg_t                        i_ctx_cfg         [NUM_CTX],
+    input  logic                            i_maint_valid,
+    output logic                            o_maint_ready,
+    input  tc_maint_t                       i_maint,
+    input  logic                            i_swap_valid,
+    input  logic           [     CTX_W-1:0] i_swap_ctx,
+    input  line_addr_t                      i_swap_old_base,
+    output logic           [   NUM_CTX-1:0] o_swap_pending,
+    output logic                            o_poison_valid,
+    output logic           [   NUM_CTX-1:0] o_poison_ctx,
+    output logic           [ NUM_SITES-1:0] o_site_clean,
+    output logic                            o_touch_done_valid,
+    output tc_touch_done_t                  o_touch_done,
+    output logic                            o_arvalid,
+    input  logic                            i_arready,
+    output logic           [   TC_ID_W-1:0] o_arid,
+    output logic           [AXI_ADDR_W-1:0] o_araddr,
+    output logic           [           7:0] o_arlen,
+    output logic           [           2:0] o_arsize,
+    output logic           [           1:0] o_arburst,
+    input  logic                            i_rvalid,
+    output logic                            o_rready,
+    input  logic           [   TC_ID_W-1:0] i_rid,
+    input  logic           [AXI_DATA_W-1:0] i_rdata,
+    input  logic           [           1:0] i_rresp,
+    input  logic                            i_rlast
 );
 
   typedef enum logic [1:0] {
@@ -71,7 +73,8 @@ module saw_tc
   ctx_id_t                                                install_ctx_r;
   mshr_idx_t                                              install_mshr_r;
   logic                                                   prefer_maint_r;
-  logic                                                   pick_maint;
+  logic                                                   pick_probe;
+  logic                                                   pick_touch;
 
   // Order queues
   logic           [        TC_STREAMS-1:0]                order_empty;
@@ -130,10 +133,13 @@ module saw_tc
   mshr_idx_t                                              match_idx;
   logic                                                   free_valid;
   mshr_idx_t                                              free_idx;
-  logic           [        MSHR_CNT_W-1:0]                free_count;
   logic                                                   alloc;
   logic                                                   alloc_read;
   logic           [        MSHR_CNT_W-1:0]                prefetch_held;
+  logic           [        MSHR_CNT_W-1:0]                touch_held;
+  logic           [        MSHR_CNT_W-1:0]                shared_held;
+  logic                                                   reads_waiting;
+  logic                                                   touch_room;
   logic           [        TC_STREAMS-1:0]                alloc_hold;
   logic                                                   run_held;
   logic                                                   run_waits;
@@ -165,6 +171,12 @@ module saw_tc
   tc_op_t                                                 maint_op;
   logic                                                   maint_take;
   logic                                                   touch_seen;
+  ctx_id_t                                                touch_ctx;
+  logic                                                   touch_epoch;
+  logic                                                   touch_again;
+  logic                                                   touch_fresh_ok;
+  ctx_mask_t                                              touch_kill;
+  logic           [          TC_MSHRS-1:0]                drop;
   logic                                                   touch_retry;
   line_addr_t                                             touch_retry_line;
   logic                                                   touch_mshr;
@@ -322,8 +334,10 @@ module saw_tc
   // Issue stage
   // ---------------------------------------------------------------------------
   // Priority: the install pair and its empty slot, a completed fill, queued
-  // replays, register fetches, then new reads and maintenance in turn.
-  assign pick_maint = maint_op_valid && (!read_ok || prefer_maint_r);
+  // replays, register fetches, then new reads and purge probes in turn, and
+  // touch lines only in a cycle that offers neither.
+  assign pick_probe = maint_op_valid && (maint_op.kind == OP_PROBE) && (!read_ok || prefer_maint_r);
+  assign pick_touch = maint_op_valid && (maint_op.kind == OP_TOUCH) && !read_ok;
 
   always_comb begin
     op           = '0;
@@ -365,7 +379,7 @@ module saw_tc
       op.half                = fetch_addr[fetch_pick][0];
       op.entry               = fetch_slot_entry[fetch_pick];
       fetch_take[fetch_pick] = 1'b1;
-    end else if (pick_maint) begin
+    end else if (pick_probe || pick_touch) begin
       op         = maint_op;
       maint_take = 1'b1;
     end else if (read_ok) begin
@@ -400,7 +414,7 @@ module saw_tc
       end
       if (read_issue) begin
         prefer_maint_r <= 1'b1;
-      end else if (maint_take) begin
+      end else if (pick_probe) begin
         prefer_maint_r <= 1'b0;
       end
     end
@@ -451,8 +465,10 @@ module saw_tc
       .i_match_idx       (match_idx),
       .i_free_valid      (free_valid),
       .i_free_idx        (free_idx),
-      .i_free_count      (free_count),
       .i_alloc_hold      (alloc_hold),
+      .i_touch_room      (touch_room),
+      .i_touch_fresh_ok  (touch_fresh_ok),
+      .i_touch_kill      (touch_kill),
       .o_alloc           (alloc),
       .o_merge           (merge),
       .o_merge_idx       (merge_idx),
@@ -463,6 +479,9 @@ module saw_tc
       .i_retire_err      (retire_err),
       .i_retire_data     (retire_data),
       .o_touch_seen      (touch_seen),
+      .o_touch_ctx       (touch_ctx),
+      .o_touch_epoch     (touch_epoch),
+      .o_touch_again     (touch_again),
       .o_touch_retry     (touch_retry),
       .o_touch_retry_line(touch_retry_line),
       .o_touch_mshr      (touch_mshr),
@@ -487,13 +506,13 @@ module saw_tc
       .o_match_idx    (match_idx),
       .o_free_valid   (free_valid),
       .o_free_idx     (free_idx),
-      .o_free_count   (free_count),
       .i_alloc        (alloc),
       .i_alloc_read   (alloc_read),
       .i_alloc_stream (push_stream),
       .i_run_valid    (i_run_valid),
       .i_run_stream   (stream_id_t'(i_run_slot)),
       .o_prefetch_held(prefetch_held),
+      .o_touch_held   (touch_held),
       .o_run_held     (run_held),
       .i_merge        (merge),
       .i_merge_idx    (merge_idx),
@@ -513,6 +532,7 @@ module saw_tc
       .i_mark         (mark),
       .i_mark_base    (mark_base),
       .i_mark_ctx     (mark_ctx),
+      .i_drop         (drop),
       .o_bits_any     (bits_any),
       .o_arvalid      (o_arvalid),
       .i_arready      (i_arready),
@@ -530,21 +550,27 @@ module saw_tc
   );
 
   // ---------------------------------------------------------------------------
-  // Miss register share of prefetches
+  // Miss register shares of prefetches and touches
   // ---------------------------------------------------------------------------
-  // Every slot but the running one reads ahead. A prefetch miss takes a
-  // register only while no read of the running slot waits for a fill or a
-  // register, and never more than its share, because a fill taken by a
-  // prefetch cannot be given back when the running pulse misses next.
-  assign alloc_read = alloc && !touch_mshr;
-  assign run_waits  = i_run_valid && (run_held || !order_empty[i_run_slot]);
+  // Every slot but the running one reads ahead. While a pulse runs, a
+  // prefetch or touch miss takes a register only while no read of the
+  // running slot waits for a fill or a register, and never beyond the shares,
+  // because a fill once started cannot be given back when the running pulse
+  // misses next. A touch also waits for every read that may take a register.
+  assign alloc_read  = alloc && !touch_mshr;
+  assign run_waits   = i_run_valid && (run_held || !order_empty[i_run_slot]);
+  assign shared_held = prefetch_held + touch_held;
 
   always_comb begin
     for (int k = 0; k < TC_STREAMS; k++) begin
       alloc_hold[k] = i_run_valid && (stream_id_t'(k) != stream_id_t'(i_run_slot)) &&
-          (run_waits || (prefetch_held >= MSHR_CNT_W'(PREFETCH_MSHRS)));
+          (run_waits || (shared_held >= MSHR_CNT_W'(PREFETCH_MSHRS)));
     end
   end
+
+  assign reads_waiting = |(fetch_valid & ~alloc_hold & ~i_cancel);
+  assign touch_room = !reads_waiting && (!i_run_valid || (!run_waits &&
+      (touch_held < MSHR_CNT_W'(TOUCH_MSHRS)) && (shared_held < MSHR_CNT_W'(PREFETCH_MSHRS))));
 
   // ---------------------------------------------------------------------------
   // Maintenance, touches and purges
@@ -574,14 +600,25 @@ module saw_tc
       .o_op              (maint_op),
       .i_op_take         (maint_take),
       .i_touch_seen      (touch_seen),
+      .i_touch_ctx       (touch_ctx),
+      .i_touch_epoch     (touch_epoch),
+      .i_touch_again     (touch_again),
       .i_touch_retry     (touch_retry),
       .i_touch_retry_line(touch_retry_line),
       .i_touch_mshr      (touch_mshr),
       .i_touch_mshr_idx  (touch_mshr_idx),
+      .i_touch_room      (touch_room && free_valid),
+      .o_touch_fresh_ok  (touch_fresh_ok),
+      .o_touch_kill      (touch_kill),
+      .o_drop            (drop),
+      .o_touch_done_valid(o_touch_done_valid),
+      .o_touch_done      (o_touch_done),
       .i_probe_seen      (probe_seen),
       .i_retire          (retire),
       .i_retire_idx      (retire_idx),
-      .i_free_count      (free_count)
+      .i_retire_bits     (retire_bits),
+      .i_retire_drop     (retire_drop),
+      .i_retire_err      (retire_err)
   );
 
   // ---------------------------------------------------------------------------
@@ -677,7 +714,34 @@ module saw_tc
   a_prefetch_share :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    alloc && alloc_read && i_run_valid && push_stream != stream_id_t'(i_run_slot)
-                   |-> prefetch_held < MSHR_CNT_W'(PREFETCH_MSHRS) && !run_waits);
+                   |-> shared_held < MSHR_CNT_W'(PREFETCH_MSHRS) && !run_waits);
+
+  a_touch_share :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   alloc && touch_mshr && i_run_valid
+                   |-> touch_held < MSHR_CNT_W'(TOUCH_MSHRS) &&
+                   shared_held < MSHR_CNT_W'(PREFETCH_MSHRS) && !run_waits);
+
+  a_touch_behind_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc && touch_mshr |-> touch_room);
+
+  // Touches hold at most their share in every cycle of a pulse, once the
+  // registers they took with the correlator empty have freed
+  logic idle_taken_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_taken_r <= 1'b0;
+    end else if (!i_run_valid) begin
+      idle_taken_r <= 32'(touch_held) + 32'(alloc && touch_mshr) > TOUCH_MSHRS;
+    end else if (touch_held <= MSHR_CNT_W'(TOUCH_MSHRS)) begin
+      idle_taken_r <= 1'b0;
+    end
+  end
+
+  a_run_shares :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_run_valid && !idle_taken_r |-> touch_held <= MSHR_CNT_W'(TOUCH_MSHRS));
 
   a_rd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid && !o_rd_ready |=> $stable(

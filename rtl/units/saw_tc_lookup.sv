@@ -47,8 +47,10 @@ module saw_tc_lookup
     input  mshr_idx_t                          i_match_idx,
     input  logic                               i_free_valid,
     input  mshr_idx_t                          i_free_idx,
-    input  logic         [MSHR_CNT_W-1:0]      i_free_count,
     input  logic         [TC_STREAMS-1:0]      i_alloc_hold,
+    input  logic                               i_touch_room,
+    input  logic                               i_touch_fresh_ok,
+    input  ctx_mask_t                          i_touch_kill,
     output logic                               o_alloc,
     output logic                               o_merge,
     output mshr_idx_t                          o_merge_idx,
@@ -59,6 +61,9 @@ module saw_tc_lookup
     input  logic                               i_retire_err,
     input  logic         [ LINE_BITS-1:0]      i_retire_data,
     output logic                               o_touch_seen,
+    output ctx_id_t                            o_touch_ctx,
+    output logic                               o_touch_epoch,
+    output logic                               o_touch_again,
     output logic                               o_touch_retry,
     output line_addr_t                         o_touch_retry_line,
     output logic                               o_touch_mshr,
@@ -130,8 +135,9 @@ module saw_tc_lookup
   logic                        ins_go_r;
   tc_way_t                     ins_way_r;
 
+  // A touch of a walk that has just ended counts as flashed
   function automatic logic flashed(input op_e kind, input ctx_id_t ctx);
-    return has_ctx(kind) && i_flash_mask[ctx];
+    return (has_ctx(kind) && i_flash_mask[ctx]) || ((kind == OP_TOUCH) && i_touch_kill[ctx]);
   endfunction
 
   function automatic logic cancel_hit(input op_e kind, input stream_id_t stream);
@@ -229,7 +235,7 @@ module saw_tc_lookup
   assign cancel2 = cancel1_r || cancel_hit(s2_r.kind, s2_r.stream);
   assign epoch_ok = (i_order_epoch[s2_r.stream] == s2_r.epoch);
   assign order_empty = i_order_empty[s2_r.stream];
-  assign touch_may_alloc = i_free_count >= MSHR_CNT_W'(2);
+  assign touch_may_alloc = i_touch_room && (s2_r.half || i_touch_fresh_ok);
   assign o_match_line = line_addr_t'(s2_r.line);
   assign o_match_ctx = s2_r.ctx;
   assign o_retire_idx = s2_r.mshr;
@@ -424,6 +430,9 @@ module saw_tc_lookup
   assign o_fetch_entry      = s2_r.entry;
   assign o_resolve_mshr     = s2_r.mshr;
   assign o_touch_retry_line = line_addr_t'(s2_r.line);
+  assign o_touch_ctx        = s2_r.ctx;
+  assign o_touch_epoch      = s2_r.epoch;
+  assign o_touch_again      = s2_r.half;
 
   // ---------------------------------------------------------------------------
   // P2: data array access

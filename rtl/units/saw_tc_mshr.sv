@@ -14,13 +14,13 @@ module saw_tc_mshr
     output mshr_idx_t                   o_match_idx,
     output logic                        o_free_valid,
     output mshr_idx_t                   o_free_idx,
-    output logic       [MSHR_CNT_W-1:0] o_free_count,
     input  logic                        i_alloc,
     input  logic                        i_alloc_read,
     input  stream_id_t                  i_alloc_stream,
     input  logic                        i_run_valid,
     input  stream_id_t                  i_run_stream,
     output logic       [MSHR_CNT_W-1:0] o_prefetch_held,
+    output logic       [MSHR_CNT_W-1:0] o_touch_held,
     output logic                        o_run_held,
     input  logic                        i_merge,
     input  mshr_idx_t                   i_merge_idx,
@@ -40,6 +40,7 @@ module saw_tc_mshr
     input  logic                        i_mark,
     input  line_addr_t                  i_mark_base,
     input  ctx_id_t                     i_mark_ctx,
+    input  logic       [  TC_MSHRS-1:0] i_drop,
     output ctx_mask_t                   o_bits_any,
     output logic                        o_arvalid,
     input  logic                        i_arready,
@@ -102,7 +103,6 @@ module saw_tc_mshr
     o_match_idx   = '0;
     o_free_valid  = 1'b0;
     o_free_idx    = '0;
-    o_free_count  = '0;
     for (int m = TC_MSHRS - 1; m >= 0; m--) begin
       live[m]      = (state_r[m] != MSHR_FREE) && !drop_r[m];
       match_vec[m] = live[m] && (line_r[m] == i_match_line) && (ctx_r[m] == i_match_ctx);
@@ -116,7 +116,6 @@ module saw_tc_mshr
       if (free_vec[m]) begin
         o_free_valid = 1'b1;
         o_free_idx   = mshr_idx_t'(m);
-        o_free_count = o_free_count + 1'b1;
       end
     end
   end
@@ -141,7 +140,7 @@ module saw_tc_mshr
   assign o_resolve_line = line_r[o_resolve_idx];
   assign o_resolve_ctx  = ctx_r[o_resolve_idx];
 
-  // Registers taken by reads of a slot that is not running
+  // Registers taken by reads, by slot, and by touches
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_r <= '0;
@@ -156,8 +155,12 @@ module saw_tc_mshr
 
   always_comb begin
     o_prefetch_held = '0;
+    o_touch_held    = '0;
     o_run_held      = 1'b0;
     for (int m = 0; m < TC_MSHRS; m++) begin
+      if ((state_r[m] != MSHR_FREE) && !read_r[m]) begin
+        o_touch_held = o_touch_held + 1'b1;
+      end
       if ((state_r[m] != MSHR_FREE) && read_r[m] && i_run_valid) begin
         if (stream_r[m] == i_run_stream) begin
           o_run_held = 1'b1;
@@ -195,8 +198,8 @@ module saw_tc_mshr
       if (i_clear && i_clear_mask[ctx_r[m]]) begin
         want_nxt[m] = 1'b0;
       end
-      mark_vec[m] = i_mark && (state_r[m] != MSHR_FREE) && (ctx_r[m] == i_mark_ctx) &&
-          in_template(line_r[m], i_mark_base);
+      mark_vec[m] = (i_mark && (state_r[m] != MSHR_FREE) && (ctx_r[m] == i_mark_ctx) && in_template(
+                     line_r[m], i_mark_base)) || (i_drop[m] && (state_r[m] != MSHR_FREE));
     end
   end
 

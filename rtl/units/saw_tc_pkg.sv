@@ -20,6 +20,7 @@ package saw_tc_pkg;
   localparam int unsigned ORDER_IDX_W = $clog2(ORDER_DEPTH);
   localparam int unsigned RETRY_DEPTH = 4;
   localparam int unsigned PREFETCH_MSHRS = 2;
+  localparam int unsigned TOUCH_MSHRS = 1;
   localparam int unsigned SLOTS = 3;
   localparam int unsigned TOUCH_CNT_W = TMPL_LINE_W + 1;
 

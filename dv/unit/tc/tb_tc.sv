@@ -70,6 +70,8 @@ module tb_tc;
   logic                             poison_valid;
   logic            [   NUM_CTX-1:0] poison_ctx;
   logic            [ NUM_SITES-1:0] site_clean;
+  logic                             touch_done_valid;
+  tc_touch_done_t                   touch_done;
   logic                             arvalid;
   logic                             arready;
   logic            [   TC_ID_W-1:0] arid;
@@ -114,6 +116,8 @@ module tb_tc;
       .o_poison_valid   (poison_valid),
       .o_poison_ctx     (poison_ctx),
       .o_site_clean     (site_clean),
+      .o_touch_done_valid(touch_done_valid),
+      .o_touch_done     (touch_done),
       .o_arvalid        (arvalid),
       .i_arready        (arready),
       .o_arid           (arid),
@@ -365,6 +369,82 @@ module tb_tc;
     end
   end
 
+  // Touch record: every touch taken ends with exactly one completion, which
+  // names the context and generation it was sent with
+  typedef struct {
+    ctx_id_t         ctx;
+    gen_t            gen;
+    bit              full;
+    longint unsigned at;
+  } done_t;
+
+  logic        [NUM_SITES-1:0] touch_open;
+  ctx_id_t                     open_ctx     [NUM_SITES];
+  gen_t                        open_gen     [NUM_SITES];
+  done_t                       done_q       [$];
+  int unsigned                 touches_sent;
+  int unsigned                 touches_done;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      touch_open = '0;
+    end else begin
+      if (touch_done_valid) begin
+        site_id_t site;
+        site = ctx_site(touch_done.ctx);
+        check(touch_open[site] && (open_ctx[site] == touch_done.ctx) &&
+              (open_gen[site] == touch_done.gen), $sformatf(
+              "touch end of context %0d generation %0d with no such touch open",
+              touch_done.ctx,
+              touch_done.gen
+              ));
+        touch_open[site] = 1'b0;
+        done_q.push_back('{ctx: touch_done.ctx, gen: touch_done.gen, full: touch_done.full,
+                           at: cycle});
+        touches_done++;
+      end
+      if (maint_valid && maint_ready && (maint.op == TCM_TOUCH)) begin
+        check(!touch_open[maint.site], "touch sent while the site has one open");
+        touch_open[maint.site] = 1'b1;
+        open_ctx[maint.site]   = maint.ctx;
+        open_gen[maint.site]   = maint.gen;
+        touches_sent++;
+      end
+    end
+  end
+
+  task automatic wait_touch_free(input int site);
+    int unsigned waited;
+    waited = 0;
+    while (touch_open[site]) begin
+      @(negedge clk);
+      waited++;
+      if (waited > WAIT_LIMIT) begin
+        check(1'b0, $sformatf("timed out waiting for the touch of site %0d to end", site));
+      end
+    end
+  endtask
+
+  // Next completion of a context, at most limit cycles away
+  task automatic wait_done(input int ctx, input int unsigned limit, output done_t done);
+    int unsigned waited;
+    waited = 0;
+    forever begin
+      for (int i = 0; i < done_q.size(); i++) begin
+        if (done_q[i].ctx == ctx_id_t'(ctx)) begin
+          done = done_q[i];
+          done_q.delete(i);
+          return;
+        end
+      end
+      @(negedge clk);
+      waited++;
+      if (waited > limit) begin
+        check(1'b0, $sformatf("no touch completion of context %0d", ctx));
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Cache state probes
   // ---------------------------------------------------------------------------
@@ -439,7 +519,7 @@ module tb_tc;
   function automatic bit quiet();
     bit idle;
     idle = (issue_q.size() == 0) && !rd_valid && (busy_mshrs() == 0) &&
-        (dut.u_maint.touch_state_r == 0) && !dut.u_maint.wait_valid_r &&
+        (dut.u_maint.walk_state_r == '0) && (touch_open == '0) &&
         (dut.u_maint.purge_state_r == 0) && !dut.u_maint.maint_valid_r;
     for (int k = 0; k < TC_STREAMS; k++) begin
       idle = idle && (expect_q[k].size() == 0);
@@ -494,6 +574,8 @@ module tb_tc;
     error_line.delete();
     hold_all       = 1'b0;
     poison_allowed = '0;
+    touches_sent -= $countones(touch_open);
+    done_q.delete();
     epoch          = '0;
     cancel         = '0;
     preload_valid  = with_preload;
@@ -504,11 +586,22 @@ module tb_tc;
     preload_valid = 1'b0;
   endtask
 
+  // A touch of a site is sent only once the site's previous touch has ended,
+  // as the context table does, and carries the context's current generation.
   task automatic send_maint(input tc_maint_op_e op, input int ctx, input int site,
                             input line_addr_t base);
     @(negedge clk);
+    if (op == TCM_TOUCH) begin
+      wait_touch_free(site);
+    end
     maint_valid <= @(posedge clk) 1'b1;
-    maint <= @(posedge clk) '{op: op, ctx: ctx_id_t'(ctx), site: site_id_t'(site), base: base};
+    maint <= @(posedge clk) '{
+        op: op,
+        ctx: ctx_id_t'(ctx),
+        site: site_id_t'(site),
+        base: base,
+        gen: ctx_cfg[ctx].gen
+    };
     @(negedge clk);
     while (!maint_ready) begin
       @(negedge clk);
@@ -526,6 +619,7 @@ module tb_tc;
   task automatic send_swap(input int ctx, input line_addr_t old_base, input line_addr_t new_base);
     @(negedge clk);
     ctx_cfg[ctx].tmpl_base <= @(posedge clk) new_base;
+    ctx_cfg[ctx].gen       <= @(posedge clk) ctx_cfg[ctx].gen + 1'b1;
     swap_valid             <= @(posedge clk) 1'b1;
     swap_ctx               <= @(posedge clk) ctx_id_t'(ctx);
     swap_old_base          <= @(posedge clk) old_base;
@@ -762,7 +856,7 @@ module tb_tc;
     end
     wait_cycles(40);
     check(busy_mshrs() == TC_MSHRS, "four misses do not fill every miss register");
-    check(dut.u_mshr.o_free_count == 0, "free count with every register busy");
+    check(!dut.u_mshr.o_free_valid, "free register reported with every register busy");
     check(fills_of(spread_line(12'h714, 45)) == 0, "fifth miss issued without a register");
     answered = responses[0];
     read_line(9, 1, warm, 1'b1, 1'b0);
@@ -1079,14 +1173,17 @@ module tb_tc;
           "first or last line of the purged template survived");
   endtask
 
+  // Touches of three sites walk at once, and the maintenance channel never
+  // waits for them. A swap cancels the touch of context 3, and its touch of
+  // the new base, sent after the purge starts, fills the new template.
   task automatic case_touch_then_swap();
     line_addr_t old_base;
     line_addr_t new_base;
     line_addr_t other_base;
     line_addr_t third_base;
+    done_t      done;
     int         touched;
-    int         low_cycles;
-    $display("tb_tc: touch cancelled by a swap and restarted");
+    $display("tb_tc: touches of three sites, one cancelled by a swap");
     reset_dut(1'b0);
     issue_pct   = 100;
     latency_min = 60;
@@ -1096,33 +1193,34 @@ module tb_tc;
     other_base  = line_addr_t'(34'hE000);
     third_base  = line_addr_t'(34'h12040);
     ctx_cfg[3].tmpl_base <= @(posedge clk) old_base;
+    maint_stall_max = 0;
     send_maint(TCM_TOUCH, 3, 0, old_base);
     send_maint(TCM_TOUCH, 7, 1, other_base);
-    fork
-      send_maint(TCM_TOUCH, 11, 2, third_base);
-    join_none
+    send_maint(TCM_TOUCH, 11, 2, third_base);
     wait_cycles(30);
-    low_cycles = 0;
-    for (int k = 0; k < 20; k++) begin
-      @(negedge clk);
-      if (!maint_ready) begin
-        low_cycles++;
-      end
-    end
-    check(low_cycles == 20, "third touch not held while two are queued");
+    check(maint_stall_max <= 2, "maintenance channel held by running touches");
+    check((dut.u_maint.walk_state_r[0] == 2'd2) && (dut.u_maint.walk_state_r[1] == 2'd2) &&
+          (dut.u_maint.walk_state_r[2] == 2'd2), "touches of three sites not walking at once");
     touched = 0;
     for (int k = 0; k < TMPL_LINES; k++) begin
       touched += int'(fills_of(old_base + k));
     end
     check(touched != 0, "touch issued no fill before the swap");
     send_swap(3, old_base, new_base);
+    wait_done(3, 8, done);
+    check(!done.full, "touch cut by a swap reported full");
+    send_maint(TCM_TOUCH, 3, 0, new_base);
     wait_until_pending_clear(3, "purge after a cancelled touch");
-    wait_quiet("restarted touches");
+    wait_quiet("touches");
+    for (int k = 0; k < 3; k++) begin
+      wait_done((k == 0) ? 3 : ((k == 1) ? 7 : 11), 10, done);
+      check(done.full, "touch not full");
+    end
     for (int k = 0; k < TMPL_LINES; k++) begin
       check(!holds(3, old_base + k), "line of the cancelled touch left after the purge");
-      check(holds(3, new_base + k), "restarted touch missed a line of the new base");
-      check(holds(7, other_base + k), "queued touch missed a line");
-      check(holds(11, third_base + k), "held touch missed a line");
+      check(holds(3, new_base + k), "touch of the new base missed a line");
+      check(holds(7, other_base + k), "touch of site 1 missed a line");
+      check(holds(11, third_base + k), "touch of site 2 missed a line");
     end
     latency_min = 2;
     latency_max = 40;
@@ -1216,6 +1314,7 @@ module tb_tc;
   `include "tb_tc_slots.svh"
   `include "tb_tc_races.svh"
   `include "tb_tc_mutant_checks.svh"
+  `include "tb_tc_touch.svh"
 
   // ---------------------------------------------------------------------------
   // Test sequence
@@ -1242,6 +1341,10 @@ module tb_tc;
     issue_pct     = 60;
     err_responses = 0;
     stale_answers = 0;
+    touches_sent  = 0;
+    touches_done  = 0;
+    touch_last_site = -1;
+    watch_on      = 1'b0;
     for (int k = 0; k < SLOTS; k++) begin
       slot_base[k] = '0;
     end
@@ -1271,6 +1374,7 @@ module tb_tc;
     case_inval_sweep();
     case_touch_waits_swap();
     case_touch_stop_flash();
+    run_touch_cases();
     case_cancel_stress(3000);
     case_stress(6000);
     run_mutant_checks();
@@ -1289,6 +1393,8 @@ module tb_tc;
     check(dut.u_preempt.before_checks != 0 && dut.u_preempt.preempt_checks != 0 &&
           dut.u_preempt.after_checks != 0, "preemption invariants never checked in some phase");
     $display("tb_tc: %0d hits and %0d misses observed", hits_seen, misses_seen);
+    $display("tb_tc: %0d touches taken, %0d ended", touches_sent, touches_done);
+    check(touches_sent == touches_done, "a touch taken did not end exactly once");
     $display("tb_tc: %0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -7,13 +7,13 @@
   // ---------------------------------------------------------------------------
   // The swap lands at a different offset from the start of the touch in each
   // pass, so that some passes stop the touch while its lookups are still in
-  // the pipeline and the stop lasts several cycles. The restarted touch must
-  // then fetch every line of the new base.
+  // the pipeline. The touch of the new base, sent after the cancel, must
+  // then fetch every line of it, and no line of the old base may be left.
   int unsigned swap_in_flight;
 
   always @(posedge clk) begin
-    if (rst_n && swap_valid && (dut.u_maint.touch_state_r == 2'd1) &&
-        (dut.u_maint.run_flight_r != '0)) begin
+    if (rst_n && swap_valid && (dut.u_maint.walk_state_r[1] == 2'd2) &&
+        (dut.u_maint.walk_flight_r[1] != '0)) begin
       swap_in_flight++;
     end
   end
@@ -34,13 +34,14 @@
       send_maint(TCM_TOUCH, 5, 1, old_base);
       wait_cycles(offset);
       send_swap(5, old_base, new_base);
+      send_maint(TCM_TOUCH, 5, 1, new_base);
       wait_until_pending_clear(5, "purge after a swap under a touch");
-      wait_quiet("touch restarted after a swap");
+      wait_quiet("touch of the new base after a swap");
       for (int k = 0; k < TMPL_LINES; k++) begin
         check(!holds(5, old_base + k), $sformatf(
               "offset %0d: line %0d of the old base left after the swap", offset, k));
         check(holds(5, new_base + k), $sformatf(
-              "offset %0d: restarted touch missed line %0d of the new base", offset, k));
+              "offset %0d: touch of the new base missed line %0d", offset, k));
       end
     end
     check(swap_in_flight != 0, "no swap landed with touch lookups in flight");

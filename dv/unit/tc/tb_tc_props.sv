@@ -198,10 +198,10 @@ module tb_tc_props
   // ---------------------------------------------------------------------------
   // Requests of invalidated contexts
   // ---------------------------------------------------------------------------
-  // Queued reads outside the error state, running, held or waiting touches,
-  // and unaborted reads, replays and touches in the lookup pipeline all
-  // postdate the last invalidate of their context. Touch states 1 and 3 are
-  // TOUCH_RUN and TOUCH_HOLD.
+  // Queued reads outside the error state, held or running touch walks, a
+  // touch in the holding register, and unaborted reads, replays and touches
+  // in the lookup pipeline all postdate the last invalidate of their
+  // context. Walk states 1 and 2 are WALK_HOLD and WALK_RUN.
   logic queue_ok;
   logic touch_ok;
   logic pipe_ok;
@@ -228,12 +228,11 @@ module tb_tc_props
     end
 
     touch_ok = 1'b1;
-    if (((saw_tc.u_maint.touch_state_r == 2'd1) || (saw_tc.u_maint.touch_state_r == 2'd3)) &&
-        gone_r[saw_tc.u_maint.run_ctx_r]) begin
-      touch_ok = 1'b0;
-    end
-    if (saw_tc.u_maint.wait_valid_r && gone_r[saw_tc.u_maint.wait_ctx_r]) begin
-      touch_ok = 1'b0;
+    for (int s = 0; s < NUM_SITES; s++) begin
+      if (((saw_tc.u_maint.walk_state_r[s] == 2'd1) || (saw_tc.u_maint.walk_state_r[s] == 2'd2)) &&
+          gone_r[saw_tc.u_maint.walk_ctx_r[s]]) begin
+        touch_ok = 1'b0;
+      end
     end
     if (saw_tc.u_maint.maint_valid_r && (saw_tc.u_maint.maint_r.op == TCM_TOUCH) &&
         gone_r[saw_tc.u_maint.maint_r.ctx]) begin

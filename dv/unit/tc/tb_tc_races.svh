@@ -49,19 +49,20 @@
   endtask
 
   // ---------------------------------------------------------------------------
-  // Swap of a context whose touch waits
+  // Swap of a context whose touch is held
   // ---------------------------------------------------------------------------
-  // Context 3 runs a slow touch, so the touch of context 7 waits behind it.
-  // A swap of context 7 while it waits must make the touch fetch the new
-  // base. A touch of context 11 requested right after its own swap starts
-  // while that swap is pending, waits for the purge and fetches the new base.
+  // Context 3 runs a slow touch. Context 7 of another site starts at once
+  // and is swapped in mid-walk, and its touch of the new base waits for the
+  // purge. A touch of context 11 sent right after its own swap waits for
+  // the purge and fetches the new base.
   task automatic case_touch_waits_swap();
     line_addr_t base3;
     line_addr_t old7;
     line_addr_t new7;
     line_addr_t old11;
     line_addr_t new11;
-    $display("tb_tc: swap of a context whose touch waits");
+    done_t      done;
+    $display("tb_tc: swaps of contexts whose touches run or wait");
     reset_dut(1'b0);
     issue_pct   = 100;
     latency_min = 60;
@@ -77,22 +78,24 @@
     send_maint(TCM_TOUCH, 3, 0, base3);
     send_maint(TCM_TOUCH, 7, 1, old7);
     wait_cycles(4);
-    check(dut.u_maint.wait_valid_r && dut.u_maint.wait_ctx_r == ctx_id_t'(7),
-          "touch of context 7 not waiting");
+    check(dut.u_maint.walk_state_r[1] == 2'd2, "touch of context 7 not walking beside site 0");
     send_swap(7, old7, new7);
-    wait_quiet("touch of a context swapped while waiting");
+    wait_done(7, 8, done);
+    check(!done.full, "swapped touch reported full");
+    send_maint(TCM_TOUCH, 7, 1, new7);
+    wait_quiet("touch of a context swapped while walking");
     wait_until_pending_clear(7, "purge of context 7");
 
     send_swap(11, old11, new11);
-    send_maint(TCM_TOUCH, 11, 2, old11);
+    send_maint(TCM_TOUCH, 11, 2, new11);
     wait_until_pending_clear(11, "purge of context 11");
     wait_quiet("touch held by a pending swap");
     for (int k = 0; k < TMPL_LINES; k++) begin
       check(holds(3, base3 + k), "running touch missed a line");
-      check(holds(7, new7 + k), "waiting touch missed a line of the new base");
-      check(!holds(7, old7 + k), "waiting touch fetched the old base");
+      check(holds(7, new7 + k), "touch of the new base missed a line");
+      check(!holds(7, old7 + k), "line of the old base left after the purge");
       check(holds(11, new11 + k), "held touch missed a line of the new base");
-      check(!holds(11, old11 + k), "held touch fetched the old base");
+      check(fills_of(old11 + k) == 0, "held touch fetched the old base");
     end
     latency_min = 2;
     latency_max = 40;
@@ -101,13 +104,13 @@
   // ---------------------------------------------------------------------------
   // Site invalidate of a touch stopped by a swap
   // ---------------------------------------------------------------------------
-  // A swap stops the touch of context 2 and would restart it on the new base.
-  // A site invalidate sent 0 to 5 cycles after the swap meets the touch while
-  // it stops, waits or runs again, and after it no line of the site is held
-  // and nothing of the new base is fetched.
+  // A swap stops the touch of context 2, and a site invalidate follows 0 to
+  // 5 cycles later. The touch ends exactly once, with full clear, and no
+  // line of the site is left.
   task automatic case_touch_stop_flash();
     line_addr_t old_base;
     line_addr_t new_base;
+    done_t      done;
     $display("tb_tc: site invalidate of a touch stopped by a swap");
     for (int delay = 0; delay < 6; delay++) begin
       reset_dut(1'b0);
@@ -128,9 +131,12 @@
       join
       wait_until_pending_clear(2, "purge after a stopped touch");
       wait_quiet("touch stopped by a swap and an invalidate");
+      wait_done(2, 0, done);
+      check(!done.full, "stopped touch reported full");
+      check(done_q.size() == 0, "stopped touch ended twice");
       check(site_clean[0], $sformatf("site 0 holds lines after an invalidate at delay %0d", delay));
       for (int k = 0; k < TMPL_LINES; k++) begin
-        check(fills_of(new_base + k) == 0, "touch restarted after the site invalidate");
+        check(fills_of(new_base + k) == 0, "new base fetched with no touch of it");
       end
     end
     latency_min = 2;
