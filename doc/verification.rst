@@ -351,10 +351,11 @@ warm_swap_dispatch    TMPL_BASE writes swept in     each record from the templat
                       the next pulse, background    of the new touch, RT without
                       and real-time                 RT_OVERRUN
 touch_poison          one SLVERR line in a          POISONED, DONE 0 and no pulse       containment
-                      template, caught by the       record, STAT_PULSES 0, then every
-                      touch with the job's windows  line filled again by the next job
-                      committed and the correlator  and its records exact
-                      busy
+                      template, caught by the       record, STAT_PULSES 0, the busy
+                      touch with the job's windows  site not delayed, every line
+                      committed and the correlator  filled again by the next job,
+                      busy, then a watchdog expiry  TIMEOUT 2,048 cycles after the
+                      on another cold context       touch ends, no refill after it
 ====================  ============================  ==================================  ==================
 
 The runs of the last seven rows form the list WARM_RUNS of

@@ -723,23 +723,31 @@ def test_touch_poison(sc):
     """One line of a template answers SLVERR. The touch of the cold context
     meets it while the job's windows are committed and another site keeps
     the correlator busy, and the job ends POISONED with no pulse run. The
-    context is then cold, and its next job fills every line again."""
+    context is then cold, and its next job fills every line again. A job of
+    another cold context then times out without windows, its watchdog
+    counting only from the end of the touch, and the context stays warm, so
+    the job after it fills nothing."""
     build = sc.build
     shape = g.SHAPES[0]
     size = build.tmpl_bytes
     base = WARM_REGION
     base_busy = WARM_REGION + 0x3000
     bad_line = base + 40 * LINE_BYTES
+    base_timed = WARM_REGION + 0x1000
+    watchdog = 2
     centres = g.pulse_centres(2, 30, first_beat=20) + \
-        g.pulse_centres(2, 30, first_beat=600 + 20)
+        g.pulse_centres(2, 30, first_beat=600 + 20) + \
+        g.pulse_centres(1, 30, first_beat=1200 + 20)
     stream, windows, threshold = corner.stream_for(sc, 0, centres, shape)
-    names = corner.parts(sc, 0, stream, (600,))
+    names = corner.parts(sc, 0, stream, (600, 1200))
     busy_pulses = 16
     busy_stream, busy_windows, busy_threshold = corner.stream_for(
         sc, 1, g.pulse_centres(busy_pulses, 100, first_beat=20), g.SHAPES[1])
     sc.stream_file(1, busy_stream)
     template = g.template_for(build, 30, shape)
     template_id = corner.add_template(sc, base, template)
+    timed_template = g.template_for(build, 34, shape)
+    timed_id = corner.add_template(sc, base_timed, timed_template)
     busy_templates = [g.template_for(build, 29 + 3 * k, g.SHAPES[1])
                       for k in range(2)]
     busy_ids = [corner.add_template(sc, base_busy + 0x1000 * k, template)
@@ -751,6 +759,7 @@ def test_touch_poison(sc):
     g.global_setup(sc)
     corner.site_setup(sc, 0, threshold)
     latched = corner.configure(sc, 0, 0, base, span=3)
+    timed_cfg = corner.configure(sc, 0, 1, base_timed, span=3)
     corner.site_setup(sc, 1, busy_threshold, cq_entries=32)
     busy_cfgs = [corner.configure(sc, 1, k, base_busy + 0x1000 * k, span=3)
                  for k in range(2)]
@@ -801,20 +810,58 @@ def test_touch_poison(sc):
     for _ in range(2):
         model.run(ctx, model.dispatch(ctx))
     fill_count(sc, 1, base, len(model.misses(base, base + size, mark)))
-    corner.expect_job(sc, again, windows[2:], [[(template, template_id,
+    corner.expect_job(sc, again, windows[2:4], [[(template, template_id,
                                                  1)]] * 2, latched)
     for job, template, tid, cfg in zip(busy_jobs, busy_templates, busy_ids,
                                        busy_cfgs):
         corner.expect_job(sc, job, busy_windows, [[(template, tid, 1)]] *
                           busy_pulses, cfg)
-    sc.cycles = 200000
+
+    sc.note("a cold context times out on its watchdog after its touch")
+    sc.cmd("MTLAT", SLOW_FILL)
+    sc.cmd("ARMARK", 2)
+    timed_ctx = corner.global_ctx(sc, 0, 1)
+    model.write_base(timed_ctx, base_timed)
+    timed = sc.add_job(0, 1, 1, watchdog=watchdog, tag=POISON_TAG | 2)
+    sc.kick(0)
+    corner.job_active(sc, 0, 1)
+    corner.fill_wait(sc, base_timed, tmpl_lines(build), TOUCH_LIMIT)
+    sc.cmd("TMARK", 2)
+    corner.job_idle(sc, 0, 1, TOUCH_LIMIT)
+    model.activate(timed_ctx)
+    model.timeout(timed_ctx)
+    words = sm.encode_job_record(1, timed.tag, sm.JOB_TIMEOUT)
+    sc.expect(0, words, [g.MASK32] * 4 + [0, 0, g.MASK32, 0x7FFFFFFF])
+    # The context turns warm when the last touch fill returns, at most one
+    # slow fill after the mark, and the record follows within 128 cycles
+    last_fill = SLOW_FILL + 30 + 4
+    earliest = sm.watchdog_expiry(0, watchdog, [(0, 0)])
+    latest = sm.watchdog_expiry(0, watchdog, [(0, last_fill)]) + 128
+    sc.cmd("SPANFROM", "ffffffff", "%x" % timed.tag, 2, earliest, latest, 0)
+    sc.read(sm.reg_site(0, "ERR_CAUSE"), sm.ERR_TIMEOUT)
+    sc.write(sm.reg_site(0, "ERR_CAUSE"), sm.ERR_TIMEOUT)
+
+    sc.note("the timed-out context is still warm, so nothing is filled")
+    after = sc.add_job(0, 1, 1, tag=POISON_TAG | 3)
+    sc.kick(0)
+    corner.job_active(sc, 0, 1)
+    corner.play(sc, 0, names[2])
+    corner.job_idle(sc, 0, 1, TOUCH_LIMIT)
+    mark = len(model.log)
+    assert model.activate(timed_ctx) is None
+    model.run(timed_ctx, model.dispatch(timed_ctx))
+    assert not model.misses(base_timed, base_timed + size, mark)
+    fill_count(sc, 2, base_timed, tmpl_lines(build))
+    corner.expect_job(sc, after, windows[4:], [[(timed_template, timed_id,
+                                                 1)]], timed_cfg)
+    sc.cycles = 300000
     sc.cmd("WAITREC", 20000)
     sc.read(sm.reg_stat(0, 0, "STAT_PULSES"), 2)
     sc.note("the busy site kept the correlator while the touch ran")
     sc.cmd("TAKEN", 1, "fffffff0", "%x" % (POISON_TAG | 1 << 16), 0, 1,
            build.w_exh, 0, build.w_exh // 2)
     sc.check_idle([0, 1])
-    sc.check_capture(0, 4, 4)
+    sc.check_capture(0, 5, 5)
 
 
 # =============================================================================
