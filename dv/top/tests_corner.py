@@ -618,11 +618,16 @@ def swap_pair(sc, pair, late, shape, latched, bases, old_gen):
 
 
 def test_swap_prefetch(sc):
-    """Swaps swept over the time the next pulse is prefetched."""
+    """Swaps swept over the time the next pulse is prefetched.
+
+    Each old template is touched in full before its windows, so that the
+    write meets the pulses and not the touch. A pulse dispatched before the
+    write runs on the old template, and a later one waits for the touch of
+    the new base.
+    """
     shape = g.SHAPES[2]
-    sweep = [(4, delay) for delay in (0, 5, 10, 15, 20, 40, 60, 80, 100,
-                                      140, 180, 220)] + \
-        [(count, 0) for count in (5, 6, 7, 8)]
+    sweep = (0, 5, 10, 15, 20, 30, 40, 50, 60, 80, 100, 140, 180, 220, 300,
+             400)
     spacing = 800
     old_bases = [CORNER_REGION + 0x2000 * k for k in range(len(sweep))]
     new_bases = [base + 0x1000 for base in old_bases]
@@ -640,16 +645,17 @@ def test_swap_prefetch(sc):
     sc.write(sm.reg_site(0, "CAP_CTRL"), 1)
     sc.cmd("MTLAT", 200)
 
-    sc.note("each pair: two close windows on a cold template, then a swap")
-    for pair, (count, delay) in enumerate(sweep):
+    sc.note("each pair: a touched template, two close windows, then a swap")
+    for pair, delay in enumerate(sweep):
         old_gen = 2 * pair + 1
         if pair:
             swap(sc, 0, 0, old_bases[pair], old_gen)
         job = sc.add_job(0, 0, 2, tag=0x65000000 | pair)
         sc.kick(0)
         job_active(sc, 0, 0)
+        fill_wait(sc, old_bases[pair], 64)
+        sc.cmd("WAIT", 400)
         play(sc, 0, names[pair])
-        fill_wait(sc, old_bases[pair], count)
         sc.cmd("WAIT", delay)
         swap(sc, 0, 0, new_bases[pair], old_gen + 1, wait=False)
         swap_done(sc, 0, 0, old_gen + 1)
@@ -657,7 +663,10 @@ def test_swap_prefetch(sc):
 
         old, new = swap_pair(sc, pair, windows[2 * pair + 1], shape, latched,
                              (old_bases[pair], new_bases[pair]), old_gen)
-        expect_job(sc, job, windows[2 * pair:2 * pair + 2], [[old],
+        # By 100 cycles the first window has long committed on an idle
+        # correlator, so that pulse is dispatched before the write
+        first = [old] if delay >= 100 else [old, new]
+        expect_job(sc, job, windows[2 * pair:2 * pair + 2], [first,
                                                               [old, new]],
                    latched)
     sc.cycles = 300000
