@@ -224,12 +224,15 @@ preempt_share,        preemption on a template      as preempt_fill, each contex
 preempt_repeat,       that both contexts use,       fills its own copy once
 preempt_next          three preemptions of one
                       pulse, a cold next pulse
-swap_job              TMPL_BASE written during a    every record from the template of   corner case
-                      multi-pulse job and during a  its GEN, SWAP_PENDING and the
-                      touch, old buffer rewritten,  SLVERR of a second write
+swap_job              TMPL_BASE written while the   every record from the template of   corner case
+                      first pulse of a job runs     its GEN, SWAP_PENDING held by the
+                      and during a real-time        running pulse and the SLVERR of a
+                      touch, old buffer rewritten,  second write
                       swap back
-swap_prefetch,        writes swept across the       no record mixes two templates       corner case
-swap_rt_prefetch      prefetch of the next pulse
+swap_prefetch,        writes swept across the       no record mixes two templates, a    corner case
+swap_rt_prefetch      prefetch of the next pulse    pulse dispatched before the write
+                      of a touched template         on the old one, real-time jobs
+                                                    without RT_OVERRUN
 cold_neighbour        four cold contexts of other   real-time latency within L_RT,      corner case
                       sites fill every miss         no RT_OVERRUN
                       register
