@@ -62,6 +62,10 @@ module saw_ctx
     output logic      [NUM_SITES-1:0] o_site_inval_grant,
     output logic      [NUM_SITES-1:0] o_site_inval_done,
 
+    // Touch completion
+    input logic           i_touch_done_valid,
+    input tc_touch_done_t i_touch_done,
+
     // Scheduler
     output logic   [NUM_CTX-1:0] o_sched_ready,
     output logic   [NUM_CTX-1:0] o_sched_rt,
@@ -107,6 +111,9 @@ module saw_ctx
   logic        [    NUM_CTX-1:0] ctx_inval_grant;
   logic        [    NUM_CTX-1:0] ctx_touch_req;
   logic        [    NUM_CTX-1:0] ctx_touch_grant;
+  logic        [    NUM_CTX-1:0] ctx_touch_open;
+  logic        [    NUM_CTX-1:0] ctx_touch_done;
+  logic        [    NUM_CTX-1:0] ctx_warm;
   logic        [    NUM_CTX-1:0] ctx_record_req;
   logic        [    NUM_CTX-1:0] ctx_record_grant;
   job_status_e                   ctx_record_status   [  NUM_CTX];
@@ -217,9 +224,20 @@ module saw_ctx
   logic                          abandon_grant_valid;
   logic                          abandon_valid_r;
   logic        [      CTX_W-1:0] abandon_ctx_r;
+  logic        [  NUM_SITES-1:0] touch_site_any;
+  logic        [  NUM_SITES-1:0] touch_site_grant;
+  logic        [     SITE_W-1:0] touch_site;
+  logic                          touch_site_valid;
+  logic        [     LCTX_W-1:0] touch_site_pick     [NUM_SITES];
   logic        [    NUM_CTX-1:0] touch_grant_vec;
   logic        [      CTX_W-1:0] touch_grant_ctx;
-  logic                          touch_grant_valid;
+  logic                          touch_take;
+  logic                          touch_load;
+  line_addr_t                    touch_base_r        [NUM_SITES];
+  logic                          touch_done_valid_r;
+  logic        [      CTX_W-1:0] touch_done_ctx_r;
+  gen_t                          touch_done_gen_r;
+  logic                          touch_done_full_r;
   logic        [    NUM_CTX-1:0] inval_grant_vec;
   logic        [      CTX_W-1:0] inval_grant_ctx;
   logic                          inval_grant_valid;
@@ -262,11 +280,18 @@ module saw_ctx
         .i_release_grant  (ctx_release_grant[c]),
         .o_inval_req      (ctx_inval_req[c]),
         .i_inval_grant    (ctx_inval_grant[c]),
-        .o_touch_req      (ctx_touch_req[c]),
-        .i_touch_grant    (ctx_touch_grant[c]),
         .o_record_req     (ctx_record_req[c]),
         .o_record_status  (ctx_record_status[c]),
         .i_record_grant   (ctx_record_grant[c]),
+        .i_gen            (i_ctx_cfg[c].gen),
+        .o_touch_req      (ctx_touch_req[c]),
+        .i_touch_grant    (ctx_touch_grant[c]),
+        .i_touch_base     (touch_base_r[SITE]),
+        .i_touch_done     (ctx_touch_done[c]),
+        .i_touch_full     (touch_done_full_r),
+        .i_touch_gen      (touch_done_gen_r),
+        .o_touch_open     (ctx_touch_open[c]),
+        .o_warm           (ctx_warm[c]),
         .o_ready          (ctx_ready[c]),
         .o_rt             (ctx_rt[c]),
         .o_last           (ctx_last[c]),
@@ -302,8 +327,8 @@ module saw_ctx
     assign ctx_retire[c] = (res_normal || res_discard) && (res_ctx == CTX_W'(c));
     assign ctx_release_grant[c] = release_grant_vec[c];
     assign ctx_abandon_grant[c] = abandon_grant_vec[c];
-    assign ctx_touch_grant[c] = touch_grant_vec[c] && maint_load && !(|site_inval_req) &&
-                                !(|ctx_inval_req);
+    assign ctx_touch_grant[c] = touch_load && touch_grant_vec[c];
+    assign ctx_touch_done[c] = touch_done_valid_r && (touch_done_ctx_r == CTX_W'(c));
     assign ctx_inval_grant[c] = inval_grant_vec[c] && maint_load && !(|site_inval_req);
     assign ctx_record_grant[c] = abort_rec_grant[c];
 
@@ -704,17 +729,74 @@ module saw_ctx
       .o_valid    (inval_grant_valid)
   );
 
+  // Touches
+  // Each site has at most one touch open, from its grant to its done report,
+  // and its contexts take turns. Sites take turns for the channel. A winner
+  // whose site goes down or whose context is poisoned in the cycle is held
+  // back, so a touch never overtakes the invalidate that follows.
+  for (genvar s = 0; s < NUM_SITES; s++) begin : g_touch_site
+    localparam int unsigned FIRST = s * CTX_PER_SITE;
+
+    logic [CTX_PER_SITE-1:0] site_req;
+    logic [CTX_PER_SITE-1:0] site_grant;
+    logic                    site_valid;
+
+    assign site_req = ctx_touch_req[FIRST+:CTX_PER_SITE] &
+                      {CTX_PER_SITE{!(|ctx_touch_open[FIRST+:CTX_PER_SITE])}};
+
+    saw_rr_arb #(
+        .N(CTX_PER_SITE)
+    ) u_touch_ctx_arb (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (site_req),
+        .i_advance  (touch_load && touch_site_grant[s]),
+        .o_grant    (site_grant),
+        .o_grant_idx(touch_site_pick[s]),
+        .o_valid    (site_valid)
+    );
+
+    assign touch_site_any[s] = site_valid;
+    assign touch_grant_vec[FIRST+:CTX_PER_SITE] = site_grant & {CTX_PER_SITE{touch_site_grant[s]}};
+
+    always_ff @(posedge i_clk) begin
+      if (touch_load && touch_site_grant[s]) begin
+        touch_base_r[s] <= i_ctx_cfg[touch_grant_ctx].tmpl_base;
+      end
+    end
+  end
+
   saw_rr_arb #(
-      .N(NUM_CTX)
-  ) u_touch_arb (
+      .N(NUM_SITES)
+  ) u_touch_site_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (ctx_touch_req),
-      .i_advance  (|ctx_touch_grant),
-      .o_grant    (touch_grant_vec),
-      .o_grant_idx(touch_grant_ctx),
-      .o_valid    (touch_grant_valid)
+      .i_req      (touch_site_any),
+      .i_advance  (touch_load),
+      .o_grant    (touch_site_grant),
+      .o_grant_idx(touch_site),
+      .o_valid    (touch_site_valid)
   );
+
+  assign touch_grant_ctx = CTX_W'(int'(touch_site) * CTX_PER_SITE) +
+                           CTX_W'(touch_site_pick[touch_site]);
+  assign touch_take = touch_site_valid && !site_down[touch_site] && !ctx_poison[touch_grant_ctx];
+  assign touch_load = touch_take && maint_load && !(|site_inval_req) && !(|ctx_inval_req);
+
+  // Done reports enter through a register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      touch_done_valid_r <= 1'b0;
+    end else begin
+      touch_done_valid_r <= i_touch_done_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    touch_done_ctx_r  <= i_touch_done.ctx;
+    touch_done_gen_r  <= i_touch_done.gen;
+    touch_done_full_r <= i_touch_done.full;
+  end
 
   assign maint_load = !maint_valid_r || i_maint_ready;
 
@@ -732,13 +814,14 @@ module saw_ctx
     if (!i_rst_n) begin
       maint_valid_r <= 1'b0;
     end else if (maint_load) begin
-      maint_valid_r <= (|site_inval_req) || inval_grant_valid || touch_grant_valid;
+      maint_valid_r <= (|site_inval_req) || inval_grant_valid || touch_take;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (maint_load) begin
       maint_r.base <= '0;
+      maint_r.gen  <= '0;
       if (|site_inval_req) begin
         maint_r.op <= TCM_INVAL_SITE;
         for (int s = NUM_SITES - 1; s >= 0; s--) begin
@@ -756,6 +839,7 @@ module saw_ctx
         maint_r.ctx  <= touch_grant_ctx;
         maint_r.site <= ctx_site(touch_grant_ctx);
         maint_r.base <= i_ctx_cfg[touch_grant_ctx].tmpl_base;
+        maint_r.gen  <= i_ctx_cfg[touch_grant_ctx].gen;
       end
     end
   end
@@ -875,6 +959,24 @@ module saw_ctx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_commit_valid && !site_down[i_commit.site]
                    |-> ctx_commit[int'(i_commit.site)*CTX_PER_SITE+:CTX_PER_SITE] == '1);
+
+  // Warm before run
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_warm_check
+    a_no_offer_cold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sched_ready[c] |-> ctx_warm[c]);
+  end
+
+  for (genvar s = 0; s < NUM_SITES; s++) begin : g_touch_check
+    a_one_touch_per_site :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        ctx_touch_open[s*CTX_PER_SITE+:CTX_PER_SITE]
+    ));
+  end
+
+  a_touch_done_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   touch_done_valid_r |-> ctx_touch_open[touch_done_ctx_r]);
+
 
   a_inval_site_only_down :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -58,11 +58,20 @@ module saw_ctx_context
     input  logic        i_release_grant,
     output logic        o_inval_req,
     input  logic        i_inval_grant,
-    output logic        o_touch_req,
-    input  logic        i_touch_grant,
     output logic        o_record_req,
     output job_status_e o_record_status,
     input  logic        i_record_grant,
+
+    // Touches and warmth
+    input  gen_t       i_gen,
+    output logic       o_touch_req,
+    input  logic       i_touch_grant,
+    input  line_addr_t i_touch_base,
+    input  logic       i_touch_done,
+    input  logic       i_touch_full,
+    input  gen_t       i_touch_gen,
+    output logic       o_touch_open,
+    output logic       o_warm,
 
     // Status
     output logic        o_slot_free,
@@ -95,6 +104,17 @@ module saw_ctx_context
   logic        [WATCHDOG_CNT_W-1:0] watchdog_nxt;
   logic                             touch_req_r;
   logic                             touch_req_nxt;
+  logic                             touch_open_r;
+  logic                             touch_open_nxt;
+  logic                             touch_live_r;
+  logic                             touch_live_nxt;
+  logic                             warm_r;
+  logic                             warm_nxt;
+  line_addr_t                       warm_base_r;
+  line_addr_t                       warm_base_nxt;
+  gen_t                             warm_gen_r;
+  gen_t                             warm_gen_nxt;
+  gen_t                             gen_seen_r;
   logic                             inval_req_r;
   logic                             inval_req_nxt;
   logic                             record_req_r;
@@ -145,6 +165,11 @@ module saw_ctx_context
   logic                             watchdog_expire;
   logic                             drained;
   logic                             release_more;
+  logic                             cold_now;
+  logic                             touch_ok;
+  logic                             touch_warms;
+  logic                             warm_now;
+  logic                             touch_need;
 
   assign active_job = job_r[active_r];
   assign pending_valid = job_r[~active_r].valid;
@@ -168,10 +193,22 @@ module saw_ctx_context
   assign push = i_commit && o_claim;
 
   // ---------------------------------------------------------------------------
+  // Warmth
+  // ---------------------------------------------------------------------------
+  // The context goes cold in the cycle that shows a new generation, a poisoned
+  // fill or its site going down. A touch warms it in the cycle after its done
+  // strobe, only if nothing made it cold since the touch was granted.
+  assign cold_now = (i_gen != gen_seen_r) || i_poison || i_site_down;
+  assign touch_ok = i_touch_done && i_touch_full && touch_live_r && (i_touch_gen == i_gen);
+  assign touch_warms = touch_ok && !cold_now;
+  assign warm_now = (warm_r && !cold_now) || touch_warms;
+
+  // ---------------------------------------------------------------------------
   // Watchdog
   // ---------------------------------------------------------------------------
+  // Only warm cycles count, so a job never times out waiting for its touch.
   assign watchdog_on = active_job.valid && running && (active_job.watchdog != '0);
-  assign watchdog_expire = watchdog_on && (watchdog_r == WATCHDOG_CNT_W'(1));
+  assign watchdog_expire = watchdog_on && warm_now && (watchdog_r == WATCHDOG_CNT_W'(1));
 
   assign release_more = (count_r != '0) && (fifo_job_r[head_r] == active_r);
 
@@ -186,7 +223,11 @@ module saw_ctx_context
     abandon_req_nxt    = abandon_req_r;
     drain_nxt          = drain_r;
     watchdog_nxt       = watchdog_r;
-    touch_req_nxt      = touch_req_r;
+    touch_open_nxt     = touch_open_r;
+    touch_live_nxt     = touch_live_r && !cold_now;
+    warm_nxt           = warm_now;
+    warm_base_nxt      = warm_base_r;
+    warm_gen_nxt       = warm_gen_r;
     inval_req_nxt      = inval_req_r;
     record_req_nxt     = record_req_r;
     overrun_count_nxt  = overrun_count_r;
@@ -201,8 +242,34 @@ module saw_ctx_context
     dispatch_index_nxt = dispatch_index_r;
 
     // Watchdog count
-    if (watchdog_on && (watchdog_r != '0)) begin
+    if (watchdog_on && warm_now && (watchdog_r != '0)) begin
       watchdog_nxt = watchdog_r - 1'b1;
+    end
+
+    // Touch granted: it covers the jobs already waiting for one
+    if (i_touch_grant) begin
+      touch_open_nxt = 1'b1;
+      touch_live_nxt = 1'b1;
+      for (int j = 0; j < 2; j++) begin
+        if (job_r[j].valid && job_r[j].touch_due) begin
+          job_nxt[j].touch_sent = 1'b1;
+        end
+      end
+    end
+
+    // Touch answered
+    if (i_touch_done) begin
+      touch_open_nxt = 1'b0;
+      for (int j = 0; j < 2; j++) begin
+        job_nxt[j].touch_sent = 1'b0;
+        if (touch_warms && job_r[j].touch_sent) begin
+          job_nxt[j].touch_due = 1'b0;
+        end
+      end
+    end
+    if (touch_warms) begin
+      warm_base_nxt = i_touch_base;
+      warm_gen_nxt  = i_touch_gen;
     end
 
     // Window claim or overrun
@@ -211,10 +278,6 @@ module saw_ctx_context
         tail_nxt                    = tail_r + 1'b1;
         count_nxt                   = count_nxt + 1'b1;
         job_nxt[claim_slot].claimed = job_r[claim_slot].claimed + 1'b1;
-        if (!job_r[claim_slot].ready) begin
-          job_nxt[claim_slot].ready              = 1'b1;
-          job_nxt[claim_slot].report.ready_cycle = i_cycle;
-        end
       end else begin
         job_nxt[claim_slot].report.overruns       = sat_inc16(job_r[claim_slot].report.overruns);
         job_nxt[claim_slot].report.window_skipped = 1'b1;
@@ -267,9 +330,6 @@ module saw_ctx_context
       drain_nxt = drain_r - 1'b1;
     end
 
-    if (i_touch_grant) begin
-      touch_req_nxt = 1'b0;
-    end
     if (i_inval_grant) begin
       inval_req_nxt = 1'b0;
     end
@@ -303,7 +363,7 @@ module saw_ctx_context
       CTX_ABORT_RELEASE: begin
         if (!release_more) begin
           state_nxt      = CTX_ABORT_CLOSE;
-          inval_req_nxt  = 1'b1;
+          inval_req_nxt  = (status_r == JOB_POISONED);
           record_req_nxt = 1'b1;
         end
       end
@@ -355,9 +415,6 @@ module saw_ctx_context
       end else begin
         job_nxt[~active_nxt] = i_accept_job;
       end
-      if (i_accept_job.report.rt) begin
-        touch_req_nxt = 1'b1;
-      end
     end
 
     // Site reset or halt drops everything without records or releases
@@ -367,7 +424,6 @@ module saw_ctx_context
       state_nxt          = CTX_DOWN_DRAIN;
       abandon_req_nxt    = 1'b1;
       drain_nxt          = '0;
-      touch_req_nxt      = 1'b0;
       inval_req_nxt      = 1'b0;
       record_req_nxt     = 1'b0;
       job_end_nxt        = 1'b1;
@@ -382,9 +438,32 @@ module saw_ctx_context
       overrun_count_nxt = '0;
     end
 
+    // Ready stamp, once a job has a window, a warm context and its touch.
+    // An aborting job keeps the stamp it has.
+    for (int j = 0; j < 2; j++) begin
+      if (job_nxt[j].valid && !job_nxt[j].ready && (job_nxt[j].claimed != '0) && warm_now &&
+          !job_nxt[j].touch_due && ((1'(j) != active_r) || running)) begin
+        job_nxt[j].ready              = 1'b1;
+        job_nxt[j].report.ready_cycle = i_cycle;
+      end
+    end
+
+    // Touch wanted by a cold context with an active job, or by a real-time
+    // job accepted since the last touch. A pending invalidate goes first.
+    touch_need = 1'b0;
+    for (int j = 0; j < 2; j++) begin
+      touch_need = touch_need ||
+          (job_nxt[j].valid && job_nxt[j].touch_due && !job_nxt[j].touch_sent);
+    end
+    touch_need = touch_need || !warm_now;
+    touch_req_nxt = touch_need && job_nxt[active_nxt].valid && !touch_open_nxt &&
+                    !inval_req_nxt && !i_site_down &&
+                    ((state_nxt == CTX_RUN) || (state_nxt == CTX_REWIND));
+
     // Dispatch view for the scheduler, from the next state
     ready_nxt = (state_nxt == CTX_RUN) && job_nxt[active_nxt].valid &&
-                (dispatch_index_nxt != job_nxt[active_nxt].claimed);
+                (dispatch_index_nxt != job_nxt[active_nxt].claimed) && warm_now &&
+                !job_nxt[active_nxt].touch_due;
     last_nxt = (dispatch_index_nxt + 1'b1) == job_nxt[active_nxt].pulses;
   end
 
@@ -406,6 +485,10 @@ module saw_ctx_context
       drain_r          <= '0;
       watchdog_r       <= '0;
       touch_req_r      <= 1'b0;
+      touch_open_r     <= 1'b0;
+      touch_live_r     <= 1'b0;
+      warm_r           <= 1'b0;
+      gen_seen_r       <= '0;
       inval_req_r      <= 1'b0;
       record_req_r     <= 1'b0;
       overrun_count_r  <= '0;
@@ -429,6 +512,10 @@ module saw_ctx_context
       drain_r          <= drain_nxt;
       watchdog_r       <= watchdog_nxt;
       touch_req_r      <= touch_req_nxt;
+      touch_open_r     <= touch_open_nxt;
+      touch_live_r     <= touch_live_nxt;
+      warm_r           <= warm_nxt;
+      gen_seen_r       <= i_gen;
       inval_req_r      <= inval_req_nxt;
       record_req_r     <= record_req_nxt;
       overrun_count_r  <= overrun_count_nxt;
@@ -444,6 +531,12 @@ module saw_ctx_context
       dispatched_r     <= dispatched_nxt;
       dispatch_index_r <= dispatch_index_nxt;
     end
+  end
+
+  // The base and generation are read only while the context is warm
+  always_ff @(posedge i_clk) begin
+    warm_base_r <= warm_base_nxt;
+    warm_gen_r  <= warm_gen_nxt;
   end
 
   // Entries are read only between push and retire
@@ -474,16 +567,18 @@ module saw_ctx_context
   // Outputs
   // ---------------------------------------------------------------------------
   always_comb begin
-    o_pulse          = '0;
-    o_pulse.ticket   = ticket_t'(dispatch_r);
-    o_pulse.ctx      = i_ctx;
-    o_pulse.site     = ctx_site(i_ctx);
-    o_pulse.seg      = fifo_seg_r[dispatch_r];
-    o_pulse.mode     = active_job.mode;
-    o_pulse.rt       = 1'b0;
-    o_pulse.span     = active_job.span;
-    o_pulse.main_min = active_job.main_min;
-    o_pulse.side_max = active_job.side_max;
+    o_pulse           = '0;
+    o_pulse.ticket    = ticket_t'(dispatch_r);
+    o_pulse.ctx       = i_ctx;
+    o_pulse.site      = ctx_site(i_ctx);
+    o_pulse.seg       = fifo_seg_r[dispatch_r];
+    o_pulse.mode      = active_job.mode;
+    o_pulse.rt        = 1'b0;
+    o_pulse.span      = active_job.span;
+    o_pulse.main_min  = active_job.main_min;
+    o_pulse.side_max  = active_job.side_max;
+    o_pulse.tmpl_base = warm_base_r;
+    o_pulse.gen       = warm_gen_r;
   end
 
   assign o_ready = ready_r;
@@ -513,6 +608,8 @@ module saw_ctx_context
   assign o_release_req = (state_r == CTX_ABORT_RELEASE) && release_more;
   assign o_inval_req = inval_req_r;
   assign o_touch_req = touch_req_r;
+  assign o_touch_open = touch_open_r;
+  assign o_warm = warm_r;
   assign o_record_req = record_req_r;
   assign o_record_status = status_r;
   assign o_slot_free = up && !(job_r[0].valid && job_r[1].valid);
@@ -573,7 +670,36 @@ module saw_ctx_context
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inval_grant |-> inval_req_r);
 
   a_touch_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_touch_grant |-> touch_req_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_touch_grant |-> touch_req_r && !touch_open_r);
+
+  a_touch_grant_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_touch_grant |-> !i_poison && !i_site_down);
+
+  a_touch_done_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_touch_done |-> touch_open_r);
+
+  a_no_offer_cold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_r |-> warm_r);
+
+  a_no_offer_untouched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_r |-> !active_job.touch_due);
+
+  // Warm only after a full touch of the generation still current
+  a_warm_full_touch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) warm_r && !$past(
+      warm_r
+  ) |-> $past(
+      i_touch_done && i_touch_full && touch_live_r && (i_touch_gen == i_gen)
+  ));
+
+  a_offer_gen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ready_r |-> (o_pulse.gen == i_gen) || (i_gen != gen_seen_r));
+
+  a_warm_current_gen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) warm_r |-> warm_gen_r == gen_seen_r);
 `endif
 
 endmodule

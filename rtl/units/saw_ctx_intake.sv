@@ -74,6 +74,7 @@ module saw_ctx_intake
     o_job.watchdog           = i_desc[DESC_WDOG_LSB+:WDOG_W];
     o_job.pulse_records      = i_desc[DESC_PREC_BIT];
     o_job.rt_live            = admit;
+    o_job.touch_due          = admit;
     o_job.mode               = i_ctx_cfg[target].mode;
     o_job.span               = i_ctx_cfg[target].span;
     o_job.main_min           = i_ctx_cfg[target].main_min;

@@ -79,6 +79,8 @@ package saw_ctx_pkg;
     rho_t                main_min;
     rho_t                side_max;
     logic                ready;
+    logic                touch_due;
+    logic                touch_sent;
     logic [PCOUNT_W-1:0] claimed;
     job_report_t         report;
   } job_t;

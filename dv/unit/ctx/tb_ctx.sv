@@ -65,6 +65,8 @@ module tb_ctx;
   logic                      poison_valid;
   logic      [  NUM_CTX-1:0] poison_ctx;
   logic      [NUM_SITES-1:0] site_clean;
+  logic                      touch_done_valid;
+  tc_touch_done_t            touch_done;
   logic      [NUM_SITES-1:0] site_inval_req;
   logic      [NUM_SITES-1:0] site_inval_grant;
   logic      [NUM_SITES-1:0] site_inval_done;
@@ -127,6 +129,8 @@ module tb_ctx;
       .o_maint           (maint),
       .i_poison_valid    (poison_valid),
       .i_poison_ctx      (poison_ctx),
+      .i_touch_done_valid(touch_done_valid),
+      .i_touch_done      (touch_done),
       .i_site_inval_req  (site_inval_req),
       .o_site_inval_grant(site_inval_grant),
       .o_site_inval_done (site_inval_done),
@@ -241,7 +245,11 @@ module tb_ctx;
     int span;
     int main_min;
     int side_max;
-    int expire;
+    bit touch_due;
+    bit touch_sent;
+    int accepted;
+    int wd_left;
+    int wd_start;
   } mjob_t;
 
   mjob_t          mj              [  NUM_CTX] [2];
@@ -274,6 +282,12 @@ module tb_ctx;
   int             maint_site      [        $];
   longint         maint_base      [        $];
   bit             maint_optional  [        $];
+  int             abort_at        [  NUM_CTX];
+  int             job_ready_seen  [  NUM_CTX];
+  int             commit_at       [NUM_SITES];
+  int             accept_at       [NUM_SITES];
+  int             timeout_at      [NUM_SITES];
+  int             inval_at        [  NUM_CTX];
 
   function automatic logic [255:0] job_rec(input int lctx, input int status, input mjob_t j);
     logic [255:0] r;
@@ -321,7 +335,8 @@ module tb_ctx;
     mj[c][mact[c]].valid = 0;
     if (mj[c][1-mact[c]].valid) begin
       mact[c] = 1 - mact[c];
-      mj[c][mact[c]].expire = (mj[c][mact[c]].wdog != 0) ? now + mj[c][mact[c]].wdog * 1024 : NEVER;
+      mj[c][mact[c]].wd_left  = mj[c][mact[c]].wdog * 1024;
+      mj[c][mact[c]].wd_start = now;
     end
   endfunction
 
@@ -357,27 +372,17 @@ module tb_ctx;
     j.rt = d[8] && (pulses <= (j.cf ? MAX_CF : MAX_EXH));
     j.rt_live = j.rt;
     j.rt_over = d[8] && !j.rt;
+    j.touch_due = j.rt;
+    j.accepted = now;
+    j.wd_left = j.wdog * 1024;
+    j.wd_start = now;
     if (!mj[c][mact[c]].valid) begin
       slot = mact[c];
-      j.expire = (j.wdog != 0) ? now + j.wdog * 1024 : NEVER;
     end else begin
       check(!mj[c][1-mact[c]].valid, "descriptor accepted into a full context");
       slot = 1 - mact[c];
     end
     mj[c][slot] = j;
-    if (j.rt) begin
-      maint_op.push_back(int'(TCM_TOUCH));
-      maint_ctx.push_back(c);
-      maint_site.push_back(s);
-      maint_base.push_back(longint'(ctx_cfg[c].tmpl_base));
-      // A touch still waiting for the context covers the new job as well
-      begin
-        bit waiting;
-        waiting = 0;
-        foreach (maint_op[i]) waiting |= maint_op[i] == int'(TCM_TOUCH) && maint_ctx[i] == c;
-        maint_optional.push_back(waiting);
-      end
-    end
   endfunction
 
   // Window committed on site s in cycle now, returns the expected claim count
@@ -397,10 +402,6 @@ module tb_ctx;
           fseg[c].push_back(seg);
           fslot[c].push_back(slot);
           mj[c][slot].claimed++;
-          if (!mj[c][slot].ready) begin
-            mj[c][slot].ready = 1;
-            mj[c][slot].ready_cycle = now;
-          end
           count++;
         end else begin
           mj[c][slot].overruns++;
@@ -451,15 +452,19 @@ module tb_ctx;
     a = mact[c];
     if (!mj[c][a].valid || mj[c][a].aborting) return;
     mj[c][a].aborting = 1;
+    abort_at[c] = now;
     exp_rec[c].push_back(job_rec(c % CPS, status, mj[c][a]));
     exp_present[c].push_back(-1);
-    maint_op.push_back(int'(TCM_INVAL_CTX));
-    maint_ctx.push_back(c);
-    maint_site.push_back(c / CPS);
-    maint_base.push_back(0);
-    maint_optional.push_back(0);
-    if (status == 2) n_timeout[c/CPS]++;
-    else n_poison[c/CPS]++;
+    if (status == 2) begin
+      n_timeout[c/CPS]++;
+    end else begin
+      maint_op.push_back(int'(TCM_INVAL_CTX));
+      maint_ctx.push_back(c);
+      maint_site.push_back(c / CPS);
+      maint_base.push_back(0);
+      maint_optional.push_back(0);
+      n_poison[c/CPS]++;
+    end
     model_try_close(c, now);
   endfunction
 
@@ -592,6 +597,11 @@ module tb_ctx;
   int flush_seen[NUM_SITES];
   bit released_after_flush;
 
+  bit prev_maint_valid;
+  bit prev_maint_ready;
+
+  `include "tb_ctx_touch.svh"
+
   // ---------------------------------------------------------------------------
   // Per-cycle model step
   // ---------------------------------------------------------------------------
@@ -609,8 +619,15 @@ module tb_ctx;
       demote_valid <= 1'b0;
       abandoned_valid <= 1'b0;
       site_err_valid <= 1'b0;
+      touch_done_valid <= 1'b0;
+      prev_maint_valid <= 1'b0;
     end else begin
       automatic int now = cyc;
+
+      // Touches, done reports and warmth of this cycle
+      touch_step(now);
+      prev_maint_valid <= maint_valid;
+      prev_maint_ready <= maint_ready;
 
       // Records handed to the ring writer
       if (cpl_valid && (!prev_cpl_valid || prev_cpl_ready)) first_present = now;
@@ -628,6 +645,7 @@ module tb_ctx;
         ring_unused[s]--;
         ring_free_at[s].push_back(now + 5 + $urandom_range(0, 30));
         if (is_job) check(int'(d[191:160]) == first_present, "DONE_CYCLE is the handoff cycle");
+        if (is_job && d[23:16] != 8'd1) job_ready_seen[s*CPS+int'(d[12:8])] = int'(d[159:128]);
         if (is_job && d[23:16] == 8'd2) timeout_handoff = now;
         if (is_job) d[191:160] = '0;
         if (is_job && d[23:16] == 8'd1) begin
@@ -706,9 +724,11 @@ module tb_ctx;
 
       // Commit presented this cycle
       if (commit_valid) begin
+        commit_at[int'(commit.site)] = now;
         exp_claim_seg.push_back(int'(commit.seg));
         exp_claim_cnt.push_back(model_commit(int'(commit.site), int'(commit.seg), now));
       end
+      stamp_step(now);
 
       // Result presented this cycle, before an abort of the same cycle
       for (int c = 0; c < NUM_CTX; c++) closed_now[c] = 0;
@@ -718,12 +738,7 @@ module tb_ctx;
       end
 
       // Watchdog expiry in the model
-      for (int c = 0; c < NUM_CTX; c++) begin
-        if (mj[c][mact[c]].valid && !mj[c][mact[c]].aborting && mj[c][mact[c]].expire == now &&
-            !closed_now[c]) begin
-          model_abort(c, 2, now);
-        end
-      end
+      watchdog_step(now);
 
       // Poison presented this cycle
       if (poison_valid) begin
@@ -743,6 +758,7 @@ module tb_ctx;
       // Descriptor acceptance
       for (int s = 0; s < NUM_SITES; s++) begin
         if (desc_valid[s] && desc_ready[s]) begin
+          accept_at[s] = now;
           model_accept(s, desc_q[s][0], now);
           desc_taken[s] <= !desc_taken[s];
         end
@@ -763,6 +779,10 @@ module tb_ctx;
               int'(p.side_max) == j.side_max,
             "dispatched limits latched");
         check(sched_rt[c] == j.rt_live, "real-time class");
+        check(m_warm_start[c], $sformatf("dispatch of cold context %0d", c));
+        check(!m_due_start[c], "dispatch of a real-time job before its touch was answered");
+        check(longint'(p.tmpl_base) == m_base_start[c] && int'(p.gen) == m_gen_start[c],
+              "dispatched base and generation of the warm touch");
         check(sched_last[c] == (j.done + mdisp[c] + 1 == j.pulses), "last pulse flag");
         // The offers see a cleared site enable one cycle late, so one pulse
         // may still leave in the cycle after it falls
@@ -878,16 +898,16 @@ module tb_ctx;
       end
 
       // Maintenance operations, in any order between contexts
-      if (maint_valid && maint_ready) begin
+      if (maint_valid && maint_ready && maint.op != TCM_TOUCH) begin
         automatic int hit = -1;
         for (int i = maint_op.size() - 1; i >= 0; i--) begin
           if (int'(maint.op) == maint_op[i] && int'(maint.site) == maint_site[i] &&
               (maint.op == TCM_INVAL_SITE || int'(maint.ctx) == maint_ctx[i]))
             hit = i;
         end
+        if (maint.op == TCM_INVAL_CTX) inval_at[int'(maint.ctx)] = now;
         check(hit >= 0, $sformatf(
               "unexpected maintenance op %0d ctx %0d site %0d", maint.op, maint.ctx, maint.site));
-        if (maint.op == TCM_TOUCH) check(longint'(maint.base) == maint_base[hit], "touch base");
         maint_op.delete(hit);
         maint_ctx.delete(hit);
         maint_site.delete(hit);
@@ -898,6 +918,7 @@ module tb_ctx;
       // Error causes
       for (int s = 0; s < NUM_SITES; s++) begin
         if (err_timeout[s]) n_timeout[s]--;
+        if (err_timeout[s] && timeout_at[s] < 0) timeout_at[s] = now;
         if (err_poison[s]) n_poison[s]--;
         if (err_bad_desc[s]) n_bad[s]--;
       end
@@ -909,6 +930,8 @@ module tb_ctx;
       cpl_ready <= $urandom_range(0, 99) < cpl_ready_pct;
       site_enable_last <= site_enable;
       maint_ready <= $urandom_range(0, 99) < maint_ready_pct;
+      touch_drive(now);
+      need_step();
 
       commit_valid <= 1'b0;
       if (commit_gap > 0) begin
@@ -1001,7 +1024,7 @@ module tb_ctx;
       bit busy;
       busy = commit_site_q.size() > 0 || flight.size() > 0 || offer_valid_r || cpl_valid ||
              res_valid || maint_valid || commit_valid || claim_valid || pick_valid;
-      for (int s = 0; s < NUM_SITES; s++) busy |= desc_q[s].size() > 0;
+      for (int s = 0; s < NUM_SITES; s++) busy |= desc_q[s].size() > 0 || t_open[s];
       for (int c = 0; c < NUM_CTX; c++)
       busy |= (mdisp[c] < fseg[c].size() && allow[c] && pick_enable);
       idle = busy ? 0 : idle + 1;
@@ -1018,6 +1041,7 @@ module tb_ctx;
       check(exp_bad[s].size() == 0, $sformatf("%s: BAD_DESCRIPTOR records outstanding", name));
       check(n_timeout[s] == 0 && n_poison[s] == 0 && n_bad[s] == 0, $sformatf(
             "%s: error causes of site %0d", name, s));
+      check(!t_open[s], $sformatf("%s: touch of site %0d left open", name, s));
     end
     foreach (maint_op[i]) begin
       check(maint_optional[i], $sformatf(
@@ -1084,6 +1108,7 @@ module tb_ctx;
     maint_site.delete();
     maint_base.delete();
     maint_optional.delete();
+    touch_reset();
     for (int sg = 0; sg < NUM_SEG; sg++) begin
       seg_ref[sg]  = 0;
       seg_busy[sg] = 0;
@@ -1100,6 +1125,9 @@ module tb_ctx;
       exp_rec[c].delete();
       exp_present[c].delete();
       hang[c] = 0;
+      abort_at[c] = -1;
+      job_ready_seen[c] = -1;
+      inval_at[c] = -1;
       last_ctx_res[c] = 0;
       last_ctx_mac[c] = 0;
       ctx_cfg[c] = '0;
@@ -1121,6 +1149,9 @@ module tb_ctx;
       n_poison[s] = 0;
       n_bad[s] = 0;
       flush_seen[s] = 0;
+      commit_at[s] = -1;
+      accept_at[s] = -1;
+      timeout_at[s] = -1;
       cpl_credit[s] = 16'(ring_cap[s]);
       site_flushed[s] = 0;
       site_clean[s] = 0;
@@ -1128,6 +1159,11 @@ module tb_ctx;
     repeat (3) @(negedge clk);
     rst_n <= @(posedge clk) 1'b1;
     @(negedge clk);
+  endtask
+
+  task automatic swap(input int c, input longint base);
+    ctx_cfg[c].tmpl_base <= line_addr_t'(base);
+    ctx_cfg[c].gen <= ctx_cfg[c].gen + 1'b1;
   endtask
 
   `include "tb_ctx_tests.svh"

@@ -210,7 +210,6 @@ task automatic test_watchdog();
   run(1);
   post(2, make_desc(0, 2, 0, 1, 0, 32'h7D00_0002));
   run(4);
-  expire = mj[c][mact[c]].expire;
   commits(2, 1);
   while (mj[c][mact[c]].done < 1) run(1);
   hang[c] = 1;
@@ -221,7 +220,8 @@ task automatic test_watchdog();
   run(20);
   check(fseg[c].size() == 3 && mdisp[c] == 2, "two hung pulses and one waiting claim");
   check(job_active[c], "job still active before expiry");
-  while (cyc <= expire) run(1);
+  while (abort_at[c] < 0) run(1);
+  expire = abort_at[c];
   check(exp_rec[c].size() == 1, "TIMEOUT record expected at expiry");
   hang[c] = 0;
   allow[c] = 1;
@@ -359,9 +359,14 @@ endtask
 task automatic test_random(input int rounds, input bit mid_reset);
   reset_all();
   $display("tb_ctx: case random from cycle %0d", cyc);
+  n_touches = 0;
+  n_cold_done = 0;
   cpl_ready_pct = 55;
   maint_ready_pct = 40;
   rewind_pct = 3;
+  cancel_pct = 50;
+  touch_min = 2;
+  touch_max = 80;
   for (int s = 0; s < NUM_SITES; s++) ring_cap[s] = 5 + s;
   for (int c = 0; c < NUM_CTX; c++)
     set_cfg(c, $urandom_range(0, 1), $urandom_range(0, 31), $urandom(), $urandom());
@@ -406,6 +411,13 @@ task automatic test_random(input int rounds, input bit mid_reset);
       set_cfg(c, $urandom_range(0, 1), $urandom_range(0, 31), $urandom(), $urandom());
     end
     if ($urandom_range(0, 20) == 0) allow[$urandom_range(0, NUM_CTX-1)] ^= 1'b1;
+    // Swaps, most of them on a context whose touch is open
+    if ($urandom_range(0, 2) == 0) begin
+      automatic int s = $urandom_range(0, NUM_SITES - 1);
+      if (t_open[s]) swap(t_ctx[s], longint'($urandom()) << 4);
+      else if ($urandom_range(0, 11) == 0)
+        swap($urandom_range(0, NUM_CTX - 1), longint'($urandom()) << 4);
+    end
     if ($urandom_range(0, 60) == 0) global_enable = !global_enable;
     if (!global_enable && $urandom_range(0, 3) == 0) global_enable = 1'b1;
     run($urandom_range(5, 40));
@@ -414,6 +426,9 @@ task automatic test_random(input int rounds, input bit mid_reset);
       cpl_ready_pct   = 55;
       maint_ready_pct = 40;
       rewind_pct      = 3;
+      cancel_pct      = 50;
+      touch_min       = 2;
+      touch_max       = 80;
       for (int s = 0; s < NUM_SITES; s++) ring_cap[s] = 5 + s;
     end
   end
@@ -431,8 +446,10 @@ task automatic test_random(input int rounds, input bit mid_reset);
     run(40);
   end
   settle(200000);
-  $display("tb_ctx: random: %0d records, %0d abandons", n_records, n_abandon);
+  $display("tb_ctx: random: %0d records, %0d abandons, %0d touches, %0d stale or cancelled",
+           n_records, n_abandon, n_touches, n_cold_done);
   check(n_records > 150 && n_abandon > 5, "random traffic reached records and abandons");
+  check(n_touches > 50 && n_cold_done > 5, "random traffic reached touches and stale answers");
   expect_drained("random");
   expect_no_leak("random");
 endtask
@@ -508,6 +525,8 @@ task automatic test_record_stall();
   work_max = 60;
 endtask
 
+`include "tb_ctx_warm.svh"
+
 // ---------------------------------------------------------------------------
 // Sequence
 // ---------------------------------------------------------------------------
@@ -527,6 +546,14 @@ initial begin
   test_site_reset(1);
   test_first_cycle();
   test_record_stall();
+  test_cold_start();
+  test_stale_touch();
+  test_cancelled_touch();
+  test_poison_cold();
+  test_timeout_warm();
+  test_rt_accept_warm();
+  test_watchdog_cold();
+  test_touch_per_site();
   test_random(1500, 0);
   test_random(1500, 1);
   $display("tb_ctx: %0d records checked in the last case", n_records);
