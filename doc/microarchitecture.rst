@@ -216,6 +216,16 @@ is counted the same way. saw_sched masks an aborting site and the global
 enable itself. The strobes ``o_rewind_valid`` and ``o_demote_valid`` of
 saw_sched are registered and reach saw_ctx one cycle after the decision.
 
+A context raises ``o_sched_ready`` only while it is warm (section 3.9), and
+for a real-time job only once the touch issued at its acceptance has been
+answered. saw_sched counts no turn, real-time wait or occupancy for a context
+whose ready flag is low, so the cold state needs no signal of its own, and
+``o_sched_rt`` keeps its meaning for pulses already in flight.
+``o_sched_pulse[c]`` carries the base and generation of the touch that made
+the context warm. Because the ready flag is a register, a pulse can still be
+picked in the cycle in which a TMPL_BASE write first shows. That pulse runs
+on the old template and counts as its user.
+
 A rewind is carried to saw_xcor as an abandon. saw_ctx releases claims,
 replays pulses or raises a site flush 72 cycles (DRAIN_MAX plus 8) after an
 abandon, so every pulse of the context has left the datapath by then. A
@@ -475,6 +485,45 @@ or answered with an error, and clear when a TMPL_BASE write, an invalidate of
 its context or of its site, or a poisoned fill of its context ended it early.
 saw_ctx makes the context warm only on ``full`` with the generation still
 current, and takes the strobe in any cycle.
+
+saw_ctx keeps a warm flag for each context, with the base and generation of
+the touch that set it. The events that change the flag are listed in the
+following table. A cold event wins over a done report of the same cycle, and
+a done report warms the context only if no cold event came between the grant
+of its touch and the report.
+
+==========================================  ========  ===============================
+Event                                       Flag      Cycle
+==========================================  ========  ===============================
+global reset                                cold      reset
+new generation in ``i_ctx_cfg[c].gen``      cold      the first cycle it shows
+``i_poison_valid`` for the context          cold      the cycle of the strobe
+``i_site_down`` of the site                 cold      every cycle it is high
+full done report of the current generation  warm      the cycle after the strobe
+watchdog expiry or bad descriptor           kept      none
+==========================================  ========  ===============================
+
+A context requests a touch while its active job runs and either the context
+is cold or one of its jobs is a real-time job that no touch has covered yet.
+A touch covers the real-time jobs that were waiting for one when it was
+granted. The request waits while the context's own invalidate has not been
+granted, so the touch that follows a poisoned fill never overtakes the
+invalidate of its lines. Each site has a round-robin arbiter over its
+requesting contexts, masked while one of them holds an open touch, and a
+second round-robin arbiter over the sites loads the maintenance register,
+after site and context invalidates. A touch is open from its grant to its
+done report. A winner whose site goes down or whose context is poisoned in
+the grant cycle is held back for that cycle. The done report enters through
+a register, so a strobe in cycle t makes the context warm in cycle t + 1 and
+raises ``o_sched_ready`` in cycle t + 2.
+
+A job is stamped ready, for READY_CYCLE, in the first cycle in which it holds
+a claimed window, its context is warm and its acceptance touch, for a
+real-time job, has been answered. An aborting job keeps the stamp it has. The
+watchdog counts only warm cycles of a running job, so it expires in its
+WATCHDOG x 1,024-th warm cycle, and ``o_err_timeout`` follows two cycles
+later. An expiry aborts the job without an invalidate, and only a poisoned
+fill issues TCM_INVAL_CTX.
 
 Every operation acts on the lines of one context, or of every context of one
 site, and never on another context's copy. An invalidate clears the valid bits
