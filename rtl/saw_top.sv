@@ -89,189 +89,191 @@ module saw_top
   localparam int unsigned RING_W = 16;
 
   // Registers
-  logic                          global_enable;
+  logic                             global_enable;
   // The job table stamps records with the low half of the cycle counter
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [           63:0] cycle;
+  logic           [           63:0] cycle;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [   WEIGHT_W-1:0] weight             [NUM_SITES];
-  logic        [  SEG_CNT_W-1:0] reserve            [NUM_SITES];
-  logic        [  SEG_CNT_W-1:0] quota              [NUM_SITES];
-  logic        [  SEG_CNT_W-1:0] seg_free;
-  logic        [  SEG_CNT_W-1:0] seg_used           [NUM_SITES];
-  cap_cfg_t                      cap_cfg            [NUM_PORTS];
-  cap_cnt_t                      cap_cnt            [NUM_PORTS];
-  ctx_cfg_t                      ctx_cfg            [  NUM_CTX];
-  logic                          swap_valid;
-  logic        [      CTX_W-1:0] swap_ctx;
-  line_addr_t                    swap_old_base;
-  logic        [    NUM_CTX-1:0] swap_pending;
-  logic        [    NUM_CTX-1:0] job_active;
-  logic        [    NUM_CTX-1:0] job_pending;
-  logic        [  OVERRUN_W-1:0] overrun_count      [  NUM_CTX];
-  logic        [  NUM_SITES-1:0] site_enable;
-  logic        [  NUM_SITES-1:0] reset_req;
-  logic        [  NUM_SITES-1:0] restart_req;
-  addr_t                         dq_base            [NUM_SITES];
-  logic        [     RING_W-1:0] dq_size            [NUM_SITES];
-  logic        [     RING_W-1:0] dq_prod            [NUM_SITES];
-  logic        [     RING_W-1:0] dq_cons            [NUM_SITES];
-  addr_t                         cq_base            [NUM_SITES];
-  logic        [     RING_W-1:0] cq_size            [NUM_SITES];
-  logic        [     RING_W-1:0] cq_cons            [NUM_SITES];
-  logic        [     RING_W-1:0] cq_prod            [NUM_SITES];
-  logic        [  NUM_SITES-1:0] cpl_posted;
+  logic           [   WEIGHT_W-1:0] weight             [NUM_SITES];
+  logic           [  SEG_CNT_W-1:0] reserve            [NUM_SITES];
+  logic           [  SEG_CNT_W-1:0] quota              [NUM_SITES];
+  logic           [  SEG_CNT_W-1:0] seg_free;
+  logic           [  SEG_CNT_W-1:0] seg_used           [NUM_SITES];
+  cap_cfg_t                         cap_cfg            [NUM_PORTS];
+  cap_cnt_t                         cap_cnt            [NUM_PORTS];
+  ctx_cfg_t                         ctx_cfg            [  NUM_CTX];
+  logic                             swap_valid;
+  logic           [      CTX_W-1:0] swap_ctx;
+  line_addr_t                       swap_old_base;
+  logic           [    NUM_CTX-1:0] swap_pending;
+  logic           [    NUM_CTX-1:0] job_active;
+  logic           [    NUM_CTX-1:0] job_pending;
+  logic           [  OVERRUN_W-1:0] overrun_count      [  NUM_CTX];
+  logic           [  NUM_SITES-1:0] site_enable;
+  logic           [  NUM_SITES-1:0] reset_req;
+  logic           [  NUM_SITES-1:0] restart_req;
+  addr_t                            dq_base            [NUM_SITES];
+  logic           [     RING_W-1:0] dq_size            [NUM_SITES];
+  logic           [     RING_W-1:0] dq_prod            [NUM_SITES];
+  logic           [     RING_W-1:0] dq_cons            [NUM_SITES];
+  addr_t                            cq_base            [NUM_SITES];
+  logic           [     RING_W-1:0] cq_size            [NUM_SITES];
+  logic           [     RING_W-1:0] cq_cons            [NUM_SITES];
+  logic           [     RING_W-1:0] cq_prod            [NUM_SITES];
+  logic           [  NUM_SITES-1:0] cpl_posted;
 
   // Capture and window buffer
-  logic        [  NUM_PORTS-1:0] alloc_req;
-  logic        [  NUM_PORTS-1:0] alloc_ack;
-  logic        [  NUM_PORTS-1:0] alloc_ok;
-  seg_id_t                       alloc_seg          [NUM_PORTS];
-  logic        [  NUM_PORTS-1:0] wr_valid;
-  logic        [  NUM_PORTS-1:0] wr_ready;
-  seg_wr_t                       wr                 [NUM_PORTS];
-  logic                          commit_valid;
-  commit_t                       commit;
-  logic                          claim_valid;
-  claim_t                        claim;
-  logic                          release_valid;
-  seg_id_t                       release_seg;
-  logic                          ld_valid;
-  seg_rd_t                       ld;
-  logic                          ld_data_valid;
-  row_t                          ld_data;
-  logic        [  NUM_SITES-1:0] site_flush;
-  logic        [  NUM_SITES-1:0] site_flushed;
+  logic           [  NUM_PORTS-1:0] alloc_req;
+  logic           [  NUM_PORTS-1:0] alloc_ack;
+  logic           [  NUM_PORTS-1:0] alloc_ok;
+  seg_id_t                          alloc_seg          [NUM_PORTS];
+  logic           [  NUM_PORTS-1:0] wr_valid;
+  logic           [  NUM_PORTS-1:0] wr_ready;
+  seg_wr_t                          wr                 [NUM_PORTS];
+  logic                             commit_valid;
+  commit_t                          commit;
+  logic                             claim_valid;
+  claim_t                           claim;
+  logic                             release_valid;
+  seg_id_t                          release_seg;
+  logic                             ld_valid;
+  seg_rd_t                          ld;
+  logic                             ld_data_valid;
+  row_t                             ld_data;
+  logic           [  NUM_SITES-1:0] site_flush;
+  logic           [  NUM_SITES-1:0] site_flushed;
 
   // Dispatch and correlator events
-  logic                          disp_valid;
-  logic                          disp_ready;
-  pulse_t                        disp;
-  logic                          abandon_valid;
-  logic        [      CTX_W-1:0] abandon_ctx;
-  logic                          occ_valid;
-  logic        [      CTX_W-1:0] occ_ctx;
-  logic                          start_valid;
-  logic        [      CTX_W-1:0] start_ctx;
-  logic                          end_valid;
-  logic        [      CTX_W-1:0] end_ctx;
+  logic                             disp_valid;
+  logic                             disp_ready;
+  pulse_t                           disp;
+  logic                             abandon_valid;
+  logic           [      CTX_W-1:0] abandon_ctx;
+  logic                             occ_valid;
+  logic           [      CTX_W-1:0] occ_ctx;
+  logic                             start_valid;
+  logic           [      CTX_W-1:0] start_ctx;
+  logic                             end_valid;
+  logic           [      CTX_W-1:0] end_ctx;
   // Boundary and slot state are observed by the assertions below only
-  logic                          boundary;
-  logic        [  NUM_SLOTS-1:0] slot_busy;
-  logic                          abandoned_valid;
-  logic        [      CTX_W-1:0] abandoned_ctx;
+  logic                             boundary;
+  logic           [  NUM_SLOTS-1:0] slot_busy;
+  logic                             abandoned_valid;
+  logic           [      CTX_W-1:0] abandoned_ctx;
 
   // Scheduler and job table
-  logic        [    NUM_CTX-1:0] sched_ready;
-  logic        [    NUM_CTX-1:0] sched_rt;
-  logic        [    NUM_CTX-1:0] sched_last;
-  pulse_t                        sched_pulse        [  NUM_CTX];
-  logic        [    NUM_CTX-1:0] sched_job_end;
-  logic                          pick_valid;
-  logic        [      CTX_W-1:0] pick_ctx;
-  logic                          offer_valid;
-  logic        [      CTX_W-1:0] offer_ctx;
-  logic                          demote_valid;
-  logic        [      CTX_W-1:0] demote_ctx;
-  logic                          rewind_valid;
-  logic        [      CTX_W-1:0] rewind_ctx;
+  logic           [    NUM_CTX-1:0] sched_ready;
+  logic           [    NUM_CTX-1:0] sched_rt;
+  logic           [    NUM_CTX-1:0] sched_last;
+  pulse_t                           sched_pulse        [  NUM_CTX];
+  logic           [    NUM_CTX-1:0] sched_job_end;
+  logic                             pick_valid;
+  logic           [      CTX_W-1:0] pick_ctx;
+  logic                             offer_valid;
+  logic           [      CTX_W-1:0] offer_ctx;
+  logic                             demote_valid;
+  logic           [      CTX_W-1:0] demote_ctx;
+  logic                             rewind_valid;
+  logic           [      CTX_W-1:0] rewind_ctx;
 
   // Correlator and reference presenter
-  logic        [      CTX_W-1:0] frac_slot_ctx      [NUM_SLOTS];
-  logic        [  NUM_SLOTS-1:0] frac_slot_release;
-  logic                          frac_target_valid;
-  logic                          frac_target_urgent;
-  slot_t                         frac_target_slot;
-  logic        [    PHASE_W-1:0] frac_target_phase;
-  logic                          frac_switch_valid;
-  slot_t                         frac_switch_slot;
-  logic        [    PHASE_W-1:0] frac_switch_phase;
-  logic                          frac_stop;
-  logic                          frac_advance;
-  logic                          frac_issue_valid;
-  logic                          frac_issue_final;
-  logic        [     WROW_W-1:0] frac_beat_index;
-  logic                          frac_beat_full;
-  beat_t                         frac_beat;
-  logic                          frac_switch_ready;
-  logic        [  NUM_SLOTS-1:0] slot_base_valid;
-  line_addr_t                    slot_base          [NUM_SLOTS];
+  logic           [      CTX_W-1:0] frac_slot_ctx      [NUM_SLOTS];
+  logic           [  NUM_SLOTS-1:0] frac_slot_release;
+  logic                             frac_target_valid;
+  logic                             frac_target_urgent;
+  slot_t                            frac_target_slot;
+  logic           [    PHASE_W-1:0] frac_target_phase;
+  logic                             frac_switch_valid;
+  slot_t                            frac_switch_slot;
+  logic           [    PHASE_W-1:0] frac_switch_phase;
+  logic                             frac_stop;
+  logic                             frac_advance;
+  logic                             frac_issue_valid;
+  logic                             frac_issue_final;
+  logic           [     WROW_W-1:0] frac_beat_index;
+  logic                             frac_beat_full;
+  beat_t                            frac_beat;
+  logic                             frac_switch_ready;
+  logic           [  NUM_SLOTS-1:0] slot_base_valid;
+  line_addr_t                       slot_base          [NUM_SLOTS];
   // Fill errors poison their jobs through the cache, so the presenter's own
   // error report is only read by the assertions below.
-  logic                          frac_err_valid;
-  slot_t                         frac_err_slot;
-  logic                          frac_run_valid;
-  slot_t                         frac_run_slot;
-  logic        [  NUM_SLOTS-1:0] frac_cancel;
+  logic                             frac_err_valid;
+  slot_t                            frac_err_slot;
+  logic                             frac_run_valid;
+  slot_t                            frac_run_slot;
+  logic           [  NUM_SLOTS-1:0] frac_cancel;
 
   // Normalizer
-  logic                          begin_valid;
-  norm_begin_t                   begin_token;
-  logic                          win_valid;
-  norm_win_t                     win_token;
-  logic                          ref_valid;
-  norm_ref_t                     ref_token;
-  logic                          group_valid;
-  norm_group_t                   group_token;
-  logic                          norm_abandon_valid;
-  slot_t                         norm_abandon_slot;
-  logic                          lc_valid;
-  slot_t                         lc_slot;
-  lag_t                          lc;
-  logic                          res_valid;
-  result_t                       res;
-  logic                          stat_res_valid;
-  result_t                       stat_res;
-  logic                          stat_rd_valid;
-  logic        [      CTX_W-1:0] stat_rd_ctx;
-  logic        [STAT_WORD_W-1:0] stat_rd_word;
-  logic        [AXIL_DATA_W-1:0] stat_rd_data;
-  logic        [  NUM_SITES-1:0] stat_clear;
+  logic                             begin_valid;
+  norm_begin_t                      begin_token;
+  logic                             win_valid;
+  norm_win_t                        win_token;
+  logic                             ref_valid;
+  norm_ref_t                        ref_token;
+  logic                             group_valid;
+  norm_group_t                      group_token;
+  logic                             norm_abandon_valid;
+  slot_t                            norm_abandon_slot;
+  logic                             lc_valid;
+  slot_t                            lc_slot;
+  lag_t                             lc;
+  logic                             res_valid;
+  result_t                          res;
+  logic                             stat_res_valid;
+  result_t                          stat_res;
+  logic                             stat_rd_valid;
+  logic           [      CTX_W-1:0] stat_rd_ctx;
+  logic           [STAT_WORD_W-1:0] stat_rd_word;
+  logic           [AXIL_DATA_W-1:0] stat_rd_data;
+  logic           [  NUM_SITES-1:0] stat_clear;
 
   // Template cache
-  logic                          tc_rd_valid;
-  logic                          tc_rd_ready;
-  tc_req_t                       tc_rd;
-  logic                          tc_rsp_valid;
-  tc_rsp_t                       tc_rsp;
-  logic                          maint_valid;
-  logic                          maint_ready;
-  tc_maint_t                     maint;
-  logic                          poison_valid;
-  logic        [    NUM_CTX-1:0] poison_ctx;
-  logic        [  NUM_SITES-1:0] tc_site_clean;
+  logic                             tc_rd_valid;
+  logic                             tc_rd_ready;
+  tc_req_t                          tc_rd;
+  logic                             tc_rsp_valid;
+  tc_rsp_t                          tc_rsp;
+  logic                             maint_valid;
+  logic                             maint_ready;
+  tc_maint_t                        maint;
+  logic                             poison_valid;
+  logic           [    NUM_CTX-1:0] poison_ctx;
+  logic           [  NUM_SITES-1:0] tc_site_clean;
+  logic                             touch_done_valid;
+  tc_touch_done_t                   touch_done;
 
   // Rings
-  logic        [  NUM_SITES-1:0] desc_valid;
-  logic        [  NUM_SITES-1:0] desc_ready;
-  logic        [      REC_W-1:0] desc               [NUM_SITES];
-  logic                          cpl_valid;
-  logic                          cpl_ready;
-  cpl_t                          cpl;
-  logic        [            1:0] cpl_reserve        [NUM_SITES];
-  logic        [     RING_W-1:0] cpl_credit         [NUM_SITES];
-  logic                          site_err_valid;
-  logic        [     SITE_W-1:0] site_err_site;
-  logic        [ RING_ERR_W-1:0] site_err_code;
-  logic        [  NUM_SITES-1:0] ctx_site_quiet;
-  logic        [  NUM_SITES-1:0] q_site_quiet;
-  logic        [  NUM_SITES-1:0] err_timeout;
-  logic        [  NUM_SITES-1:0] err_poison;
-  logic        [  NUM_SITES-1:0] err_bad_desc;
-  logic        [  NUM_SITES-1:0] claim_overrun;
+  logic           [  NUM_SITES-1:0] desc_valid;
+  logic           [  NUM_SITES-1:0] desc_ready;
+  logic           [      REC_W-1:0] desc               [NUM_SITES];
+  logic                             cpl_valid;
+  logic                             cpl_ready;
+  cpl_t                             cpl;
+  logic           [            1:0] cpl_reserve        [NUM_SITES];
+  logic           [     RING_W-1:0] cpl_credit         [NUM_SITES];
+  logic                             site_err_valid;
+  logic           [     SITE_W-1:0] site_err_site;
+  logic           [ RING_ERR_W-1:0] site_err_code;
+  logic           [  NUM_SITES-1:0] ctx_site_quiet;
+  logic           [  NUM_SITES-1:0] q_site_quiet;
+  logic           [  NUM_SITES-1:0] err_timeout;
+  logic           [  NUM_SITES-1:0] err_poison;
+  logic           [  NUM_SITES-1:0] err_bad_desc;
+  logic           [  NUM_SITES-1:0] claim_overrun;
 
   // Site containment
-  logic        [  NUM_SITES-1:0] site_abort;
-  logic        [  NUM_SITES-1:0] site_down;
-  logic        [  NUM_SITES-1:0] site_keep;
-  logic        [  NUM_SITES-1:0] site_halted;
-  logic        [  NUM_SITES-1:0] site_halt;
-  logic        [  NUM_SITES-1:0] site_restore;
-  logic        [  NUM_SITES-1:0] site_inval_req;
-  logic        [  NUM_SITES-1:0] site_inval_grant;
-  logic        [  NUM_SITES-1:0] site_inval_done;
-  logic        [  NUM_PORTS-1:0] seg_refused;
-  logic        [    CAUSE_W-1:0] err_set            [NUM_SITES];
+  logic           [  NUM_SITES-1:0] site_abort;
+  logic           [  NUM_SITES-1:0] site_down;
+  logic           [  NUM_SITES-1:0] site_keep;
+  logic           [  NUM_SITES-1:0] site_halted;
+  logic           [  NUM_SITES-1:0] site_halt;
+  logic           [  NUM_SITES-1:0] site_restore;
+  logic           [  NUM_SITES-1:0] site_inval_req;
+  logic           [  NUM_SITES-1:0] site_inval_grant;
+  logic           [  NUM_SITES-1:0] site_inval_done;
+  logic           [  NUM_PORTS-1:0] seg_refused;
+  logic           [    CAUSE_W-1:0] err_set            [NUM_SITES];
 
   // ===========================================================================
   // Capture ports
@@ -466,42 +468,44 @@ module saw_top
   // Template cache
   // ===========================================================================
   saw_tc u_tc (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_rd_valid       (tc_rd_valid),
-      .o_rd_ready       (tc_rd_ready),
-      .i_rd             (tc_rd),
-      .o_rsp_valid      (tc_rsp_valid),
-      .o_rsp            (tc_rsp),
-      .i_run_valid      (frac_run_valid),
-      .i_run_slot       (frac_run_slot),
-      .i_cancel         (frac_cancel),
-      .i_slot_base_valid(slot_base_valid),
-      .i_slot_base      (slot_base),
-      .i_ctx_cfg        (ctx_cfg),
-      .i_maint_valid    (maint_valid),
-      .o_maint_ready    (maint_ready),
-      .i_maint          (maint),
-      .i_swap_valid     (swap_valid),
-      .i_swap_ctx       (swap_ctx),
-      .i_swap_old_base  (swap_old_base),
-      .o_swap_pending   (swap_pending),
-      .o_poison_valid   (poison_valid),
-      .o_poison_ctx     (poison_ctx),
-      .o_site_clean     (tc_site_clean),
-      .o_arvalid        (o_mt_arvalid),
-      .i_arready        (i_mt_arready),
-      .o_arid           (o_mt_arid),
-      .o_araddr         (o_mt_araddr),
-      .o_arlen          (o_mt_arlen),
-      .o_arsize         (o_mt_arsize),
-      .o_arburst        (o_mt_arburst),
-      .i_rvalid         (i_mt_rvalid),
-      .o_rready         (o_mt_rready),
-      .i_rid            (i_mt_rid),
-      .i_rdata          (i_mt_rdata),
-      .i_rresp          (i_mt_rresp),
-      .i_rlast          (i_mt_rlast)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_rd_valid        (tc_rd_valid),
+      .o_rd_ready        (tc_rd_ready),
+      .i_rd              (tc_rd),
+      .o_rsp_valid       (tc_rsp_valid),
+      .o_rsp             (tc_rsp),
+      .i_run_valid       (frac_run_valid),
+      .i_run_slot        (frac_run_slot),
+      .i_cancel          (frac_cancel),
+      .i_slot_base_valid (slot_base_valid),
+      .i_slot_base       (slot_base),
+      .i_ctx_cfg         (ctx_cfg),
+      .i_maint_valid     (maint_valid),
+      .o_maint_ready     (maint_ready),
+      .i_maint           (maint),
+      .i_swap_valid      (swap_valid),
+      .i_swap_ctx        (swap_ctx),
+      .i_swap_old_base   (swap_old_base),
+      .o_swap_pending    (swap_pending),
+      .o_poison_valid    (poison_valid),
+      .o_poison_ctx      (poison_ctx),
+      .o_site_clean      (tc_site_clean),
+      .o_touch_done_valid(touch_done_valid),
+      .o_touch_done      (touch_done),
+      .o_arvalid         (o_mt_arvalid),
+      .i_arready         (i_mt_arready),
+      .o_arid            (o_mt_arid),
+      .o_araddr          (o_mt_araddr),
+      .o_arlen           (o_mt_arlen),
+      .o_arsize          (o_mt_arsize),
+      .o_arburst         (o_mt_arburst),
+      .i_rvalid          (i_mt_rvalid),
+      .o_rready          (o_mt_rready),
+      .i_rid             (i_mt_rid),
+      .i_rdata           (i_mt_rdata),
+      .i_rresp           (i_mt_rresp),
+      .i_rlast           (i_mt_rlast)
   );
 
   // ===========================================================================
@@ -550,6 +554,8 @@ module saw_top
       .o_maint           (maint),
       .i_poison_valid    (poison_valid),
       .i_poison_ctx      (poison_ctx),
+      .i_touch_done_valid(touch_done_valid),
+      .i_touch_done      (touch_done),
       .i_site_inval_req  (site_inval_req),
       .o_site_inval_grant(site_inval_grant),
       .o_site_inval_done (site_inval_done),
@@ -776,6 +782,12 @@ module saw_top
   a_ref_err_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    frac_err_valid |-> int'(frac_err_slot) < NUM_SLOTS);
+
+  // A context is cold from its swap on, so no pulse of it is picked while the
+  // purge of its old base waits for users. A pick in the cycle of the swap
+  // strobe is still a user of the old base in time for the purge.
+  a_no_pick_while_swap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid |-> !swap_pending[pick_ctx]);
 `endif
 
 endmodule
