@@ -436,7 +436,9 @@ cache, a tag holds the line and its owning context, a lookup hits only a valid
 way whose tag names the line and the requesting context, and a miss installs
 the line at the victim for the requester. The build has two sites of two
 contexts each (``SAW_NUM_PORTS=2``, ``SAW_NUM_CTX=4``), and the set index skew
-plays no part in a one-set harness.
+plays no part in a one-set harness. A touch line reaches ``saw_tc_repl`` as
+the same access or install as a read of its context, so these harnesses
+cover touches with no input of their own.
 
 5.2 LRU Equivalence
 -------------------

@@ -731,17 +731,34 @@ round-robin order of the contexts. The cache takes touch lines one line at a
 time, round robin over the sites with a touch in progress, in cycles in which
 no read of the correlator and no purge probe is offered. A touch line that
 misses takes a miss register within the limits of section 9.3, and otherwise
-waits in its site's walk until one frees.
+waits in its site's walk until one frees. A register that becomes free to
+touches goes to the sites with a line waiting in round-robin order, and a
+touch line takes a register only after every read that waits for one. A touch
+whose context has a purge pending waits for the purge to end before its first
+line, and a touch that carries a generation other than its context's current
+one ends at once without reading a line.
 
 With the correlator busy and every line missing, the touch of one context
-completes within TMPL_LINES x NUM_PORTS x T_FILL cycles of its start, where
-T_FILL is the time from the issue of a fill to the install of its line,
-including the wait for the one register that touches may hold. The touches
-of other sites therefore slow the touch of a cold context by at most a factor
-of NUM_PORTS, its round-robin share, and the touches of its own site add the
-touch time of each context of the site queued before it. Touches take no
-correlator cycle, and take nothing from a warm context beyond the miss
-registers left to the running pulse.
+completes within TMPL_LINES x NUM_PORTS x (T_FILL + 8) cycles of its start.
+Cycles in which the lookup takes a read of the correlator, a replay or an
+install are not counted, and neither are cycles in which a read of the
+running pulse holds or waits for a miss register or prefetches hold both
+registers that they share with touches. T_FILL is the time from the issue of
+a fill to the install of its line, and the 8 cycles take a touch from the
+install that frees its register to the issue of the next touch fill. The
+touches of other sites therefore slow the touch of a cold context by at most
+a factor of NUM_PORTS, its round-robin share, and the touches of its own site
+add the touch time of each context of the site queued before it. Touches
+take no correlator cycle, and take nothing from a warm context beyond the
+miss registers left to the running pulse.
+
+T_FILL is 68 cycles against the top-level testbench's memory model. With no
+added latency the model returns the first beat of a burst 4 to 40 cycles
+after its address, the four beats of up to four bursts then take at most 16
+cycles, and the install follows within 12 cycles, behind the installs of the
+other three registers. The cache testbench (``make test-unit-tc``), whose
+memory answers in 2 to 40 cycles with some fills held on purpose, prints the
+mean and maximum it sees.
 
 10. Latencies
 =============

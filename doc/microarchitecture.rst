@@ -469,12 +469,56 @@ A touch operation carries the context, site, base and generation that it
 latches. saw_tc walks at most one touch per site at a time, and saw_ctx
 offers a touch of a site only when no earlier touch of that site is still
 open, so a touch never waits in the maintenance channel behind another site's
-walk. Every touch that saw_tc takes ends with exactly one
-``o_touch_done_valid``: ``full`` set when every line has been hit, installed
-or answered with an error, and clear when a TMPL_BASE write, an invalidate of
-its context or of its site, or a poisoned fill of its context ended it early.
-saw_ctx makes the context warm only on ``full`` with the generation still
-current, and takes the strobe in any cycle.
+walk. A touch leaves the holding register in the cycle after it is taken,
+and an assertion flags a touch of a site whose walk is still busy. Every
+touch that saw_tc takes ends with exactly one ``o_touch_done_valid``:
+``full`` set when every line has been hit, installed or answered with an
+error, and clear when a TMPL_BASE write, an invalidate of its context or of
+its site, or a poisoned fill of its context ended it early. saw_ctx makes the
+context warm only on ``full`` with the generation still current, and takes
+the strobe in any cycle.
+
+Each walk issues the lines of its template in order and keeps up to four of
+them in the lookup pipeline or its retry queue. The issue stage takes a touch
+line only in a cycle with no correlator read and no purge probe offered, and
+the walks take turns line by line. A line that hits is done. A line that
+misses merges into a register of its context for the same line, or takes a
+free register within the shares of the following table, or else waits in its
+site's retry queue. Registers carry the class of the request that took them,
+so a touch merged into a read's register does not count as a touch register
+and a read merged into a touch's register does.
+
+=====================  ============================  ============================
+Correlator             Touch registers               Touch and prefetch registers
+=====================  ============================  ============================
+a pulse runs           at most 1                     at most 2
+empty                  up to 4                       up to 4
+=====================  ============================  ============================
+
+A touch line takes a register only while no read that could take one waits,
+and while a pulse runs only while its slot holds no register and has no read
+queued, which is the rule of the prefetches. A register that touches can take
+goes to the sites whose lines wait, in round-robin order. Only the line of
+the site whose turn it is goes back through the lookup, one at a time, and a
+first miss takes a register only while no line waits, so no site gets a
+second register ahead of one that waits. The turn passes on once the line
+has been served.
+
+A walk ends full once every line has been issued and its retry queue, its
+lines in the pipeline and its fills have all drained. An error fill that the
+walk waits for counts its line as answered, and the poison strobe reports
+the context. A walk ends early, with ``full`` clear, on a TMPL_BASE write of
+its context, on an invalidate of its context or site, on an error fill of
+its context that it does not wait for, and when a purge drops one of its own
+fills. A TMPL_BASE write also marks the walk's fills to be dropped, and every
+early end but the invalidate aborts the walk's lines still in the lookup
+pipeline, so nothing of the old base is requested or installed after the
+write. The purge then follows. A touch taken while its context's purge is
+pending waits in its walk until the purge ends, and a touch whose generation
+is not the context's current one ends at once. A touch counts as a user of
+its base for the purge while it walks. Walks that end in one cycle report one
+per cycle, in round-robin order, and a walk is free again in the cycle its
+strobe is raised.
 
 Every operation acts on the lines of one context, or of every context of one
 site, and never on another context's copy. An invalidate clears the valid bits

@@ -113,6 +113,7 @@ module saw_tc_maint
   line_addr_t     [  NUM_SITES-1:0]                  retry_line;
   logic           [  NUM_SITES-1:0][RETRY_CNT_W-1:0] retry_count;
   logic                                              again_flight_r;
+  logic                                              room_r;
   site_id_t                                          turn_last_r;
   logic           [  NUM_SITES-1:0]                  turn_req;
   site_id_t                                          turn_site;
@@ -223,7 +224,10 @@ module saw_tc_maint
   // for one, and moves on only when the line of the turn has been served.
   // Only one such line is in the lookup at a time, and a first-time miss
   // takes a register only while no line waits, so no site takes a second
-  // register ahead of a site that waits.
+  // register ahead of a site that waits. The line of the turn is offered a
+  // cycle after a register is seen free for touches, which keeps the miss
+  // register counts off the path to the tag RAM address, and the decision
+  // stage checks the room again.
   always_comb begin
     turn_req   = ~retry_empty;
     turn_site  = '0;
@@ -249,7 +253,7 @@ module saw_tc_maint
           (32'(retry_count[s]) + 32'(walk_flight_r[s]) < RETRY_DEPTH);
       offer[s] = (walk_state_r[s] == WALK_RUN) && !walk_stop[s] &&
           (fresh_valid[s] || (turn_valid && (turn_site == site_id_t'(s)) && !again_flight_r &&
-                              i_touch_room));
+                              room_r));
     end
   end
 
@@ -266,7 +270,7 @@ module saw_tc_maint
   );
 
   assign touch_take = i_op_take && !probe_valid;
-  assign take_again = turn_valid && (turn_site == offer_idx) && !again_flight_r && i_touch_room;
+  assign take_again = turn_valid && (turn_site == offer_idx) && !again_flight_r && room_r;
 
   // Lookup feedback of the walk that issued the line
   assign seen_site = ctx_site(i_touch_ctx);
@@ -277,7 +281,9 @@ module saw_tc_maint
     if (!i_rst_n) begin
       again_flight_r <= 1'b0;
       turn_last_r    <= site_id_t'(NUM_SITES - 1);
+      room_r         <= 1'b0;
     end else begin
+      room_r <= i_touch_room;
       if (touch_take && take_again) begin
         again_flight_r <= 1'b1;
       end else if (i_touch_seen && i_touch_again) begin
@@ -641,8 +647,8 @@ module saw_tc_maint
 
   a_touch_site_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   touch_accept |-> !open_r[i_maint.site] || o_touch_done_valid &&
-                   done_site == i_maint.site);
+                   touch_accept |-> !open_r[i_maint.site] ||
+                   (o_touch_done_valid && (done_site == i_maint.site)));
 
   a_touch_site_ctx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) touch_accept |-> ctx_site(
