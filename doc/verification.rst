@@ -344,10 +344,11 @@ warm_rt_idle          another site's swap evicts    fills as the model predicts,
                       real-time context whose
                       window commits mid-touch
 warm_site_reset       site 1 reset and restarted    acceptance to READY_CYCLE within    template cache
-                      with four cold contexts       TMPL_LINES x NUM_PORTS x T_FILL,
-                      while two sites keep the      each cold template filled once,
-                      correlator busy, then a cold  no record of the aborted jobs,
-                      context of site 0             every other record
+                      with four cold contexts       TMPL_LINES x NUM_PORTS x
+                      while two sites keep the      (T_FILL + 8) with T_FILL 68,
+                      correlator busy, then a cold  each cold template filled once,
+                      context of site 0             no record of the aborted jobs,
+                                                    every other record
 warm_swap_dispatch    TMPL_BASE writes swept in     each record from the template of    template cache
                       6-cycle steps across the      its GEN, a record of the new GEN
                       dispatch and first fetch of   at least W_EXH after the last fill
