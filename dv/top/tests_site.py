@@ -321,6 +321,9 @@ def test_site_lines(sc):
     for phase in (CLEAN, FAULTY):
         sc.note("phase %d: setup" % phase)
         bring_up(sc, phase, plans, contexts)
+        # A cold context's touch starts with its first job, so the mark
+        # comes ahead of the descriptors
+        sc.cmd("ARMARK", phase)
         jobs = observed_jobs(sc, phase, plans, observed)
         victim_jobs = [add_job(sc, phase, victim, ctx, len(before), 1 + ctx)
                        for ctx in (0, 1)]
@@ -328,7 +331,6 @@ def test_site_lines(sc):
         for site in observed + [victim]:
             for ctx in contexts[site]:
                 active(sc, site, ctx)
-        sc.cmd("ARMARK", phase)
         start(sc, phase, plans, observed + [victim])
 
         sc.note("the victim queues pulses and waits on the slow line")
@@ -387,6 +389,7 @@ def test_site_pair(sc):
     for phase in (CLEAN, FAULTY):
         sc.note("phase %d: setup" % phase)
         bring_up(sc, phase, plans, contexts)
+        sc.cmd("ARMARK", phase)
         jobs = observed_jobs(sc, phase, plans, observed)
         victim_jobs = {}
         for site in victims:
@@ -394,7 +397,6 @@ def test_site_pair(sc):
             sc.kick(site)
         for site in observed + victims:
             active(sc, site, 0)
-        sc.cmd("ARMARK", phase)
         start(sc, phase, plans, observed + victims)
         sc.cmd("WAIT", 1400)
         if phase == CLEAN:
