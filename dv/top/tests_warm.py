@@ -946,6 +946,7 @@ def test_bad_device(sc):
                    g.RESP_SLVERR)
             sc.cmd("ERRALLOW", BAD_SITE)
         sc.contexts.clear()
+        sc.cmd("FILLMARK")
         sc.cmd("MEMCFG", site_tests.MEM_LATENCY, site_tests.MEM_LATENCY, 0,
                0)
         g.global_setup(sc)
@@ -983,6 +984,14 @@ def test_bad_device(sc):
         for site in observed:
             for ctx in bad_contexts(site):
                 site_tests.active(sc, site, ctx)
+
+        # Every template touched before the streams, so that the first
+        # real-time jobs claim the first windows
+        for site in observed:
+            for ctx in bad_contexts(site):
+                corner.fill_wait(sc, isolation.spread_base(
+                    sc, site, ctx, site * 4 + ctx), tmpl_lines(build))
+        sc.cmd("WAIT", 500)
         site_tests.start(sc, phase, plans, observed)
         sc.cmd("WAIT", 1000)
 
