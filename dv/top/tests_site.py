@@ -521,6 +521,7 @@ def site_abort(sc, rt_beats=None):
     poisoned = template_range(sc, victim, 1)
     for phase in (CLEAN, FAULTY):
         sc.note("phase %d: setup" % phase)
+        sc.cmd("FILLMARK")
         if phase == FAULTY:
             sc.cmd("MEMERR", "%x" % poisoned[0], "%x" % poisoned[1],
                    g.RESP_SLVERR)
@@ -538,6 +539,14 @@ def site_abort(sc, rt_beats=None):
             active(sc, site, 0)
         active(sc, victim, 1, 6, 6)
         active(sc, victim, 2, 6, 6)
+
+        # The watchdog counts from the end of the timed context's touch, so
+        # the streams start once it is warm and the expiry keeps its place
+        # between the second and third windows
+        timed_range = template_range(sc, victim, 2)
+        sc.cmd("FILLWAIT", "%x" % timed_range[0], "%x" % timed_range[1],
+               sc.build.tmpl_bytes // LINE_BYTES, 40000)
+        sc.cmd("WAIT", 200)
         start(sc, phase, plans, observed + [victim])
         expect(sc, steady, windows)
         if phase == CLEAN:

@@ -671,6 +671,7 @@ def dispatch_sweep(sc, rt, first_pair, delays, windows, names, latched,
         assert differs(late, old_template, new_template, latched)
         corner.expect_job(sc, job, windows[2 * pair:2 * pair + 2],
                           [[old, new], [old, new]], latched, rt=rt)
+        sc.cmd("WAITTAG", "ffffffff", "%x" % job.tag, 20000)
         for index in range(2):
             sc.cmd("GENAFTER", 0, "%x" % job.tag, index, old_gen + 1,
                    mark_base + pair, build.w_exh)
