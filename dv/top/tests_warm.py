@@ -197,6 +197,9 @@ def all_cold_round(sc, model, round_index, windows, bases, templates,
     for site in range(build.ports):
         sc.kick(site)
     for site in range(build.ports):
+        for ctx in range(per_site):
+            corner.job_active(sc, site, ctx)
+    for site in range(build.ports):
         sc.write(sm.reg_site(site, "CAP_CTRL"), 1)
     for site in range(build.ports):
         sc.cmd("SRC", site, "stream%d_%d.txt" % (site, round_index), 0)
