@@ -220,6 +220,8 @@ def all_cold_round(sc, model, round_index, windows, bases, templates,
     for site in range(build.ports):
         for ctx in range(per_site):
             corner.job_idle(sc, site, ctx, 400000)
+    sc.cmd("WAITTAG", "fff00000", "%x" % (COLD_TAG | round_index << 20),
+           20000)
     for job in jobs:
         key = (job.site, job.ctx)
         corner.expect_job(sc, job, windows[job.site][round_index:
