@@ -137,6 +137,7 @@ module saw_tc
   logic                                                   alloc_read;
   logic           [        MSHR_CNT_W-1:0]                prefetch_held;
   logic           [        MSHR_CNT_W-1:0]                touch_held;
+  logic           [        MSHR_CNT_W-1:0]                free_count;
   logic           [        MSHR_CNT_W-1:0]                shared_held;
   logic                                                   reads_waiting;
   logic                                                   touch_room;
@@ -506,6 +507,7 @@ module saw_tc
       .o_match_idx    (match_idx),
       .o_free_valid   (free_valid),
       .o_free_idx     (free_idx),
+      .o_free_count   (free_count),
       .i_alloc        (alloc),
       .i_alloc_read   (alloc_read),
       .i_alloc_stream (push_stream),
@@ -607,7 +609,7 @@ module saw_tc
       .i_touch_retry_line(touch_retry_line),
       .i_touch_mshr      (touch_mshr),
       .i_touch_mshr_idx  (touch_mshr_idx),
-      .i_touch_room      (touch_room && free_valid),
+      .i_touch_room      (touch_room && (free_count != '0)),
       .o_touch_fresh_ok  (touch_fresh_ok),
       .o_touch_kill      (touch_kill),
       .o_drop            (drop),

@@ -14,6 +14,7 @@ module saw_tc_mshr
     output mshr_idx_t                   o_match_idx,
     output logic                        o_free_valid,
     output mshr_idx_t                   o_free_idx,
+    output logic       [MSHR_CNT_W-1:0] o_free_count,
     input  logic                        i_alloc,
     input  logic                        i_alloc_read,
     input  stream_id_t                  i_alloc_stream,
@@ -103,6 +104,7 @@ module saw_tc_mshr
     o_match_idx   = '0;
     o_free_valid  = 1'b0;
     o_free_idx    = '0;
+    o_free_count  = '0;
     for (int m = TC_MSHRS - 1; m >= 0; m--) begin
       live[m]      = (state_r[m] != MSHR_FREE) && !drop_r[m];
       match_vec[m] = live[m] && (line_r[m] == i_match_line) && (ctx_r[m] == i_match_ctx);
@@ -116,6 +118,7 @@ module saw_tc_mshr
       if (free_vec[m]) begin
         o_free_valid = 1'b1;
         o_free_idx   = mshr_idx_t'(m);
+        o_free_count = o_free_count + 1'b1;
       end
     end
   end

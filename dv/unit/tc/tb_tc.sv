@@ -856,7 +856,7 @@ module tb_tc;
     end
     wait_cycles(40);
     check(busy_mshrs() == TC_MSHRS, "four misses do not fill every miss register");
-    check(!dut.u_mshr.o_free_valid, "free register reported with every register busy");
+    check(dut.u_mshr.o_free_count == 0, "free count with every register busy");
     check(fills_of(spread_line(12'h714, 45)) == 0, "fifth miss issued without a register");
     answered = responses[0];
     read_line(9, 1, warm, 1'b1, 1'b0);
