@@ -554,6 +554,7 @@ initial begin
   test_rt_accept_warm();
   test_watchdog_cold();
   test_touch_per_site();
+  test_touch_meet();
   test_random(1500, 0);
   test_random(1500, 1);
   $display("tb_ctx: %0d records checked in the last case", n_records);

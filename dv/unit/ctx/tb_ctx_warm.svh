@@ -336,3 +336,53 @@ task automatic test_touch_per_site();
   expect_drained("touch_per_site");
   expect_no_leak("touch_per_site");
 endtask
+
+// ---------------------------------------------------------------------------
+// A done report meeting a swap or a poisoned fill in one cycle
+// ---------------------------------------------------------------------------
+task automatic test_touch_meet();
+  int c;
+  int s;
+  int at;
+  int strobe;
+  int offered;
+  int first;
+  reset_all();
+  $display("tb_ctx: case touch_meet from cycle %0d", cyc);
+  s = 3;
+  c = 3 * CPS + 2;
+  touch_hold = 1;
+  post(s, make_desc(2, 2, 0, 1, 0, 32'h3EE7_0001));
+  wait_touch(c, 20, at);
+  commits(s, 1);
+  run(5);
+
+  // The swap shows in the cycle of the done strobe
+  answer_now(s, 1, strobe);
+  swap(c, 64'h5_0000);
+  watch_ready(c, 20, offered);
+  check(offered == 0, "done report and swap in one cycle leave the context cold");
+  check(touch_log_gen[$] == 1 && touch_log_at[$] > strobe, "touch of the new generation follows");
+  answer_now(s, 1, strobe);
+  run(OFFER_AFTER);
+  check(sched_ready[c], "warm on the new generation");
+
+  // A real-time job's touch answered in the cycle of a poisoned fill
+  post(s, make_desc(2, 1, 1, 1, 0, 32'h3EE7_0002));
+  wait_touch(c, 20, at);
+  first = touch_log_ctx.size();
+  answer_touch(s, 1);
+  poison_req_mask = 1 << c;
+  poison_req = 1;
+  @(negedge clk);
+  check(touch_done_valid && poison_valid, "done report and poison in one cycle");
+  watch_ready(c, 10, offered);
+  check(offered == 0 && !m_warm[c], "done report and poison in one cycle leave the context cold");
+  touch_hold = 0;
+  commits(s, 2);
+  settle(20000);
+  check(inval_at[c] >= 0, "poisoned context invalidated");
+  check(touches_of(c, first) == 1, "one touch after the poison");
+  expect_drained("touch_meet");
+  expect_no_leak("touch_meet");
+endtask
