@@ -246,7 +246,7 @@ module saw_ctx_context
       watchdog_nxt = watchdog_r - 1'b1;
     end
 
-    // Touch granted: it covers the jobs already waiting for one
+    // Touch grant covers the jobs waiting for one
     if (i_touch_grant) begin
       touch_open_nxt = 1'b1;
       touch_live_nxt = 1'b1;

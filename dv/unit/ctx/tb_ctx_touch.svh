@@ -85,8 +85,8 @@ function automatic void touch_reset();
   done_log_full.delete();
 endfunction
 
-// A touch the model can see a reason for: an active job on a cold context,
-// or a real-time job whose touch has not been sent
+// A touch has a reason when a cold context has an active job, or when a
+// real-time job waits for a touch not yet sent
 function automatic bit model_need(input int c);
   int a;
   bit due;
@@ -243,7 +243,7 @@ function automatic void watchdog_step(input int now);
   end
 endfunction
 
-// End of the model step: what the touch requests of the next cycles see
+// Touch reasons seen by the requests of the next two cycles
 function automatic void need_step();
   for (int c = 0; c < NUM_CTX; c++) begin
     m_need_prev2[c] = m_need_prev1[c];

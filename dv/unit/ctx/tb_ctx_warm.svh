@@ -126,7 +126,7 @@ task automatic test_cancelled_touch();
   check(offered == 0, "cancelled touch does not warm the context");
   check(touches_of(c, 0) == 2 && touch_log_at[$] > strobe, "a new touch after the cancel");
 
-  // Swap and cancel together: the next touch carries the new generation
+  // Swap with a cancel, the next touch carries the new generation
   swap(c, 64'h9_0000);
   run(2);
   answer_now(s, 0, strobe);
@@ -238,7 +238,7 @@ task automatic test_rt_accept_warm();
   settle(20000);
   check(m_warm[c] && touches_of(c, 0) == 1, "warm after the first job");
 
-  // Real-time job: touched again and held until the answer
+  // Real-time job touched again and held until the answer
   touch_hold = 1;
   first = touch_log_ctx.size();
   post(s, make_desc(1, 2, 1, 1, 0, 32'h47A0_0002));
@@ -254,7 +254,7 @@ task automatic test_rt_accept_warm();
   settle(20000);
   check(job_ready_seen[c] == strobe + WARM_AFTER, "READY_CYCLE at the answer of the touch");
 
-  // Background job on the warm context: no touch, ready at its first window
+  // Background job of a warm context, ready at its first window
   first = touch_log_ctx.size();
   post(s, make_desc(1, 1, 0, 1, 0, 32'h47A0_0003));
   run(20);
