@@ -81,7 +81,10 @@ of a configuration belongs to neither set (UNLISTED). ``make formal-summary``
 prints the table of the CI set again from the last results and fails in the
 same cases, so a CI rule can call either. ``make formal-slow`` and ``make
 formal-slow-summary`` do the same for the slow set, which runs outside CI, and
-``make formal-list`` names the members of both sets. One proof runs alone with
+``make formal-list`` names the members of both sets. ``make ci`` runs only
+the proofs of the CI set that took under two CPU minutes each in their last
+runs, listed as ``FORMAL_QUICK`` in ``formal/formal.mk`` and run by ``make
+formal-quick``, and ``make signoff`` runs both sets whole. One proof runs alone with
 its own target, for example ``make formal-seg_refs.prove8``, and the listed
 proofs of one cache folder run together, for example ``make
 formal-tc_preempt``.

@@ -87,6 +87,12 @@ the copies for inspection. ``make mutants MUTANT_FLAGS="..."`` passes options
 through, for example ``MUTANT_FLAGS="--jobs 2 --threads 1"`` on a shared
 machine.
 
+``make ci`` runs a fixed sample of the table with ``make mutants-ci``, the
+rows listed as ``MUTANTS_CI`` in the Makefile. The sample holds, for each
+unit, the first row of the table that a unit bench must kill, and the first
+row of each kind of proof (M02 by eqy and M45 from reset), so no run result
+chooses it. ``make signoff`` runs every row with ``make mutants``.
+
 4. Equivalent Mutants
 =====================
 

@@ -357,22 +357,28 @@ during a swap. The model self-test checks that bit on a hand-worked set.
 
 The CI set runs every test above but fair_equal and fair_skewed in the
 default build, and the tests of the following table in the other builds,
-whose parameters are set by their file lists. A test of several ports uses
+whose parameters are set by their file lists. The long set, which
+``make signoff`` runs beside the CI set, holds the other tests of the table. A test of several ports uses
 every port of its build, except the isolation and fairness tests of the large
 build, which leave the ports they do not list idle. site_reset needs three
 sites, so the small build runs neither.
 
-=======  =====  ========  ======  ======  =====================================
-Build    Ports  Contexts  Window  Phases  CI tests
-=======  =====  ========  ======  ======  =====================================
-small    1      4         32      4       one_port, accuracy
-mid      2      8         96      8       one_port, four_ports, accuracy,
-                                          fair_equal, fair_skewed
-default  4      16        64      16      every test of the table above
-large    8      32        128     16      one_port, four_ports, site_reset,
-                                          accuracy, isolation, rt_sites,
-                                          fair_equal, fair_skewed
-=======  =====  ========  ======  ======  =====================================
+=======  =====  ========  ======  ======  ====================  ===================
+Build    Ports  Contexts  Window  Phases  CI tests              Long tests
+=======  =====  ========  ======  ======  ====================  ===================
+small    1      4         32      4       one_port, accuracy    none
+mid      2      8         96      8       one_port, four_ports  accuracy,
+                                                                fair_equal,
+                                                                fair_skewed
+default  4      16        64      16      every test of the     fair4_skewed_long
+                                          table above but
+                                          fair4_skewed_long
+large    8      32        128     16      one_port, four_ports, accuracy,
+                                          site_reset            isolation,
+                                                                rt_sites,
+                                                                fair_equal,
+                                                                fair_skewed
+=======  =====  ========  ======  ======  ====================  ===================
 
 The accuracy pulses of the mid, default and large builds run as parallel
 parts with their own seeds, so that a part takes about as long as the other
@@ -467,9 +473,9 @@ span one credit and one pulse stay below 2 % of a share only for weights of
 48 or more, so the skewed CI runs keep to those. The runs named with the suffix _long measure
 over 10^6 cycles after a warm-up of 100,000 cycles, with the skewed weights
 16, 72 and 160 (fair3) and 128, 80, 40 and 8 (fair4) at the edge of the stated
-range. default/fair4_skewed_long runs in CI as the one share measurement over
-the 10^6 cycles of the requirement, and the other long runs belong to the
-extra set.
+range. default/fair4_skewed_long is the one share measurement over the 10^6
+cycles of the requirement in the long set, and the other long runs belong to
+the extra set.
 
 In the mid and large builds the fair_equal and fair_skewed runs keep the
 flooding port backlogged beside one or two sites, and their _long variants
@@ -624,10 +630,13 @@ Each run leaves its scenario, ``run.log`` and ``records.txt`` in
 ``build/top/<build>/<test>/``. Every top-level run depends on the model
 self-test, which runs once after each change of the model.
 
-``make ci`` runs every step as its own make target, one step per core by
-default (``CI_JOBS``). The longest steps start first: the mutants, then the
-isolation and fairness runs, the other top-level runs of the large, default,
-mid and small builds, then the unit benches, lint and elaboration. A top-level run waits only for the model of its
+``make ci`` runs every step as its own make target, one step per usable core
+by default (``CI_JOBS``). The longest steps start first: the mutant sample
+and the quick proofs, then the isolation and fairness runs, the other
+top-level runs of the large, default, mid and small builds, then the unit
+benches, lint and elaboration. ``make signoff`` runs the same steps with the
+long set, the extra set, every proof and every mutant, and
+``make -f dv/top/top.mk long`` runs the long set alone. A top-level run waits only for the model of its
 own build. The Verilator runtime is compiled once into ``build/runtime`` and
 linked into every model and bench.
 
@@ -814,10 +823,10 @@ instead of 69 s. The limits of the large rt_sites run are 2,112, 4,160 and
 9. Coverage
 ===========
 
-Code coverage is collected by Verilator from the runs of the CI set. With
-``COVERAGE=1``, the Makefile and ``dv/top/top.mk`` build every unit bench and
-top-level model with line, branch, expression and user coverage, and the unit
-benches with toggle coverage as well. The instrumented binaries are placed in
+Code coverage is collected by Verilator from the runs of the CI, long and
+extra sets. With ``COVERAGE=1``, the Makefile and ``dv/top/top.mk`` build
+every unit bench and top-level model with line, branch, expression and user
+coverage, and the unit benches with toggle coverage as well. The instrumented binaries are placed in
 ``obj-cov`` beside the plain ones and link a runtime of their own
 (``build/runtime-cov``). The testbench files are kept out of code coverage by
 ``dv/cover/saw_cov.vlt``, and the bind modules of section 6.1 are compiled in.
@@ -827,7 +836,7 @@ plain when ``COVERAGE=1`` is given to ``make ci``.
 9.1 Report
 ----------
 
-``make coverage`` runs the unit benches and top-level runs of the CI set with
+``make coverage`` runs the unit benches and top-level runs of the three sets with
 ``COVERAGE=1`` and then ``make coverage-report``. The report merges the data
 with verilator_coverage into ``build/coverage/merged.dat``, lists every point
 that no run hit in ``build/coverage/uncovered.txt``, prints the figures of
@@ -1000,8 +1009,11 @@ costs about 2,400 s (40 minutes) of CPU time more than the plain one.
 9.4 Continuous Integration
 --------------------------
 
-CI runs the set once, instrumented, by passing ``COVERAGE=1`` to ``make ci``
-and then running ``make coverage-report``. Lint, elaboration and the mutants
-are not instrumented. Verilator writes no data for a run that stops on a
+``make signoff`` runs every simulation once, instrumented, and closes with
+``make coverage-report`` over the three sets.
+``make ci`` instruments the unit benches alone (``COVERAGE=1`` with
+``TOP_COVERAGE=0``) and closes with ``make coverage-unit-report``, which
+makes the checks of section 9.1 over the unit-bench data. Lint, elaboration
+and the mutants are not instrumented. Verilator writes no data for a run that stops on a
 failure, so a failing step fails the report as well as the CI run, unless it
 is a known failure.

@@ -13,9 +13,10 @@ FORMAL_TIMEOUT ?= 2400
 # Proof lists
 # -----------------------------------------------------------------------------
 # An entry names task <task> of formal/<folder>/<folder>.sby as <folder>.<task>.
-# FORMAL_CI runs with make formal, in CI. FORMAL_SLOW holds the proofs that do
-# not fit the CI time and run with make formal-slow. A task of a configuration
-# that neither list names fails both runs as UNLISTED.
+# FORMAL_CI runs with make formal, and FORMAL_SLOW holds the proofs that do
+# not fit the CI time and run with make formal-slow. Both run in make signoff.
+# A task of a configuration that neither list names fails both runs as
+# UNLISTED.
 FORMAL_CI   := seg_refs.bmc \
                seg_refs.prove8 \
                sched_wait.sites2 \
@@ -51,6 +52,33 @@ FORMAL_SLOW := sched_wait.steady3 \
                tc_exclusive.prove \
                tc_exclusive.pdr
 
+# The proofs of FORMAL_CI that took under two CPU minutes each in their last
+# runs. make ci runs them with make formal-quick.
+FORMAL_QUICK := seg_refs.bmc \
+                seg_refs.prove8 \
+                tc_lru.prove \
+                tc_preempt.lemma \
+                tc_preempt.state \
+                tc_preempt.order \
+                tc_preempt.link \
+                tc_preempt.back0 \
+                tc_preempt.back1 \
+                tc_preempt.back2 \
+                tc_preempt.back3 \
+                tc_preempt.back4 \
+                tc_preempt.back5 \
+                tc_preempt.back6 \
+                tc_preempt.back7 \
+                tc_preempt.prove4 \
+                tc_owner.prove \
+                tc_exclusive.cover \
+                xcor_slot.small \
+                xcor_slot.default \
+                xcor_slot.large \
+                rr_arb.n4 \
+                rr_arb.n16 \
+                rr_arb.n32
+
 FORMAL_ALL  := $(foreach f,$(sort $(wildcard formal/*/*.sby)),$(addprefix \
                  $(basename $(notdir $(f))).,$(shell sed -n '/^\[tasks\]/,/^\[/{/^[A-Za-z0-9_]/p}' \
                  $(f) | awk '{print $$1}')))
@@ -59,7 +87,7 @@ FORMAL_UNLISTED := $(filter-out $(FORMAL_CI) $(FORMAL_SLOW),$(FORMAL_ALL))
 
 FORMAL_TARGETS := $(addprefix formal-,$(sort $(FORMAL_ALL) $(FORMAL_CI) $(FORMAL_SLOW)))
 
-.PHONY: formal formal-slow formal-summary formal-slow-summary formal-list $(FORMAL_TARGETS)
+.PHONY: formal formal-slow formal-quick formal-summary formal-slow-summary formal-list $(FORMAL_TARGETS)
 
 # -----------------------------------------------------------------------------
 # Summary
@@ -104,6 +132,9 @@ formal:
 formal-slow:
 	@$(call formal_run,$(FORMAL_SLOW))
 
+formal-quick:
+	@$(call formal_run,$(FORMAL_QUICK))
+
 formal-summary:
 	@$(call formal_table,$(FORMAL_CI))
 
@@ -112,6 +143,7 @@ formal-slow-summary:
 
 formal-list:
 	@echo "ci: $(FORMAL_CI)"
+	@echo "quick: $(FORMAL_QUICK)"
 	@echo "slow: $(FORMAL_SLOW)"
 	@echo "unlisted: $(FORMAL_UNLISTED)"
 

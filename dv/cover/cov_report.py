@@ -84,6 +84,11 @@ def main():
     parser.add_argument("--plan", required=True)
     parser.add_argument("--known", required=True)
     parser.add_argument("--uncovered", required=True)
+    parser.add_argument(
+        "--benches",
+        action="store_true",
+        help="unit-bench data alone: figures and bins are printed but held to no target",
+    )
     parser.add_argument("steps", nargs="+", help="step=coverage.dat pairs")
     args = parser.parse_args()
     failures = []
@@ -172,7 +177,7 @@ def main():
         print(row)
         for kind in ("line", "branch"):
             percent = figure(unit, kind)[0]
-            if percent is not None and percent < LIMIT:
+            if percent is not None and percent < LIMIT and not args.benches:
                 fail(failures, f"{unit} {kind} coverage below {LIMIT:.0f} %")
 
     # Cover items
@@ -188,12 +193,16 @@ def main():
         shown = ", ".join(runs[:4]) + (f" and {len(runs) - 4} more" if len(runs) > 4 else "")
         excluded = any(ex[1] == "cover" and ex[2] == name for ex in exclusions)
         print(f"cover {name:44} {count:>9}  {'excluded' if excluded and count == 0 else shown}")
-        if count == 0 and not excluded:
+        if count == 0 and not excluded and not args.benches:
             fail(failures, f"cover item {name} never hit")
 
     # Checks are the runs, the line and branch figure of every unit and every
-    # cover bin, each counted once
-    checks = len(args.steps) + 2 * len({unit for unit, _ in totals}) + len(items)
+    # cover bin, each counted once. The unit benches alone are held to their
+    # runs, the exclusions and the presence of every unit and item.
+    if args.benches:
+        checks = len(args.steps) + len({unit for unit, _ in totals}) + len(exclusions)
+    else:
+        checks = len(args.steps) + 2 * len({unit for unit, _ in totals}) + len(items)
     print(f"coverage: uncovered points in {args.uncovered}")
     print(f"coverage: {max(checks - len(failures), 0)} passed, {len(failures)} failed")
     return 1 if failures else 0

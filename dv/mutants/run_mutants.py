@@ -331,7 +331,7 @@ def main():
         "--jobs", "--parallel", type=int, default=4, help="mutants run at once (default 4)"
     )
     parser.add_argument(
-        "--threads", type=int, help="processor threads per mutant (default: the cores shared out)"
+        "--threads", type=int, help="processor threads per mutant (default: the usable cores shared out)"
     )
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per mutant")
     parser.add_argument("--keep", action="store_true", help="keep the copies")
@@ -359,7 +359,7 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
     runtime = build / "runtime"
     shutil.rmtree(runtime, ignore_errors=True)
-    threads = args.threads or max(1, (os.cpu_count() or 4) // args.jobs)
+    threads = args.threads or max(1, len(os.sched_getaffinity(0)) // args.jobs)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         targets = sorted(

@@ -70,13 +70,12 @@ ACCURACY_PARTS  = $(addprefix $(1)/accuracy,$(shell seq $(PARTS_$(1))))
 PARTED         := large default mid
 
 # Long runs come first in each list, so that they start first
-CI_RUNS    := large/four_ports $(call ACCURACY_PARTS,large) large/site_reset \
-              large/one_port \
+CI_RUNS    := large/four_ports large/site_reset large/one_port \
               default/throughput $(call ACCURACY_PARTS,default) \
               default/four_ports default/site_reset default/errors \
               default/one_port default/stats default/zero default/registers \
               default/edge default/reset \
-              $(call ACCURACY_PARTS,mid) mid/four_ports mid/one_port \
+              mid/four_ports mid/one_port \
               small/accuracy small/one_port
 EXTRA_RUNS := large/accuracy default/accuracy mid/accuracy \
               $(addprefix default/fair,3_equal_long 3_skewed_long 4_equal_long) \
@@ -84,13 +83,9 @@ EXTRA_RUNS := large/accuracy default/accuracy mid/accuracy \
 
 # Isolation and fairness, cache and scheduling corner cases, site
 # containment, contexts that share a template, runs written for cover items,
-# and dispatch stops and the real-time room. One share run spans the 10^6
-# cycles of the requirement.
-ISOLATION_RUNS := default/fair4_skewed_long large/isolation large/rt_sites \
-                  large/fair_equal large/fair_skewed mid/fair_equal \
-                  mid/fair_skewed default/isolation default/fair3_equal \
-                  default/fair3_skewed default/fair4_equal default/fair4_skewed \
-                  default/rt_sites
+# and dispatch stops and the real-time room
+ISOLATION_RUNS := default/isolation default/fair3_equal default/fair3_skewed \
+                  default/fair4_equal default/fair4_skewed default/rt_sites
 CORNER_RUNS    := default/swap_prefetch default/cold_neighbour_slow \
                   default/preempt_fill default/preempt_share \
                   default/preempt_repeat default/preempt_next default/swap_job \
@@ -109,12 +104,22 @@ SCHED_RUNS     := default/dispatch_rt_wait default/dispatch_bg_pulse \
 CI_RUNS        := $(ISOLATION_RUNS) $(CI_RUNS) $(CORNER_RUNS) $(SITE_RUNS) \
                   $(CACHE_RUNS) $(COVER_RUNS) $(SCHED_RUNS)
 
+# Sign-off runs outside CI: the accuracy parts of the mid and large builds,
+# isolation and fairness in those builds, and the share run over the 10^6
+# cycles of the requirement
+LONG_RUNS      := default/fair4_skewed_long $(call ACCURACY_PARTS,large) \
+                  large/isolation large/rt_sites large/fair_equal \
+                  large/fair_skewed $(call ACCURACY_PARTS,mid) mid/fair_equal \
+                  mid/fair_skewed
+
 SOURCES := $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv dv/top/*.sv dv/top/*.svh dv/top/files.f) \
            $(if $(RT_NAMES),$(wildcard dv/cover/saw_cov*))
 
-.PHONY: all extra $(CI_RUNS) $(EXTRA_RUNS) $(addsuffix /accuracy_total,$(PARTED))
+.PHONY: all long extra $(CI_RUNS) $(LONG_RUNS) $(EXTRA_RUNS) $(addsuffix /accuracy_total,$(PARTED))
 
 all: $(CI_RUNS)
+
+long: $(LONG_RUNS)
 
 extra: $(EXTRA_RUNS)
 
@@ -167,15 +172,21 @@ $(1)/accuracy_total:
 endef
 
 $(foreach b,$(BUILDS),$(eval $(call BUILD_RULE,$(b))))
-$(foreach r,$(CI_RUNS) $(EXTRA_RUNS),$(eval $(call RUN_RULE,$(r))))
+$(foreach r,$(CI_RUNS) $(LONG_RUNS) $(EXTRA_RUNS),$(eval $(call RUN_RULE,$(r))))
 $(foreach b,$(PARTED),$(eval $(call TOTAL_RULE,$(b))))
 
 # -----------------------------------------------------------------------------
 # Lists and models for the main Makefile
 # -----------------------------------------------------------------------------
-.PHONY: list-ci models $(addprefix model-,$(BUILDS))
+# The accuracy total of a build follows the set that holds its parts
+TOTALS = $(foreach b,$(PARTED),$(if $(filter $(b)/accuracy1,$(1)),$(b)/accuracy_total))
+
+.PHONY: list-ci list-signoff models $(addprefix model-,$(BUILDS))
 list-ci:
-	@echo $(CI_RUNS) $(addsuffix /accuracy_total,$(PARTED))
+	@echo $(CI_RUNS) $(call TOTALS,$(CI_RUNS))
+
+list-signoff:
+	@echo $(LONG_RUNS) $(EXTRA_RUNS) $(call TOTALS,$(LONG_RUNS))
 
 models: $(addprefix model-,$(BUILDS))
 

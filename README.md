@@ -26,33 +26,75 @@ Software uses the register header `sw/saw_regs.h`.
 
 ## Building and testing
 
-The test command is `make ci`, which `.ci/run` calls. It runs, one step per
-core, `lint` (Verilator `-Wall` and slang on the four builds, with the waivers
-and their reasons in `syn/lint_waivers.vlt` and `syn/slang.f`), `elab` (Yosys
-with slang on the default build finds no latch, loop, undriven or multiply
-driven net), `comb-paths` (every combinational path from an input to an
-output of a unit, and every chain of such paths between units, is listed in
-the microarchitecture document), every unit test, every top-level test of the
-CI set in every build, the mutants and the CI set of proofs. The simulations
-are built with coverage (`CI_COVERAGE=0` builds them plain), and the coverage
-report closes the run: it fails on a unit below 90 % line or branch coverage
-or on a cover item of the test plan that no run hit. The run ends with a line
-`ci: N passed, M failed`. A step listed in `dv/known_failures.txt` is
-reported as a known failure and does not fail the run. Each step runs alone
-as well, for example `make test-unit-seg`, `make test-top-default-isolation`,
-`make mutants` or `make formal`.
+The test command is `make ci`, which `.ci/run` calls. It runs its steps at
+most one per usable core (`nproc`, so a `taskset` limit holds) and ends with a
+line `ci: N passed, M failed`. A step listed in `dv/known_failures.txt` is
+reported as a known failure and does not fail the run. The steps are:
+
+- `lint`, Verilator `-Wall` and slang on the four builds, with the waivers and
+  their reasons in `syn/lint_waivers.vlt` and `syn/slang.f`,
+- `elab`, in which Yosys with slang finds no latch, loop, undriven or
+  multiply driven net in the default build,
+- `comb-paths`, which requires every combinational path from an input to an
+  output of a unit, and every chain of such paths between units, to be listed
+  in the microarchitecture document,
+- every unit bench, built with coverage,
+- the top-level runs of the CI set (`make test-top`): every default-build run
+  but the share run over 10^6 cycles, and one_port, four_ports, site_reset and
+  accuracy in the other builds where they apply, without the accuracy parts
+  of the mid and large builds,
+- `make formal-quick`, the proofs of the CI set that took under two CPU
+  minutes each in their last runs,
+- `make mutants-ci`, a fixed sample of 14 rows of the mutant table, listed
+  in the Makefile as `MUTANTS_CI`: for each unit the first row that a unit
+  bench must kill, and the first row of each kind of proof (M02 by eqy, M45
+  from reset),
+- `make coverage-unit-report`, the coverage report of the merged unit-bench
+  data. It prints the figures of every unit and cover bin and fails unless
+  every bench passed and left its data, every unit and every cover item of
+  the test plan is in the data, and every exclusion matches a missed point.
+  The 90 % line and branch figures and the hit bins are checked over the
+  whole set only, in `make signoff`.
+
+`make signoff` runs the whole set with the same machinery: every step above
+with the top-level models built with coverage as well, the long runs, both
+proof sets (`make formal` and `make formal-slow`), every mutant
+(`make mutants`) and the coverage report over every run
+(`make coverage-report`), which must reach 90 % line and branch coverage in
+every unit. Each step runs alone as well, for example `make test-unit-seg`,
+`make test-top-default-isolation`, `make mutants` or `make formal`.
+
+The checks that CI does not run are listed below with the target that runs
+each and its last known result.
+
+| Check | Make target | Last known result |
+|-------|-------------|-------------------|
+| share error over 10^6 cycles, flooding port, skewed weights | `make test-top-default-fair4_skewed_long` | 0.00 % |
+| rho error over 2,000 pulses, mid and large builds | `make -f dv/top/top.mk long`, then `make test-top-mid-accuracy_total` and `make test-top-large-accuracy_total` | 3.05e-5, lag and phase exact, in both |
+| real-time latency, large build | `make test-top-large-isolation`, `make test-top-large-rt_sites` | 83 cycles worst, and 1,169, 2,244 and 3,325 with k of 1, 2 and 3 |
+| share error with a flooding port, mid and large builds, 250,000 cycles | `make test-top-mid-fair_equal`, `make test-top-mid-fair_skewed`, `make test-top-large-fair_equal`, `make test-top-large-fair_skewed` | 0.35 % (mid) and 0.00 % (large) worst |
+| share error over 10^6 cycles, the other `fair*_long` runs | `make -f dv/top/top.mk extra` | 0.06 % worst in the default build, the mid and large runs not recorded |
+| single 2,000-pulse accuracy runs of the mid, default and large builds | `make -f dv/top/top.mk extra` | not recorded |
+| proofs of the CI set over two CPU minutes: sched_wait.sites2, sched_wait.steady2, tc_exclusive.bmc | `make formal` | pass, 206 s, 152 s and 168 s of CPU time |
+| slow proofs | `make formal-slow` | steady3, steady4, borrow2 and borrow2_induct pass, tc_exclusive.prove undecided and tc_exclusive.pdr stopped (known issues) |
+| the other 29 mutant rows | `make mutants` | 43 of 43 rows killed or proven equivalent |
+| coverage of every unit over the whole set | `make coverage` or `make signoff` | 99.1 % line (saw_norm) and 99.2 % branch (saw_tc) worst, every cover item hit |
+
+The share and latency figures are those of the measured results below. The
+proof times of `make formal` come from doc/formal.rst, section 4.3, for the
+scheduler and from an earlier table of that document for tc_exclusive.bmc,
+and are older than the last `make formal` run, which took 56.6 CPU minutes for
+the whole CI set on eight cores shared with other work. The slow proofs are
+given in sections 4.3 and 5.4 of doc/formal.rst.
 
 `make formal` prints one line per proof with its engine, depth or
 "unbounded", result and CPU time, and fails on any proof that fails, errors,
 ends undecided, times out or leaves no result. `make formal-summary` prints
 that table again from the last run.
 
-The measurements that do not fit the CI time run outside it:
-`make -f dv/top/top.mk extra` runs the single 2,000-pulse accuracy runs and
-the other fairness runs over 10^6 cycles, `make formal-slow` runs the proofs
-that do not fit the CI budget, `make synth` synthesizes and times the units on
-ASAP7, `make chain-timing` times the chains between units across their
-netlists, `make pnr` lays out the units one at a time, and `make gate`
+The other flows run outside CI as well. `make synth` synthesizes and times
+the units on ASAP7, `make chain-timing` times the chains between units across
+their netlists, `make pnr` lays out the units one at a time, and `make gate`
 simulates the netlists of saw_fault, saw_sched and saw_q. The flow targets
 need `FLOW_HOME` set to the flow folder of the OpenROAD flow scripts.
 
