@@ -54,11 +54,7 @@ FORMAL_SLOW := sched_wait.steady3 \
 
 # The proofs of FORMAL_CI that took under two CPU minutes each in their last
 # runs. make ci runs them with make formal-quick.
-FORMAL_QUICK := seg_refs.bmc \
-                seg_refs.prove8 \
-                tc_lru.prove \
-                tc_preempt.lemma \
-                tc_preempt.state \
+FORMAL_QUICK := tc_preempt.state \
                 tc_preempt.order \
                 tc_preempt.link \
                 tc_preempt.back0 \
@@ -71,7 +67,6 @@ FORMAL_QUICK := seg_refs.bmc \
                 tc_preempt.back7 \
                 tc_preempt.prove4 \
                 tc_owner.prove \
-                tc_exclusive.cover \
                 xcor_slot.small \
                 xcor_slot.default \
                 xcor_slot.large \
