@@ -364,8 +364,14 @@ of ``saw_q`` and ``saw_frac`` stopped at the buffer limit of the flow.
 
 The list holds the units below about 70,000 cells at their full default size,
 the units above it from the small build, and the correlator, the normalizer
-and the cache as submodules. The following table gives each entry and what a
-reduced entry leaves out.
+and the cache as submodules. The MAC array of the correlator is too large even
+alone, so it is laid out from the reduced build ``lag1``, which is defined in
+``syn/config.mk`` and nowhere else. A reduced build reads the file list of the
+default build and sets parameters of the top module through the flow
+(``VERILOG_TOP_PARAMS``), so the entry is made from the shipped RTL. In
+``lag1`` the parameter ``LAG_ROWS`` of ``saw_xcor_array`` is 1 instead of its
+default of 16. The following table gives each entry and what a reduced entry
+leaves out.
 
 =====================  ============================================================
 Entry                  Content
@@ -376,11 +382,33 @@ cap, stat              the whole unit, default build
 ctx@small              the whole unit, small build (4 contexts)
 xcor_seq, xcor_win     sequencer and window rows of ``saw_xcor``, without the MAC
                        array
+xcor_array@lag1        MAC array of ``saw_xcor`` with lag 0 of the 16 lags of a
+                       group, all 8 lanes and both accumulator banks
 norm_finish,           finishing stage (divider, root, verdicts) and peak search of
 norm_peak @small       ``saw_norm``, without the energy and side-lobe stages
 tc_repl, tc_mshr       replacement state and miss registers of ``saw_tc``, without
                        the lookup, the tag arrays and the 8 data macros
+tc_lookup              lookup pipeline of ``saw_tc`` with its replacement state,
+                       the 8 tag arrays and the 8 data macros, without the input
+                       buffer, the issue stage, the order queues, the miss
+                       registers with the fill master and the maintenance
 =====================  ============================================================
+
+``xcor_array@lag1`` holds 8 of the 128 complex multipliers, with the adder tree
+and the two accumulators of lag 0. The other 15 lags, their products, adder
+trees and accumulators, and the window taps that only they read are not
+built. Their inputs are left unconnected and their correlations in the group
+token are tied to zero. Every stage of the array is therefore laid out once,
+but the fan-out of each reference lane to 16 lags and of the stage controls
+and the bank select to 16 accumulators is not, so the slack of those nets in
+the full array is expected to be lower than in the entry.
+
+``tc_lookup`` places its 8 data macros as ``seg`` places its 32, because both
+take the same ``syn/config.mk``. The macro halo is 2 um (``MACRO_PLACE_HALO``)
+and the power grid is the platform default, whose macro grid joins the M4
+power pins of ``fakeram7_256x256`` to the M5 straps with a 2 um halo.
+Neither ``seg`` nor ``tc_lookup`` has been laid out, so this grid has not yet
+been checked on a routed macro.
 
 The layouts made for this document are listed in the following table. Each
 was run with ``make pnr-<entry>`` on an eight-core machine shared with other
@@ -417,8 +445,9 @@ for ``saw_frac``, and for the window rows it rests on the unit tests of
 ``tc_mshr`` holds the miss registers of the cache alone, so the lookup, the
 replacement state, the tag arrays and the data macros of ``saw_tc`` are not in
 it. ``xcor_seq`` holds the sequencer of ``saw_xcor`` and ``xcor_win`` its
-window rows, and neither holds the MAC array. The hold slack of ``saw_q`` is
-3 ps at both corners after the hold repair of the flow.
+window rows, and neither holds the MAC array, which ``xcor_array@lag1``
+holds. The hold slack of ``saw_q`` is 3 ps at both corners after the hold
+repair of the flow.
 
 The first attempt at ``saw_q`` and ``saw_frac`` stopped in clock tree
 synthesis, where the hold repair reached the buffer limit of the flow on

@@ -17,12 +17,20 @@ export FLOW_VARIANT    = $(SAW_BUILD)
 # Sources come from the shipped file list, and the build parameters from the
 # list of the chosen build. SAW_ASAP7_MACROS selects the macro views of the
 # RAM wrapper.
-SAW_SOURCES := $(shell grep -v -e '^[+-]' -e '^[[:space:]]*$$' $(SAW_ROOT)/rtl/saw_files.f)
-SAW_DEFINES := $(shell sed -n 's/^+define+/-D/p' $(SAW_ROOT)/rtl/saw_$(SAW_BUILD).f)
+#
+# A reduced build serves layout only. It reads the default list and sets
+# parameters of the top module alone, so the unit keeps its own RTL. In lag1
+# the MAC array builds one of its 16 lag rows.
+SAW_TOP_PARAMS_lag1 := LAG_ROWS 1
 
-export VERILOG_FILES   = $(addprefix $(SAW_ROOT)/,$(SAW_SOURCES))
-export VERILOG_DEFINES = $(SAW_DEFINES) -DSAW_ASAP7_MACROS
-export SDC_FILE        = $(SAW_ROOT)/syn/constraint.sdc
+SAW_LIST_BUILD := $(if $(SAW_TOP_PARAMS_$(SAW_BUILD)),default,$(SAW_BUILD))
+SAW_SOURCES    := $(shell grep -v -e '^[+-]' -e '^[[:space:]]*$$' $(SAW_ROOT)/rtl/saw_files.f)
+SAW_DEFINES    := $(shell sed -n 's/^+define+/-D/p' $(SAW_ROOT)/rtl/saw_$(SAW_LIST_BUILD).f)
+
+export VERILOG_FILES      = $(addprefix $(SAW_ROOT)/,$(SAW_SOURCES))
+export VERILOG_DEFINES    = $(SAW_DEFINES) -DSAW_ASAP7_MACROS
+export VERILOG_TOP_PARAMS = $(SAW_TOP_PARAMS_$(SAW_BUILD))
+export SDC_FILE           = $(SAW_ROOT)/syn/constraint.sdc
 
 # -----------------------------------------------------------------------------
 # Synthesis

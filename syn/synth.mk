@@ -89,11 +89,13 @@ chain-timing:
 # summary then reads the reports of every layout in the list. An entry is
 # <module>@<build>, where the module is saw_<module>. Units above about 70,000
 # cells are laid out from the small build, and the correlator, the normalizer
-# and the cache from their submodules (implementation document, section 6).
+# and the cache from their submodules. The MAC array takes a reduced build of
+# syn/config.mk with fewer lag rows (implementation document, section 6).
 PNR_LIST ?= fault@default sched@default q@default regs@default frac@default \
             seg@default cap@default stat@default ctx@small \
-            xcor_seq@default xcor_win@default norm_finish@small norm_peak@small \
-            tc_repl@default tc_mshr@default
+            xcor_seq@default xcor_win@default xcor_array@lag1 \
+            norm_finish@small norm_peak@small \
+            tc_repl@default tc_mshr@default tc_lookup@default
 
 PNR_TARGETS := $(addprefix pnr-,$(PNR_LIST))
 PNR_SUMMARY  = $(PYTHON) syn/pnr_summary.py $(SYN_WORK) $(1)

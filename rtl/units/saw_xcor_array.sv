@@ -5,6 +5,10 @@
 module saw_xcor_array
   import saw_pkg::*;
 #(
+    // Lag rows built from lag 0 up. Only the reduced layout of the array
+    // builds fewer than GROUP_LAGS, and the missing correlations read zero.
+    parameter int unsigned LAG_ROWS = GROUP_LAGS,
+
     localparam int unsigned NUM_SLOTS = XCOR_SLOTS,
     localparam int unsigned WIN_TAPS  = TAP_ROWS * LANES
 ) (
@@ -63,6 +67,10 @@ module saw_xcor_array
     prod_t ri;
   } cprod_t;
 
+  if (LAG_ROWS < 1 || LAG_ROWS > GROUP_LAGS) begin : g_bad_rows
+    $error("saw_xcor_array: LAG_ROWS %0d outside 1 to %0d", LAG_ROWS, GROUP_LAGS);
+  end
+
   // ---------------------------------------------------------------------------
   // Stage 1: operands
   // ---------------------------------------------------------------------------
@@ -114,11 +122,11 @@ module saw_xcor_array
   // ---------------------------------------------------------------------------
   // Lag j of the group takes window tap i + j against reference lane i, with
   // the reference conjugated.
-  logic                                 v2_r;
-  mac_ctl_t                             ctl2_r;
+  logic                               v2_r;
+  mac_ctl_t                           ctl2_r;
 
   // Packed, so synthesis keeps the products as registers and infers no memory
-  cprod_t   [GROUP_LAGS-1:0][LANES-1:0] prod2_r;
+  cprod_t   [LAG_ROWS-1:0][LANES-1:0] prod2_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -131,7 +139,7 @@ module saw_xcor_array
   always_ff @(posedge i_clk) begin
     if (v1_r) begin
       ctl2_r <= ctl1_r;
-      for (int j = 0; j < GROUP_LAGS; j++) begin
+      for (int j = 0; j < LAG_ROWS; j++) begin
         for (int i = 0; i < LANES; i++) begin
           prod2_r[j][i].rr <= $signed(x1_r[i+j].i) * $signed(r1_r[i].i);
           prod2_r[j][i].ii <= $signed(x1_r[i+j].q) * $signed(r1_r[i].q);
@@ -147,8 +155,8 @@ module saw_xcor_array
   // ---------------------------------------------------------------------------
   logic     v3_r;
   mac_ctl_t ctl3_r;
-  pair_t    re3_r  [GROUP_LAGS][PAIRS];
-  pair_t    im3_r  [GROUP_LAGS][PAIRS];
+  pair_t    re3_r  [LAG_ROWS][PAIRS];
+  pair_t    im3_r  [LAG_ROWS][PAIRS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -161,7 +169,7 @@ module saw_xcor_array
   always_ff @(posedge i_clk) begin
     if (v2_r) begin
       ctl3_r <= ctl2_r;
-      for (int j = 0; j < GROUP_LAGS; j++) begin
+      for (int j = 0; j < LAG_ROWS; j++) begin
         for (int k = 0; k < PAIRS; k++) begin
           re3_r[j][k] <= PAIR_W'(prod2_r[j][2*k].rr) + PAIR_W'(prod2_r[j][2*k].ii)
               + PAIR_W'(prod2_r[j][2*k+1].rr) + PAIR_W'(prod2_r[j][2*k+1].ii);
@@ -177,8 +185,8 @@ module saw_xcor_array
   // ---------------------------------------------------------------------------
   logic     v4_r;
   mac_ctl_t ctl4_r;
-  sum_t     re4_r  [GROUP_LAGS];
-  sum_t     im4_r  [GROUP_LAGS];
+  sum_t     re4_r  [LAG_ROWS];
+  sum_t     im4_r  [LAG_ROWS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -191,7 +199,7 @@ module saw_xcor_array
   always_ff @(posedge i_clk) begin
     if (v3_r) begin
       ctl4_r <= ctl3_r;
-      for (int j = 0; j < GROUP_LAGS; j++) begin
+      for (int j = 0; j < LAG_ROWS; j++) begin
         re4_r[j] <= SUM_W'(re3_r[j][0]) + SUM_W'(re3_r[j][1])
             + SUM_W'(re3_r[j][2]) + SUM_W'(re3_r[j][3]);
         im4_r[j] <= SUM_W'(im3_r[j][0]) + SUM_W'(im3_r[j][1])
@@ -207,7 +215,7 @@ module saw_xcor_array
   // next group fills the other bank.
   logic                 acc_en;
   logic                 bank_r;
-  ccorr_t               acc_r                  [2][GROUP_LAGS];
+  ccorr_t               acc_r                  [2][LAG_ROWS];
   logic                 token_valid_r;
   logic                 token_bank_r;
   slot_t                token_slot_r;
@@ -234,7 +242,7 @@ module saw_xcor_array
 
   always_ff @(posedge i_clk) begin
     if (acc_en) begin
-      for (int j = 0; j < GROUP_LAGS; j++) begin
+      for (int j = 0; j < LAG_ROWS; j++) begin
         acc_r[bank_r][j].re <= (ctl4_r.first_block ? '0 : acc_r[bank_r][j].re) + CORR_W'(re4_r[j]);
         acc_r[bank_r][j].im <= (ctl4_r.first_block ? '0 : acc_r[bank_r][j].im) + CORR_W'(im4_r[j]);
       end
@@ -264,7 +272,11 @@ module saw_xcor_array
   assign o_group.last_of_pulse  = token_last_of_pulse_r;
 
   for (genvar j = 0; j < GROUP_LAGS; j++) begin : g_corr
-    assign o_group.corr[j] = acc_r[token_bank_r][j];
+    if (j < LAG_ROWS) begin : g_built
+      assign o_group.corr[j] = acc_r[token_bank_r][j];
+    end else begin : g_absent
+      assign o_group.corr[j] = '0;
+    end
   end
 
   // ---------------------------------------------------------------------------
