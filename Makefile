@@ -104,7 +104,7 @@ ALL_TOP_STEPS := $(addprefix ci-step-,$(TOP_STEPS) $(SIGNOFF_TOP_STEPS))
 $(foreach b,$(BUILDS),$(eval $(filter ci-step-test-top-$(b)-%,$(ALL_TOP_STEPS)): top-model-$(b)))
 $(addprefix ci-step-,$(UNIT_STEPS)): runtime
 $(addprefix top-model-,$(BUILDS)): top-runtime
-$(foreach b,$(BUILDS),$(eval ci-step-test-top-$(b)-accuracy_total: $(filter-out %_total,$(filter ci-step-test-top-$(b)-accuracy%,$(ALL_TOP_STEPS)))))
+$(foreach b,$(BUILDS),$(eval ci-step-test-top-$(b)-accuracy_total: $(filter-out %_total ci-step-test-top-$(b)-accuracy,$(filter ci-step-test-top-$(b)-accuracy%,$(ALL_TOP_STEPS)))))
 
 ci-step-%:
 	@start=$$(date +%s); \

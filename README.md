@@ -75,17 +75,32 @@ each and its last known result.
 | share error with a flooding port, mid and large builds, 250,000 cycles | `make test-top-mid-fair_equal`, `make test-top-mid-fair_skewed`, `make test-top-large-fair_equal`, `make test-top-large-fair_skewed` | 0.35 % (mid) and 0.00 % (large) worst |
 | share error over 10^6 cycles, the other `fair*_long` runs | `make -f dv/top/top.mk extra` | 0.06 % worst in the default build, the mid and large runs not recorded |
 | single 2,000-pulse accuracy runs of the mid, default and large builds | `make -f dv/top/top.mk extra` | not recorded |
-| proofs of the CI set over two CPU minutes: sched_wait.sites2, sched_wait.steady2, tc_exclusive.bmc | `make formal` | pass, 206 s, 152 s and 168 s of CPU time |
+| proofs of the CI set that took two CPU minutes or more | `make formal` | listed in the next table |
 | slow proofs | `make formal-slow` | steady3, steady4, borrow2 and borrow2_induct pass, tc_exclusive.prove undecided and tc_exclusive.pdr stopped (known issues) |
 | the other 29 mutant rows | `make mutants` | 43 of 43 rows killed or proven equivalent |
 | coverage of every unit over the whole set | `make coverage` or `make signoff` | 99.1 % line (saw_norm) and 99.2 % branch (saw_tc) worst, every cover item hit |
 
 The share and latency figures are those of the measured results below. The
-proof times of `make formal` come from doc/formal.rst, section 4.3, for the
-scheduler and from an earlier table of that document for tc_exclusive.bmc,
-and are older than the last `make formal` run, which took 56.6 CPU minutes for
-the whole CI set on eight cores shared with other work. The slow proofs are
-given in sections 4.3 and 5.4 of doc/formal.rst.
+proofs that `make formal` runs beyond CI are listed in the following table.
+Each was last run by `make formal` on six cores shared with other work, and
+CPU time is that of the make target of the proof.
+
+| Proof | Result | CPU time |
+|-------|--------|----------|
+| seg_refs.bmc | pass | 328 s |
+| seg_refs.prove8 | pass | 500 s |
+| sched_wait.sites2 | pass by its own target with `FORMAL_TIMEOUT=7200`, time-out at the 2,400 s wall-clock limit in `make formal` on loaded cores | 590 s |
+| sched_wait.steady2 | pass | 533 s |
+| tc_lru.prove | pass | 280 s |
+| tc_preempt.lemma | pass | 205 s |
+| tc_exclusive.bmc | pass, bounded at 16 cycles | 461 s |
+| tc_exclusive.cover | pass | 179 s |
+
+That `make formal` run took 3,243 s of CPU time (54.0 minutes) for the 27
+proofs of the CI set. The proofs of the CI set took two to four times the CPU
+time recorded in doc/formal.rst, so those figures are out of date. The slow
+proofs were last run by their own targets on an earlier design, with the
+results of doc/formal.rst, sections 4.3 and 5.4.
 
 `make formal` prints one line per proof with its engine, depth or
 "unbounded", result and CPU time, and fails on any proof that fails, errors,
@@ -284,10 +299,11 @@ reason.
 - The reference-energy order of the normalizer is checked by the assertions
   `a_energy_ready` and `a_energy_latency` only. Probes on copies showed that
   they fire, but no bench case sends the tokens out of order.
-- A clean-clone `.ci/run` with an empty HOME took 19 minutes 27 seconds
-  and 144 CPU minutes (8,460 s user, 195 s system) on eight cores with
-  nothing else running, against a limit of 150 CPU minutes, so the margin is
-  small. With a layout beside it, the same run took 157 CPU minutes (9,172 s
-  user, 229 s system), above the limit. The proofs took about 26 CPU minutes
-  and the mutants about a quarter of the total. The time on two cores has not
-  been measured.
+- A clean-clone `.ci/run` with an empty HOME took 51 minutes 29 seconds
+  and 98.6 CPU minutes (5,630 s user, 284 s system) at commit 41760e9, on two
+  cores (taskset -c 0,1) of an eight-core machine shared with other work,
+  against the aim of half an hour. The mutant sample was the longest step
+  (1,297 s), and that run also ran the single default-build accuracy run of
+  the extra set (299 s) by mistake, which later commits no longer do. The
+  whole set, which CI ran before `make signoff` took it over, took 41 minutes
+  and 289 CPU minutes on eight cores, and `make signoff` has not been timed.
