@@ -97,7 +97,7 @@ CPU time is that of the make target of the proof.
 | tc_exclusive.cover | pass | 179 s |
 
 That `make formal` run took 3,243 s of CPU time (54.0 minutes) for the 27
-proofs of the CI set. The proofs of the CI set took two to four times the CPU
+proofs of the CI set. The proofs of the CI set took two to six times the CPU
 time recorded in doc/formal.rst, so those figures are out of date. The slow
 proofs were last run by their own targets on an earlier design, with the
 results of doc/formal.rst, sections 4.3 and 5.4.
