@@ -629,8 +629,8 @@ none closed. The attempts are listed in the following table.
 Touches are walked per site, with a retry queue in each walk. The replacement
 proofs read only ``saw_tc_repl`` and were run again on that design by
 ``make formal-tc_lru``, ``make formal-tc_owner`` and ``make formal-tc_preempt``,
-and every task passed, in 1,622 s, 137 s and 2,144 s of wall time on a loaded
-machine. The whole-cache harness still names the state of the single touch
+and every task passed, in 1,622 s, 137 s and 2,039 s of wall time (summed over
+the tasks) on a loaded machine. The whole-cache harness still names the state of the single touch
 sequence of the earlier design, so ``make formal-tc_exclusive.bmc`` does not
 elaborate against the walks. With those names moved to the walks and their
 retry queues in a copy of the harness, the bmc task passed at depth 16 in
