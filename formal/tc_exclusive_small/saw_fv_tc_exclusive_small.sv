@@ -1,0 +1,565 @@
+// =============================================================================
+// saw_fv_tc_exclusive_small.sv : exclusive line ownership, reduced cache
+// =============================================================================
+
+module saw_fv_tc_exclusive_small
+  import saw_pkg::*;
+  import saw_tc_pkg::*;
+#(
+    parameter bit INVARIANTS = 1'b0
+) (
+    input logic                                   i_clk,
+    input logic                                   i_rst_n,
+    input logic                                   i_rd_valid,
+    input tc_req_t                                i_rd,
+    input logic                                   i_run_valid,
+    input slot_t                                  i_run_slot,
+    input logic         [   SLOTS-1:0]            i_cancel,
+    input logic                                   i_maint_valid,
+    input tc_maint_op_e                           i_maint_op,
+    input ctx_id_t                                i_maint_ctx,
+    input site_id_t                               i_maint_site,
+    input line_addr_t                             i_maint_base,
+    input logic                                   i_swap_valid,
+    input ctx_id_t                                i_swap_ctx,
+    input line_addr_t                             i_swap_base,
+    input logic         [   SLOTS-1:0]            i_slot_valid,
+    input line_addr_t   [   SLOTS-1:0]            i_slot_base,
+    input line_addr_t   [ NUM_CTX-1:0]            i_reset_base,
+    input logic                                   i_arready,
+    input logic                                   i_rvalid,
+    input logic         [ TC_ID_W-1:0]            i_rid,
+    input axi_resp_e                              i_rresp
+);
+
+  localparam int unsigned BEAT_W = $clog2(LINE_BEATS);
+
+  typedef logic [ORDER_IDX_W:0] ptr_t;
+
+  // ---------------------------------------------------------------------------
+  // Reset at the start
+  // ---------------------------------------------------------------------------
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Context templates
+  // ---------------------------------------------------------------------------
+  line_addr_t               base_r        [NUM_CTX];
+  ctx_cfg_t                 ctx_cfg       [NUM_CTX];
+  line_addr_t               slot_base     [  SLOTS];
+  logic       [NUM_CTX-1:0] swap_pending;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        base_r[c] <= i_reset_base[c];
+      end
+    end else if (i_swap_valid) begin
+      base_r[i_swap_ctx] <= i_swap_base;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx_cfg[c]           = '0;
+      ctx_cfg[c].tmpl_base = base_r[c];
+    end
+    for (int k = 0; k < SLOTS; k++) begin
+      slot_base[k] = i_slot_base[k];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cache
+  // ---------------------------------------------------------------------------
+  logic                      rd_ready;
+  logic                      rsp_valid;
+  tc_rsp_t                   rsp;
+  logic                      maint_ready;
+  tc_maint_t                 maint;
+  logic                      poison_valid;
+  logic      [  NUM_CTX-1:0] poison_ctx;
+  logic      [NUM_SITES-1:0] site_clean;
+  logic                      arvalid;
+  logic      [  TC_ID_W-1:0] arid;
+  addr_t                     araddr;
+  logic      [          7:0] arlen;
+  logic      [          2:0] arsize;
+  logic      [          1:0] arburst;
+  logic                      rready;
+  logic                      rlast;
+
+  assign maint.op   = i_maint_op;
+  assign maint.ctx  = i_maint_ctx;
+  assign maint.site = i_maint_site;
+  assign maint.base = (i_maint_op == TCM_TOUCH) ? base_r[i_maint_ctx] : i_maint_base;
+  assign maint.gen  = '0;
+
+  saw_tc u_tc (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_rd_valid       (i_rd_valid),
+      .o_rd_ready       (rd_ready),
+      .i_rd             (i_rd),
+      .o_rsp_valid      (rsp_valid),
+      .o_rsp            (rsp),
+      .i_run_valid      (i_run_valid),
+      .i_run_slot       (i_run_slot),
+      .i_cancel         (i_cancel),
+      .i_slot_base_valid(i_slot_valid),
+      .i_slot_base      (slot_base),
+      .i_ctx_cfg        (ctx_cfg),
+      .i_maint_valid    (i_maint_valid),
+      .o_maint_ready    (maint_ready),
+      .i_maint          (maint),
+      .i_swap_valid     (i_swap_valid),
+      .i_swap_ctx       (i_swap_ctx),
+      .i_swap_old_base  (base_r[i_swap_ctx]),
+      .o_swap_pending   (swap_pending),
+      .o_poison_valid   (poison_valid),
+      .o_poison_ctx     (poison_ctx),
+      .o_site_clean     (site_clean),
+      .o_arvalid        (arvalid),
+      .i_arready        (i_arready),
+      .o_arid           (arid),
+      .o_araddr         (araddr),
+      .o_arlen          (arlen),
+      .o_arsize         (arsize),
+      .o_arburst        (arburst),
+      .i_rvalid         (i_rvalid),
+      .o_rready         (rready),
+      .i_rid            (i_rid),
+      .i_rdata          ('0),
+      .i_rresp          (i_rresp),
+      .i_rlast          (rlast)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Requester and memory behaviour
+  // ---------------------------------------------------------------------------
+  logic                     rd_held_r;
+  tc_req_t                  rd_last_r;
+  logic                     maint_held_r;
+  tc_maint_t                maint_last_r;
+  logic      [TC_MSHRS-1:0] burst_open_r;
+  logic      [  BEAT_W-1:0] burst_beat_r [TC_MSHRS];
+
+  assign rlast = burst_beat_r[i_rid] == BEAT_W'(LINE_BEATS - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_held_r    <= 1'b0;
+      maint_held_r <= 1'b0;
+      burst_open_r <= '0;
+      for (int m = 0; m < TC_MSHRS; m++) begin
+        burst_beat_r[m] <= '0;
+      end
+    end else begin
+      rd_held_r    <= i_rd_valid && !rd_ready;
+      maint_held_r <= i_maint_valid && !maint_ready;
+      if (arvalid && i_arready) begin
+        burst_open_r[arid] <= 1'b1;
+        burst_beat_r[arid] <= '0;
+      end
+      if (i_rvalid && rready) begin
+        burst_beat_r[i_rid] <= burst_beat_r[i_rid] + 1'b1;
+        if (rlast) begin
+          burst_open_r[i_rid] <= 1'b0;
+        end
+      end
+    end
+    rd_last_r    <= i_rd;
+    maint_last_r <= maint;
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      // Requests hold until taken
+      if (rd_held_r) begin
+        assume (i_rd_valid && (i_rd == rd_last_r));
+      end
+      if (maint_held_r) begin
+        assume (i_maint_valid && (maint == maint_last_r));
+      end
+      if (i_rd_valid) begin
+        assume (32'(i_rd.slot) < TC_STREAMS);
+      end
+      assume (32'(i_run_slot) < TC_STREAMS);
+
+      // TMPL_BASE is not rewritten while its swap is pending
+      if (i_swap_valid) begin
+        assume (!swap_pending[i_swap_ctx]);
+      end
+
+      // Read data only for an open burst, while ready
+      if (i_rvalid) begin
+        assume (burst_open_r[i_rid] && rready && (i_rresp != RESP_EXOKAY));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tag RAMs
+  // ---------------------------------------------------------------------------
+  // The RAM wrappers are cut points. The tag RAMs are modelled here with the
+  // wrapper's timing: read data one cycle after an enable without write, held
+  // until the next read. Data RAM contents are free.
+  tag_entry_t tag_mem_r [TC_WAYS] [TC_SETS];
+  tag_entry_t tag_read_r[TC_WAYS];
+
+  always_ff @(posedge i_clk) begin
+    for (int w = 0; w < TC_WAYS; w++) begin
+      if (u_tc.u_lookup.tag_en[w]) begin
+        if (u_tc.u_lookup.tag_we[w]) begin
+          tag_mem_r[w][u_tc.u_lookup.tag_addr] <= u_tc.u_lookup.tag_wdata;
+        end else begin
+          tag_read_r[w] <= tag_mem_r[w][u_tc.u_lookup.tag_addr];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < TC_WAYS; w++) begin
+      assume (u_tc.u_lookup.tag_rdata[w] == tag_read_r[w]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completed invalidates
+  // ---------------------------------------------------------------------------
+  // A site or context counts as invalidated from its flash until a read of it
+  // enters the lookup or a touch of it is accepted again.
+  logic [NUM_SITES-1:0] site_gone_r;
+  logic [  NUM_CTX-1:0] ctx_gone_r;
+  logic                 touch_accept;
+
+  assign touch_accept = i_maint_valid && maint_ready && (i_maint_op == TCM_TOUCH);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      site_gone_r <= '0;
+      ctx_gone_r  <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SITES; s++) begin
+        if (u_tc.flash && u_tc.flash_site_mode && (u_tc.flash_site == site_id_t'(s))) begin
+          site_gone_r[s] <= 1'b1;
+        end else if (((u_tc.op.kind == OP_READ) && (ctx_site(
+                u_tc.op.ctx
+            ) == site_id_t'(s))) || (touch_accept && (ctx_site(
+                i_maint_ctx
+            ) == site_id_t'(s)))) begin
+          site_gone_r[s] <= 1'b0;
+        end
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (u_tc.flash && !u_tc.flash_site_mode && (u_tc.flash_ctx == ctx_id_t'(c))) begin
+          ctx_gone_r[c] <= 1'b1;
+        end else if (((u_tc.op.kind == OP_READ) && (u_tc.op.ctx == ctx_id_t'(c)))
+                     || (touch_accept && (i_maint_ctx == ctx_id_t'(c)))) begin
+          ctx_gone_r[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  function automatic logic gone(input ctx_id_t ctx);
+    return ctx_gone_r[ctx] || site_gone_r[ctx_site(ctx)];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  logic unique_ok;
+  logic owner_ok;
+  logic lines_ok;
+  logic bits_ok;
+
+  always_comb begin
+    unique_ok = 1'b1;
+    owner_ok  = 1'b1;
+    lines_ok  = 1'b1;
+    bits_ok   = 1'b1;
+    for (int s = 0; s < TC_SETS; s++) begin
+      for (int w = 0; w < TC_WAYS; w++) begin
+        logic       line_valid;
+        ctx_id_t    line_owner;
+        tag_entry_t line_tag;
+        line_valid = u_tc.u_lookup.u_repl.valid_r[s][w];
+        line_owner = u_tc.u_lookup.u_repl.owner_r[s][w];
+        line_tag   = tag_mem_r[w][s];
+
+        // One owner, the context in the line's tag
+        if (line_valid && (line_owner != line_tag.ctx)) begin
+          owner_ok = 1'b0;
+        end
+
+        // No owner whose invalidate has completed
+        if (line_valid && gone(line_owner)) begin
+          lines_ok = 1'b0;
+        end
+
+        // One valid way per tag and owner
+        for (int v = w + 1; v < TC_WAYS; v++) begin
+          if (line_valid && u_tc.u_lookup.u_repl.valid_r[s][v] && (tag_mem_r[v][s] == line_tag))
+              begin
+            unique_ok = 1'b0;
+          end
+        end
+      end
+    end
+
+    // Requester bits name live contexts only
+    for (int m = 0; m < TC_MSHRS; m++) begin
+      if ((u_tc.u_mshr.state_r[m] != MSHR_FREE) && u_tc.u_mshr.want_r[m] && gone(
+              u_tc.u_mshr.ctx_r[m]
+          )) begin
+        bits_ok = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n && started_r) begin
+      a_unique_tag : assert (unique_ok);
+      a_owner_tag : assert (owner_ok);
+      a_gone_lines : assert (lines_ok);
+      a_gone_requests : assert (bits_ok);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Invariants for induction
+  // ---------------------------------------------------------------------------
+  if (INVARIANTS) begin : g_invariants
+    logic                  code_ok;
+    logic                  install_ok;
+    logic                  tag_ok;
+    logic                  range_ok;
+    logic                  fill_ok;
+    logic                  touch_ok;
+    logic                  pipe_ok;
+    logic [TC_STREAMS-1:0] queue_ok;
+    logic [TC_STREAMS-1:0] pointer_ok;
+
+    function automatic logic live_op(input tc_op_t op);
+      return ((op.kind == OP_READ) || (op.kind == OP_REPLAY) || (op.kind == OP_TOUCH) ||
+              (op.kind == OP_FETCH)) && !op.aborted;
+    endfunction
+
+    function automatic logic in_order(input tc_op_t op, input int unsigned stream,
+                                      input logic epoch);
+      return ((op.kind == OP_REPLAY) || (op.kind == OP_ERROR)) &&
+          (op.stream == stream_id_t'(stream)) && (op.epoch == epoch);
+    endfunction
+
+    // Legal encodings and slot numbers
+    always_comb begin
+      code_ok = (u_tc.install_phase_r != 2'd3) && (u_tc.u_lookup.s1_r.kind <= OP_FETCH) &&
+          (u_tc.u_lookup.s2_r.kind <= OP_FETCH);
+      for (int m = 0; m < TC_MSHRS; m++) begin
+        code_ok = code_ok && (u_tc.u_mshr.state_r[m] <= MSHR_RESOLVE);
+      end
+      range_ok = (32'(u_tc.u_replay_arb.last_r) < TC_STREAMS) &&
+          (32'(u_tc.u_lookup.s1_r.stream) < TC_STREAMS) &&
+          (32'(u_tc.u_lookup.s2_r.stream) < TC_STREAMS) &&
+          (32'(u_tc.u_lookup.s3_r.stream) < TC_STREAMS);
+      for (int m = 0; m < TC_MSHRS; m++) begin
+        range_ok = range_ok && (32'(u_tc.u_mshr.stream_r[m]) < TC_STREAMS);
+      end
+      range_ok = range_ok && (!u_tc.u_skid.out_valid_r ||
+                              (32'(u_tc.u_skid.out_data_r[$bits(tc_req_t)-1-:2]) < TC_STREAMS));
+      range_ok = range_ok && (!u_tc.u_skid.skid_valid_r ||
+                              (32'(u_tc.u_skid.skid_data_r[$bits(tc_req_t)-1-:2]) < TC_STREAMS));
+    end
+
+    // Install sequence: the pair and its bubble follow one completed register
+    always_comb begin
+      tc_op_t s1;
+      tc_op_t s2;
+      s1 = u_tc.u_lookup.s1_r;
+      s2 = u_tc.u_lookup.s2_r;
+      install_ok = ((u_tc.install_phase_r == 2'd1) == (s1.kind == OP_INSTALL)) &&
+          ((u_tc.install_phase_r == 2'd2) == (s2.kind == OP_INSTALL)) &&
+          ((s1.kind == OP_INSTALL_HI) == (s2.kind == OP_INSTALL));
+      if (s1.kind == OP_INSTALL) begin
+        install_ok = install_ok && (line_addr_t'(s1.line) == u_tc.install_line_r) &&
+            (s1.ctx == u_tc.install_ctx_r) && (s1.mshr == u_tc.install_mshr_r) &&
+            (u_tc.u_mshr.state_r[s1.mshr] == MSHR_RESOLVE) &&
+            (u_tc.u_mshr.line_r[s1.mshr] == line_addr_t'(s1.line)) &&
+            (u_tc.u_mshr.ctx_r[s1.mshr] == s1.ctx);
+      end
+      if (s2.kind == OP_INSTALL) begin
+        install_ok = install_ok && (u_tc.u_mshr.state_r[s2.mshr] == MSHR_RESOLVE) &&
+            (u_tc.u_mshr.line_r[s2.mshr] == line_addr_t'(s2.line)) &&
+            (u_tc.u_mshr.ctx_r[s2.mshr] == s2.ctx);
+      end
+      for (int m = 0; m < TC_MSHRS; m++) begin
+        if (u_tc.u_mshr.state_r[m] == MSHR_RESOLVE) begin
+          install_ok = install_ok && (((s1.kind == OP_INSTALL) && (s1.mshr == mshr_idx_t'(m))) ||
+                                      ((s2.kind == OP_INSTALL) && (s2.mshr == mshr_idx_t'(m))));
+        end
+      end
+    end
+
+    // Lookup tag read data and match bits against the tag memory
+    always_comb begin
+      tc_op_t s1;
+      tc_op_t s2;
+      s1 = u_tc.u_lookup.s1_r;
+      s2 = u_tc.u_lookup.s2_r;
+      tag_ok = 1'b1;
+      if (needs_lookup(s1.kind)) begin
+        tag_ok = tag_ok && (u_tc.u_lookup.s1_set_r == set_of(s1.line.set, s1.ctx));
+        for (int w = 0; w < TC_WAYS; w++) begin
+          tag_ok = tag_ok && (tag_read_r[w] == tag_mem_r[w][u_tc.u_lookup.s1_set_r]);
+        end
+      end
+      if (needs_lookup(s2.kind)) begin
+        tag_ok = tag_ok && (u_tc.u_lookup.s2_set_r == set_of(s2.line.set, s2.ctx));
+        for (int w = 0; w < TC_WAYS; w++) begin
+          tag_ok = tag_ok && (u_tc.u_lookup.s2_match_r[w] ==
+                              (tag_mem_r[w][u_tc.u_lookup.s2_set_r] == tag_entry_t'{
+                                  ctx: s2.ctx, tag: s2.line.tag}));
+        end
+      end
+    end
+
+    // A pending address phase names a register waiting for it, and the bursts
+    // the harness sees open are those of the registers taking data, with the
+    // same beat count
+    always_comb begin
+      fill_ok = !u_tc.u_mshr.ar_valid_r ||
+          (u_tc.u_mshr.state_r[u_tc.u_mshr.ar_idx_r] == MSHR_ADDR);
+      for (int m = 0; m < TC_MSHRS; m++) begin
+        fill_ok = fill_ok && (burst_open_r[m] == (u_tc.u_mshr.state_r[m] == MSHR_DATA));
+        fill_ok = fill_ok && (!burst_open_r[m] || (burst_beat_r[m] == u_tc.u_mshr.beat_r[m]));
+        fill_ok = fill_ok && ((u_tc.u_mshr.state_r[m] != MSHR_ADDR) || (u_tc.u_mshr.beat_r[m] == '0));
+      end
+    end
+
+    // No running, held or waiting touch and no live operation in the lookup
+    // belongs to an invalidated context. Touch states 1 to 3 are TOUCH_RUN,
+    // TOUCH_STOP and TOUCH_HOLD, and a stopped touch restarts only if its
+    // context was not invalidated.
+    always_comb begin
+      touch_ok = 1'b1;
+      if (((u_tc.u_maint.touch_state_r == 2'd1) || (u_tc.u_maint.touch_state_r == 2'd3)) &&
+          gone(u_tc.u_maint.run_ctx_r)) begin
+        touch_ok = 1'b0;
+      end
+      if ((u_tc.u_maint.touch_state_r == 2'd2) && u_tc.u_maint.run_restart_r &&
+          gone(u_tc.u_maint.run_ctx_r)) begin
+        touch_ok = 1'b0;
+      end
+      if (u_tc.u_maint.wait_valid_r && gone(u_tc.u_maint.wait_ctx_r)) begin
+        touch_ok = 1'b0;
+      end
+      if (u_tc.u_maint.maint_valid_r && (u_tc.u_maint.maint_r.op == TCM_TOUCH) &&
+          gone(u_tc.u_maint.maint_r.ctx)) begin
+        touch_ok = 1'b0;
+      end
+      pipe_ok = !(live_op(u_tc.u_lookup.s1_r) && gone(u_tc.u_lookup.s1_r.ctx)) &&
+          !(live_op(u_tc.u_lookup.s2_r) && gone(u_tc.u_lookup.s2_r.ctx));
+    end
+
+    // Order queues. The issued entries are exactly the replays of the current
+    // epoch in the lookup and the entry popping behind them, in that order.
+    for (genvar k = 0; k < TC_STREAMS; k++) begin : g_queue
+      ptr_t         head;
+      ptr_t         issue;
+      ptr_t         tail;
+      logic         epoch;
+      ptr_t         popping;
+      ptr_t         in_s2;
+      ptr_t         in_s1;
+      ptr_t         reads;
+      entry_state_e state   [ORDER_DEPTH];
+      ctx_id_t      ctx     [ORDER_DEPTH];
+
+      assign head  = u_tc.g_order[k].u_order.head_r;
+      assign issue = u_tc.g_order[k].u_order.issue_r;
+      assign tail  = u_tc.g_order[k].u_order.tail_r;
+      assign epoch = u_tc.g_order[k].u_order.epoch_r;
+      assign state = u_tc.g_order[k].u_order.state_r;
+      assign ctx   = u_tc.g_order[k].u_order.ctx_r;
+
+      assign popping = ptr_t'(u_tc.u_lookup.s3_pop_r && (u_tc.u_lookup.s3_r.stream == stream_id_t'(k)));
+      assign in_s2 = ptr_t'(in_order(u_tc.u_lookup.s2_r, k, epoch) && !u_tc.u_lookup.cancel1_r);
+      assign in_s1 = ptr_t'(in_order(u_tc.u_lookup.s1_r, k, epoch));
+      assign reads = ptr_t'((u_tc.u_lookup.s1_r.kind == OP_READ) &&
+                            (u_tc.u_lookup.s1_r.stream == stream_id_t'(k))) +
+          ptr_t'((u_tc.u_lookup.s2_r.kind == OP_READ) &&
+                 (u_tc.u_lookup.s2_r.stream == stream_id_t'(k)));
+
+      always_comb begin
+        ptr_t issued;
+        ptr_t queued;
+        issued = issue - head;
+        queued = tail - head;
+        pointer_ok[k] = (issued <= queued) && (32'(queued) + 32'(reads) <= ORDER_DEPTH) &&
+            (32'(issued) == 32'(popping) + 32'(in_s2) + 32'(in_s1));
+        if (popping != '0) begin
+          pointer_ok[k] = pointer_ok[k] &&
+              (u_tc.u_lookup.s3_entry_r == head[ORDER_IDX_W-1:0]);
+        end
+        if (in_s2 != '0) begin
+          pointer_ok[k] = pointer_ok[k] &&
+              (u_tc.u_lookup.s2_r.entry == order_idx_t'(head + popping)) &&
+              (u_tc.u_lookup.s2_r.ctx == ctx[u_tc.u_lookup.s2_r.entry]);
+        end
+        if (in_s1 != '0) begin
+          pointer_ok[k] = pointer_ok[k] &&
+              (u_tc.u_lookup.s1_r.entry == order_idx_t'(head + popping + in_s2)) &&
+              (u_tc.u_lookup.s1_r.ctx == ctx[u_tc.u_lookup.s1_r.entry]);
+        end
+        queue_ok[k] = 1'b1;
+        for (int e = 0; e < ORDER_DEPTH; e++) begin
+          if ((state[e] != ENT_ERROR) && gone(ctx[e])) begin
+            queue_ok[k] = 1'b0;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      if (i_rst_n && started_r) begin
+        a_codes : assert (code_ok);
+        a_slot_range : assert (range_ok);
+        a_install_seq : assert (install_ok);
+        a_tag_read : assert (tag_ok);
+        a_fill_state : assert (fill_ok);
+        a_gone_touch : assert (touch_ok);
+        a_gone_pipeline : assert (pipe_ok);
+        a_gone_queued : assert (queue_ok == '1);
+        a_order_pointers : assert (pointer_ok == '1);
+      end
+    end
+  end
+
+
+  // ---------------------------------------------------------------------------
+  // Reachability
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    if (i_rst_n && started_r) begin
+      c_install : cover (u_tc.u_lookup.install);
+      c_site_flash :
+      cover (u_tc.flash && u_tc.flash_site_mode && (u_tc.u_lookup.u_repl.valid_r[0] != '0));
+      c_merge : cover (u_tc.merge && u_tc.u_mshr.want_r[u_tc.merge_idx]);
+      c_drop : cover (u_tc.u_lookup.o_retire && u_tc.retire_drop);
+      c_evict : cover (u_tc.u_lookup.install && (u_tc.u_lookup.valid_row == '1));
+    end
+  end
+
+endmodule
