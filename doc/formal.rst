@@ -24,48 +24,53 @@ trace from its start state up to its depth in cycles. An unbounded proof holds
 in every reachable state. The make target of a proof is ``formal-`` followed by
 its name.
 
-====================  =========  ===========================  =====================  ========  ============  ======
-Proof                 Unit       Obligation                   Size                   Engine    Kind          Result
-====================  =========  ===========================  =====================  ========  ============  ======
-seg_refs.bmc          saw_seg    no free while referenced,    256 segments, 2 sites  abc bmc3  bounded, 7    pass
-                                 no leak
-seg_refs.prove8       saw_seg    as above                     8 segments, 2 sites    smtbmc    unbounded     pass
-                                                                                     yices     k-induction
-sched_wait.sites2     saw_sched  backlogged-site wait bound   2 sites, 32-cycle      smtbmc    unbounded     pass
-                                                              pulses                 yices     k-induction
-sched_wait.steady2    saw_sched  wait bound, site backlogged  2 sites, 32-cycle      smtbmc    unbounded     pass
-                                 from reset                   pulses                 yices     k-induction
-sched_wait.steady3    saw_sched  as above                     3 sites, 16-cycle      smtbmc    unbounded     pass
-                                                              pulses                 yices     k-induction
-sched_wait.steady4    saw_sched  as above                     4 sites, 16-cycle      smtbmc    unbounded     pass
-                                                              pulses                 yices     k-induction
-sched_wait.borrow2    saw_sched  wait bound and debt limit    2 sites, 8-cycle       abc bmc3  bounded, 80   pass
-                                 with real-time borrowing     pulses, Q of 16
-sched_wait.           saw_sched  as above                     as above               smtbmc    unbounded     pass
-borrow2_induct                                                                       yices     k-induction
-tc_lru.prove          saw_tc     LRU equivalence without      1 set, 8 ways,         smtbmc    unbounded     pass
-                                 preemption                   1 context, 16 lines    yices     k-induction
-tc_preempt.lemma to   saw_tc     extra misses after a         1 set, 8 ways,         smtbmc    unbounded     pass
-tc_preempt.back7                 preemption, from any         4 contexts, 16 lines   bitwuzla  k-induction
-                                 preemption point             each
-tc_preempt.prove4     saw_tc     as above                     1 set, 4 ways,         smtbmc    unbounded     pass
-                                                              4 contexts, 16 lines   bitwuzla  k-induction
-                                                              each
-tc_owner.prove        saw_tc     exclusive ownership,         2 sets, 8 ways,        abc pdr   unbounded     pass
-                                 replacement state            4 contexts, 8 lines
-                                                              each
-tc_exclusive.bmc      saw_tc     exclusive ownership, whole   32 sets, 8 ways,       abc bmc3  bounded, 16   pass
-                                 cache                        4 contexts, 4 MSHRs
-tc_exclusive.cover    saw_tc     reachability of the          as above               smtbmc    cover, 16     pass
-                                 ownership cases                                     yices
-xcor_slot.small       saw_xcor   no preemption finds the      2 ports, 4 contexts    abc pdr   unbounded     pass
-                                 suspended slot taken
-xcor_slot.default     saw_xcor   as above                     default build          abc pdr   unbounded     pass
-xcor_slot.large       saw_xcor   as above                     8 ports, 32 contexts   abc pdr   unbounded     pass
-rr_arb.n4             common     round-robin grant order      4 requesters           abc pdr   unbounded     pass
-rr_arb.n16            common     as above                     16 requesters          abc pdr   unbounded     pass
-rr_arb.n32            common     as above                     32 requesters          abc pdr   unbounded     pass
-====================  =========  ===========================  =====================  ========  ============  ======
+==========================  =========  ===========================  =====================  ========  ============  ======
+Proof                       Unit       Obligation                   Size                   Engine    Kind          Result
+==========================  =========  ===========================  =====================  ========  ============  ======
+seg_refs.bmc                saw_seg    no free while referenced,    256 segments, 2 sites  abc bmc3  bounded, 7    pass
+                                       no leak
+seg_refs.prove8             saw_seg    as above                     8 segments, 2 sites    smtbmc    unbounded     pass
+                                                                                           yices     k-induction
+sched_wait.sites2           saw_sched  backlogged-site wait bound   2 sites, 32-cycle      smtbmc    unbounded     pass
+                                                                    pulses                 yices     k-induction
+sched_wait.steady2          saw_sched  wait bound, site backlogged  2 sites, 32-cycle      smtbmc    unbounded     pass
+                                       from reset                   pulses                 yices     k-induction
+sched_wait.steady3          saw_sched  as above                     3 sites, 16-cycle      smtbmc    unbounded     pass
+                                                                    pulses                 yices     k-induction
+sched_wait.steady4          saw_sched  as above                     4 sites, 16-cycle      smtbmc    unbounded     pass
+                                                                    pulses                 yices     k-induction
+sched_wait.borrow2          saw_sched  wait bound and debt limit    2 sites, 8-cycle       abc bmc3  bounded, 80   pass
+                                       with real-time borrowing     pulses, Q of 16
+sched_wait.                 saw_sched  as above                     as above               smtbmc    unbounded     pass
+borrow2_induct                                                                             yices     k-induction
+tc_lru.prove                saw_tc     LRU equivalence without      1 set, 8 ways,         smtbmc    unbounded     pass
+                                       preemption                   1 context, 16 lines    yices     k-induction
+tc_preempt.lemma to         saw_tc     extra misses after a         1 set, 8 ways,         smtbmc    unbounded     pass
+tc_preempt.back7                       preemption, from any         4 contexts, 16 lines   bitwuzla  k-induction
+                                       preemption point             each
+tc_preempt.prove4           saw_tc     as above                     1 set, 4 ways,         smtbmc    unbounded     pass
+                                                                    4 contexts, 16 lines   bitwuzla  k-induction
+                                                                    each
+tc_owner.prove              saw_tc     exclusive ownership,         2 sets, 8 ways,        abc pdr   unbounded     pass
+                                       replacement state            4 contexts, 8 lines
+                                                                    each
+tc_exclusive.bmc            saw_tc     exclusive ownership, whole   32 sets, 8 ways,       abc bmc3  bounded, 16   pass
+                                       cache                        4 contexts, 4 MSHRs
+tc_exclusive.cover          saw_tc     reachability of the          as above               smtbmc    cover, 16     pass
+                                       ownership cases                                     yices
+tc_exclusive_small.prove    saw_tc     exclusive ownership, whole   4 sets, 4 ways,        smtbmc    unbounded     pass
+                                       cache, reduced               2-bit tags,            bitwuzla  k-induction
+                                                                    4 contexts, 4 MSHRs
+tc_exclusive_small.cover    saw_tc     reachability of the          as above               smtbmc    cover, 24     pass
+                                       ownership cases                                     yices
+xcor_slot.small             saw_xcor   no preemption finds the      2 ports, 4 contexts    abc pdr   unbounded     pass
+                                       suspended slot taken
+xcor_slot.default           saw_xcor   as above                     default build          abc pdr   unbounded     pass
+xcor_slot.large             saw_xcor   as above                     8 ports, 32 contexts   abc pdr   unbounded     pass
+rr_arb.n4                   common     round-robin grant order      4 requesters           abc pdr   unbounded     pass
+rr_arb.n16                  common     as above                     16 requesters          abc pdr   unbounded     pass
+rr_arb.n32                  common     as above                     32 requesters          abc pdr   unbounded     pass
+==========================  =========  ===========================  =====================  ========  ============  ======
 
 2. Running
 ==========
@@ -591,106 +596,219 @@ a_flushed_clean    from a flash invalidate of a site or context until its next
 
 ``saw_fv_tc_exclusive`` checks the same ownership through the whole of
 ``saw_tc``, with its lookup pipeline, skewed set index, miss registers,
-merges, touches, swaps, purges, per-slot read order and cancels. Reads use
-four tags in address sets 0 to 7 from all four contexts and any of the three
-slots, with either epoch, and the running slot and the cancel lines are free
-in every cycle. Each context's copies therefore fall into its own eight sets
-of the index, and every template starts at set 0. The RAM wrappers are cut
-points, the tag RAMs are modelled in the harness with the wrapper's timing
-over the 32 sets in use, and fills return with any response code. Its
-properties are ``a_unique_tag``, ``a_owner_site`` (a valid line is owned by
-the context in its tag and lies in a set in use), ``a_gone_lines`` (no valid
-line owned by a context or site from its flash until a read of it enters the
-lookup or a touch of it is accepted) and ``a_gone_requests`` (no miss
-register still requests for such a context). For induction it also asserts
-that no queued read outside the error state, no running, held or waiting
-touch and no unaborted read, replay or touch in the lookup pipeline belongs
-to such a context (``a_gone_queued``, ``a_gone_touch``, ``a_gone_pipeline``),
-that every line address held in a miss register, an order queue, the lookup
-pipeline, the read buffer or the touch and purge state lies in the modelled
-sets (``a_addr_range``), that every slot number held in the read buffer, the
-lookup pipeline, the miss registers and the replay arbiter names one of the
-three slots (``a_slot_range``), and that a pending
-address phase names a miss register that waits for it while the bursts the
-harness sees open are exactly those of the registers taking data, with equal
-beat counts (``a_fill_state``). The first of these reads the entry states of
-the order queues.
+merges, site touch walks, swaps, purges, per-slot read order and cancels.
+Reads use four tags in address sets 0 to 7 from all four contexts and any of
+the three slots, with either epoch, and the running slot and the cancel lines
+are free in every cycle. Each context's copies therefore fall into its own
+eight sets of the index, and every template starts at set 0. The RAM
+wrappers are cut points, the tag RAMs are modelled in the harness with the
+wrapper's timing over the 32 sets in use, and fills return with any response
+code. A touch names a context of its own site and carries any generation,
+and a site offers its next touch only once the end of the previous one has
+been reported. Its properties are ``a_unique_tag``, ``a_owner_site`` (a valid
+line is owned by the context in its tag and lies in a set in use),
+``a_gone_lines`` (no valid line owned by a context or site from its flash
+until a read of it enters the lookup or a touch of it is accepted) and
+``a_gone_requests`` (no miss register still requests for such a context).
+It also asserts shorter forms of the invariants ``a_gone_queued``,
+``a_gone_touch``, ``a_gone_pipeline``, ``a_slot_range`` and ``a_fill_state``
+of the reduced proof below, and ``a_addr_range``, which states that every
+line address held in a miss register, an order queue, the lookup pipeline,
+the read buffer, a touch walk or its retry queue, or the purge state lies in
+the modelled sets.
 
-The whole-cache proof is bounded at 16 cycles and takes about 3 minutes. In
-16 cycles a read can miss, take a miss register, send its address, receive
-four beats and be installed, with a flash invalidate, a cancel, a touch or a
-swap at any point, but a second fill of the same line does not fit. An
-unbounded proof was attempted with the ``prove`` and ``pdr`` tasks of its sby
-file, and with the ``prove`` task run by hand with bitwuzla at depth 2, and
-none closed. The attempts are listed in the following table.
+The whole-cache proof at this size is bounded at 16 cycles
+(``make formal-tc_exclusive``). In 16 cycles a read can miss, take a miss
+register, send its address, receive four beats and be installed, with a flash
+invalidate, a cancel, a touch or a swap at any point, but a second fill of
+the same line does not fit. The unbounded attempts at this size, which are
+the ``prove`` and ``pdr`` tasks of its sby file and the ``prove`` task run by
+hand with bitwuzla at depth 2, are listed in the following table. None
+closed. Each failed step started from a state that no run from reset
+reaches, and the invariants that each one lacked are those of the reduced
+proof.
 
 ==================================  ===============  ============================
 Attempt                             Engine           Outcome
 ==================================  ===============  ============================
-k-induction, depth 6, invariants    smtbmc yices     base case passes, step fails
-a_gone_* and a_addr_range                            on a replay arbiter holding
-                                                     slot 3, which does not
-                                                     exist
+k-induction, depth 6, invariants    smtbmc yices     step fails on a replay
+a_gone_* and a_addr_range                            arbiter holding slot 3
 as above with a_slot_range          smtbmc yices     step fails on a pending
                                                      address phase that names a
-                                                     free miss register, whose
-                                                     stale request bit of an
-                                                     invalidated context comes
-                                                     alive again
+                                                     free miss register
 as above with a_fill_state          smtbmc yices     step fails on a_fill_state
                                                      itself after 12 minutes
-as above, depth 2                   smtbmc bitwuzla  step fails on a_unique_tag
-                                                     after 2 minutes, from an
-                                                     install sequence and a
-                                                     miss register in unused
-                                                     encodings, with two
-                                                     installs back to back in
-                                                     the lookup
-as above, with legal encodings and  smtbmc bitwuzla  step fails on a_unique_tag
-each install in the lookup naming                    after 2 minutes, on an
-its own register, which is then                      install that misses
-resolving                                            because the tag read data
-                                                     in the lookup is not the
-                                                     tag memory of its set
-as above, with the tag read data    smtbmc bitwuzla  step fails on a_addr_range
-and match bits of the lookup                         after 2 minutes, on an
-against the tag memory                               empty order queue whose
-                                                     issue pointer lies outside
-                                                     its head and tail, so that
-                                                     it issues a stale entry
-as above, with the issue pointer    smtbmc bitwuzla  step fails on a_slot_range
-of each order queue between its                      after 2 minutes, on a touch
-head and tail                                        in the lookup that carries
-                                                     slot number 3 and passes it
-                                                     to the miss register it
-                                                     takes
-as above, with a slot number in     smtbmc bitwuzla  step fails on a_addr_range
-range in every operation of the                      after 3 minutes, on a
-lookup                                               replay in the lookup that
-                                                     rewinds its order queue to
-                                                     an entry before the head,
-                                                     which then waits with a
-                                                     stale address
+as above, depth 2                   smtbmc bitwuzla  step fails on a_unique_tag,
+                                                     from an install sequence
+                                                     in unused encodings
+as above, with legal encodings and  smtbmc bitwuzla  step fails on an install
+install checks                                       whose tag read data is not
+                                                     the tag memory of its set
+as above, with the tag read data    smtbmc bitwuzla  step fails on an empty order
+                                                     queue whose issue pointer
+                                                     lies outside its head and
+                                                     tail
+as above, with the issue pointer    smtbmc bitwuzla  step fails on a touch in the
+between head and tail                                lookup that carries slot
+                                                     number 3
+as above, with a slot number in     smtbmc bitwuzla  step fails on a replay that
+range in every lookup operation                      rewinds its order queue to
+                                                     an entry before the head
 PDR with a_gone_* and a_addr_range  abc pdr          stopped after 25 minutes in
                                                      frame 9
 ==================================  ===============  ============================
 
-Each failed step starts from a state that no run from reset reaches, and each
-needs one more invariant that ties two parts of the cache together. The
-harness has about 15,700 flops, and the invariants still missing include the
-entries named by replays in the lookup against their order queues, the order
-queue entries against their miss registers, the fill registers against the
-harness's bursts, and the touch, purge and retry state against the
-templates, besides those added by hand in the last four runs.
-Writing them was not finished. The first three runs were made on the cache
-before the fetch of queued reads from the order queues was added, and the
-bounded proof, the cover and the runs with bitwuzla after it. Bitwuzla
-decides a step of depth 2 in about 2 minutes, so each further invariant can
-be tried in minutes. The invariants added by hand for the last four runs are
-not in the harness, because they have no counterpart in the unit testbench
-yet. The legal encodings and the install checks held in a bounded run of 12
-cycles, the tag read checks in one of 10 cycles, and all of them with the
-pointer and slot checks in one of 8 cycles.
+The harness has about 15,700 flops. These attempts ran on the cache before
+the touch walks were made per site. The bounded proof and the cover were run
+again on the current cache (section 1).
+
+**Reduced cache.** ``saw_fv_tc_exclusive_small`` proves the obligation
+unbounded on the same ``saw_tc`` RTL at a reduced size, changed by package
+parameters only. Its sby script writes a copy of ``saw_pkg.sv`` with the
+values of the following table, checks that each was replaced exactly once,
+and reads the copy in place of the package, as ``tc_preempt.prove4`` does for
+its ways. The build macros are those of the other cache proofs.
+
+==========================  ==========  =========  ==========================
+Parameter                   Full size   Reduced    Effect
+==========================  ==========  =========  ==========================
+``TC_WAYS``, ``TC_WAY_W``   8, 3        4, 2       4 ways
+``TC_SETS``, ``TC_SET_W``   128, 7      4, 2       4 sets
+``AXI_ADDR_W``              40          10         2-bit tags, 16 lines
+``SAW_NUM_PORTS``           4           2          2 sites
+``SAW_NUM_CTX``             16          4          4 contexts, 2 per site
+``SAW_WIN_LEN``             64          32         order queues of 8 entries
+``SAW_NUM_PHASES``          16          4          templates of 8 lines
+==========================  ==========  =========  ==========================
+
+With two context bits and two index bits the skew maps every context's copy
+over all four sets, so the lines of all four contexts compete for the same
+16 ways. The four miss registers, the three order queues, the retry queue
+and touch walk of each site and the purge sequence keep their full logic.
+The tag RAMs are modelled over all four sets, so no address constraint is
+needed. Every input is free in every cycle except for the following
+assumptions.
+
+- A reset is applied in the first cycle.
+- A read or maintenance request holds, unchanged, until it is taken.
+- Reads and the running slot name one of the three slots.
+- A swap never names a context whose swap is still pending.
+- Read data arrives only for a burst whose address was accepted, while
+  ``o_rready`` is high, and never with EXOKAY. The last beat of a burst is
+  its fourth.
+- A touch names a context of its own site, and a site offers its next touch
+  only once the end of the previous one has been reported.
+
+Reads name any line, context, slot and epoch. Maintenance carries any
+operation, base and generation, including context and site invalidates and
+purge requests. Swaps carry any old base, the context generations and slot
+bases are free, and fills answer with any response code. A context or site
+counts as invalidated from its flash until a read of it enters the lookup or
+a touch of it is accepted. The properties are listed in the following table.
+
+=================  ============================================================
+Assertion          Statement
+=================  ============================================================
+a_unique_tag       no two valid ways of a set hold the same line of the same
+                   context
+a_owner_tag        a valid line is owned by the context named in its tag
+a_gone_lines       no valid line is owned by an invalidated context or by a
+                   context of an invalidated site
+a_gone_requests    no miss register in use holds a requester bit of an
+                   invalidated context or of a context of an invalidated site
+=================  ============================================================
+
+The induction uses the invariants of the following table, which tie the
+install sequence, the lookup's tag read data, the order queue pointers and
+the fill registers to the miss registers and the harness's models.
+
+=================  ============================================================
+Invariant          Statement
+=================  ============================================================
+a_codes            the install phase, the lookup operations and the miss
+                   register states hold legal encodings
+a_slot_range       every slot or stream number held in the read buffer, the
+                   lookup pipeline, the miss registers and the replay arbiter
+                   names one of the three slots
+a_install_seq      the install, its upper half and its bubble occupy the issue
+                   stage and lookup stages together. An install in the lookup
+                   names a resolving miss register with its line and context,
+                   and a resolving register has its install in the lookup.
+a_tag_read         a lookup operation in the compare stage has the tag read
+                   data of its set, and one in the decision stage has the
+                   match bits of its set's tag memory, both with the skewed
+                   set of its context and line
+a_fill_state       a pending address phase names a register that waits for
+                   it, the bursts open in the harness are those of the
+                   registers taking data with equal beat counts, and a
+                   register waiting for its address phase has a beat count of
+                   zero
+a_gone_touch       no touch walk that runs or waits for its purge, and no
+                   touch in the holding register, belongs to an invalidated
+                   context
+a_gone_pipeline    no read, replay, fetch or touch in the lookup that is not
+                   marked aborted belongs to an invalidated context
+a_gone_queued      no order queue entry outside the error state belongs to an
+                   invalidated context
+a_order_pointers   per order queue, the issue pointer lies between head and
+                   tail, the queued entries and the reads in the lookup fit
+                   the queue, and the issued entries are exactly the replays
+                   and error replies of the queue's epoch in the compare and
+                   decision stages and the entry popping behind them, in
+                   queue order and with the context of their entries
+=================  ============================================================
+
+The proof is ``tc_exclusive_small.prove``, k-induction of depth 2 with
+bitwuzla. On the current cache ``make formal-tc_exclusive_small.prove`` with
+``FORMAL_JOBS=1`` passed in 20 s of CPU time and 57 s of wall time, so the
+proof runs in ``make formal``. ``tc_exclusive_small.cover`` reaches, within
+24 cycles, an install, a site invalidate of a site that holds lines, an
+install for a site after its invalidate, a merge into a register with its
+requester bit set and one with the bit cleared, an install of a register
+taken by a touch, an install into a set that holds a line of another
+context, a reported touch end and a dropped fill. It passed in 40 s of CPU
+time. The harness has 887 flops after the unused logic is removed. Before
+the invariants were written, ``abc pdr`` on the same harness without them,
+on the cache before the touch walks were made per site, was stopped
+undecided after 6 minutes in frame 15.
+
+The invariants are inductive only together, and none of them has a
+counterpart in the unit testbench yet. The reduced proof does not cover the
+set index skew at full width, ages beyond four ways (``tc_lru`` and
+``tc_preempt`` prove those), or more than 16 lines per context.
+
+**Planted faults.** To show that the properties can fail, the faults of the
+following table were applied to scratch copies of the RTL, which were never
+committed, and run with the reduced harness.
+
+===========================================  ======================  ========================
+Fault                                        Run                     Result
+===========================================  ======================  ========================
+an invalidate no longer clears the           bounded, 24 cycles      a_gone_requests fails at
+requester bits of its contexts                                       step 7
+(``saw_tc_mshr``)
+an invalidate no longer moves the queued     bounded, 24 cycles      a_gone_requests fails at
+entries of its contexts to the error state                           step 11
+(``saw_tc_order``)
+a site invalidate clears the lines of the    bounded, 24 cycles      a_gone_lines fails at
+other site (``saw_tc_repl``)                                         step 15
+an install skips its duplicate check         bounded, 20 cycles,     a_unique_tag fails at
+(``saw_tc_lookup``) and a miss never merges  one line of one         step 19
+(``saw_tc_mshr``)                            context
+an install skips its duplicate check alone   as above                passes
+as above                                     ``prove`` task          step fails on
+                                                                     a_unique_tag
+===========================================  ======================  ========================
+
+The bounded runs used a ``bmc`` task with ``abc bmc3`` added to the scratch
+copy of the sby file. The runs of one line of one context also held the
+address channel ready, the cancels and the running slot low and the
+maintenance port idle, which shortens the trace of two fills of one line. The duplicate check at install is backed up by the
+merge of a miss into the live register of its line, so the check alone
+changes no trace that was found, which agrees with ``a_install_new`` of the
+lookup. The induction does not close without the check, because no
+invariant states that the line of a live miss register is absent from the
+cache.
 
 5.5 Properties in Simulation
 ----------------------------

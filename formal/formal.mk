@@ -37,6 +37,8 @@ FORMAL_CI   := seg_refs.bmc \
                tc_owner.prove \
                tc_exclusive.bmc \
                tc_exclusive.cover \
+               tc_exclusive_small.prove \
+               tc_exclusive_small.cover \
                xcor_slot.small \
                xcor_slot.default \
                xcor_slot.large \
@@ -116,11 +118,13 @@ formal-list:
 	@echo "unlisted: $(FORMAL_UNLISTED)"
 
 # Every listed task of one cache proof folder
-.PHONY: formal-tc_lru formal-tc_preempt formal-tc_owner formal-tc_exclusive
+.PHONY: formal-tc_lru formal-tc_preempt formal-tc_owner formal-tc_exclusive \
+        formal-tc_exclusive_small
 formal-tc_lru: formal-tc_lru.prove
 formal-tc_preempt: $(addprefix formal-,$(filter tc_preempt.%,$(FORMAL_CI)))
 formal-tc_owner: formal-tc_owner.prove
 formal-tc_exclusive: formal-tc_exclusive.bmc formal-tc_exclusive.cover
+formal-tc_exclusive_small: formal-tc_exclusive_small.prove formal-tc_exclusive_small.cover
 
 # -----------------------------------------------------------------------------
 # One proof

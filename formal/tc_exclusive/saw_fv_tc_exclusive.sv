@@ -31,6 +31,8 @@ module saw_fv_tc_exclusive
     input logic         [  SLOTS-1:0]            i_slot_valid,
     input logic         [  SLOTS-1:0][TAG_W-1:0] i_slot_tag,
     input logic         [NUM_CTX-1:0][TAG_W-1:0] i_base_tag,
+    input gen_t                                  i_maint_gen,
+    input gen_t         [NUM_CTX-1:0]            i_ctx_gen,
     input logic                                  i_arready,
     input logic                                  i_rvalid,
     input logic         [TC_ID_W-1:0]            i_rid,
@@ -92,6 +94,7 @@ module saw_fv_tc_exclusive
     for (int c = 0; c < NUM_CTX; c++) begin
       ctx_cfg[c]           = '0;
       ctx_cfg[c].tmpl_base = line_of(base_r[c], '0);
+      ctx_cfg[c].gen       = i_ctx_gen[c];
     end
     for (int k = 0; k < SLOTS; k++) begin
       slot_base[k] = line_of(i_slot_tag[k], '0);
@@ -102,23 +105,25 @@ module saw_fv_tc_exclusive
   // ---------------------------------------------------------------------------
   // Cache
   // ---------------------------------------------------------------------------
-  logic                      rd_ready;
-  tc_req_t                   rd;
-  logic                      rsp_valid;
-  tc_rsp_t                   rsp;
-  logic                      maint_ready;
-  tc_maint_t                 maint;
-  logic                      poison_valid;
-  logic      [  NUM_CTX-1:0] poison_ctx;
-  logic      [NUM_SITES-1:0] site_clean;
-  logic                      arvalid;
-  logic      [  TC_ID_W-1:0] arid;
-  addr_t                     araddr;
-  logic      [          7:0] arlen;
-  logic      [          2:0] arsize;
-  logic      [          1:0] arburst;
-  logic                      rready;
-  logic                      rlast;
+  logic                           rd_ready;
+  tc_req_t                        rd;
+  logic                           rsp_valid;
+  tc_rsp_t                        rsp;
+  logic                           maint_ready;
+  tc_maint_t                      maint;
+  logic                           poison_valid;
+  logic           [  NUM_CTX-1:0] poison_ctx;
+  logic           [NUM_SITES-1:0] site_clean;
+  logic                           touch_done_valid;
+  tc_touch_done_t                 touch_done;
+  logic                           arvalid;
+  logic           [  TC_ID_W-1:0] arid;
+  addr_t                          araddr;
+  logic           [          7:0] arlen;
+  logic           [          2:0] arsize;
+  logic           [          1:0] arburst;
+  logic                           rready;
+  logic                           rlast;
 
   assign rd.slot    = i_rd_slot;
   assign rd.epoch   = i_rd_epoch;
@@ -128,56 +133,62 @@ module saw_fv_tc_exclusive
   assign maint.ctx  = i_maint_ctx;
   assign maint.site = i_maint_site;
   assign maint.base = line_of(base_r[i_maint_ctx], '0);
+  assign maint.gen  = i_maint_gen;
 
   saw_tc u_tc (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_rd_valid       (i_rd_valid),
-      .o_rd_ready       (rd_ready),
-      .i_rd             (rd),
-      .o_rsp_valid      (rsp_valid),
-      .o_rsp            (rsp),
-      .i_run_valid      (i_run_valid),
-      .i_run_slot       (i_run_slot),
-      .i_cancel         (i_cancel),
-      .i_slot_base_valid(i_slot_valid),
-      .i_slot_base      (slot_base),
-      .i_ctx_cfg        (ctx_cfg),
-      .i_maint_valid    (i_maint_valid),
-      .o_maint_ready    (maint_ready),
-      .i_maint          (maint),
-      .i_swap_valid     (i_swap_valid),
-      .i_swap_ctx       (i_swap_ctx),
-      .i_swap_old_base  (swap_old_base),
-      .o_swap_pending   (swap_pending),
-      .o_poison_valid   (poison_valid),
-      .o_poison_ctx     (poison_ctx),
-      .o_site_clean     (site_clean),
-      .o_arvalid        (arvalid),
-      .i_arready        (i_arready),
-      .o_arid           (arid),
-      .o_araddr         (araddr),
-      .o_arlen          (arlen),
-      .o_arsize         (arsize),
-      .o_arburst        (arburst),
-      .i_rvalid         (i_rvalid),
-      .o_rready         (rready),
-      .i_rid            (i_rid),
-      .i_rdata          ('0),
-      .i_rresp          (i_rresp),
-      .i_rlast          (rlast)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_rd_valid        (i_rd_valid),
+      .o_rd_ready        (rd_ready),
+      .i_rd              (rd),
+      .o_rsp_valid       (rsp_valid),
+      .o_rsp             (rsp),
+      .i_run_valid       (i_run_valid),
+      .i_run_slot        (i_run_slot),
+      .i_cancel          (i_cancel),
+      .i_slot_base_valid (i_slot_valid),
+      .i_slot_base       (slot_base),
+      .i_ctx_cfg         (ctx_cfg),
+      .i_maint_valid     (i_maint_valid),
+      .o_maint_ready     (maint_ready),
+      .i_maint           (maint),
+      .i_swap_valid      (i_swap_valid),
+      .i_swap_ctx        (i_swap_ctx),
+      .i_swap_old_base   (swap_old_base),
+      .o_swap_pending    (swap_pending),
+      .o_poison_valid    (poison_valid),
+      .o_poison_ctx      (poison_ctx),
+      .o_site_clean      (site_clean),
+      .o_touch_done_valid(touch_done_valid),
+      .o_touch_done      (touch_done),
+      .o_arvalid         (arvalid),
+      .i_arready         (i_arready),
+      .o_arid            (arid),
+      .o_araddr          (araddr),
+      .o_arlen           (arlen),
+      .o_arsize          (arsize),
+      .o_arburst         (arburst),
+      .i_rvalid          (i_rvalid),
+      .o_rready          (rready),
+      .i_rid             (i_rid),
+      .i_rdata           ('0),
+      .i_rresp           (i_rresp),
+      .i_rlast           (rlast)
   );
 
   // ---------------------------------------------------------------------------
   // Requester and memory behaviour
   // ---------------------------------------------------------------------------
-  logic                     rd_held_r;
-  tc_req_t                  rd_last_r;
-  logic                     maint_held_r;
-  tc_maint_t                maint_last_r;
-  logic      [TC_MSHRS-1:0] burst_open_r;
-  logic      [  BEAT_W-1:0] burst_beat_r [TC_MSHRS];
+  logic                      touch_accept;
+  logic      [NUM_SITES-1:0] touch_open_r;
+  logic                      rd_held_r;
+  tc_req_t                   rd_last_r;
+  logic                      maint_held_r;
+  tc_maint_t                 maint_last_r;
+  logic      [ TC_MSHRS-1:0] burst_open_r;
+  logic      [   BEAT_W-1:0] burst_beat_r [TC_MSHRS];
 
+  assign touch_accept = i_maint_valid && maint_ready && (i_maint_op == TCM_TOUCH);
   assign rlast = burst_beat_r[i_rid] == BEAT_W'(LINE_BEATS - 1);
 
   always_ff @(posedge i_clk) begin
@@ -185,12 +196,19 @@ module saw_fv_tc_exclusive
       rd_held_r    <= 1'b0;
       maint_held_r <= 1'b0;
       burst_open_r <= '0;
+      touch_open_r <= '0;
       for (int m = 0; m < TC_MSHRS; m++) begin
         burst_beat_r[m] <= '0;
       end
     end else begin
       rd_held_r    <= i_rd_valid && !rd_ready;
       maint_held_r <= i_maint_valid && !maint_ready;
+      if (touch_done_valid) begin
+        touch_open_r[ctx_site(touch_done.ctx)] <= 1'b0;
+      end
+      if (touch_accept) begin
+        touch_open_r[i_maint_site] <= 1'b1;
+      end
       if (arvalid && i_arready) begin
         burst_open_r[arid] <= 1'b1;
         burst_beat_r[arid] <= '0;
@@ -221,6 +239,15 @@ module saw_fv_tc_exclusive
       assume (32'(i_run_slot) < TC_STREAMS);
       if (i_maint_valid) begin
         assume (i_maint_op != TCM_PURGE);
+      end
+
+      // A touch names its context's site, and a site has one touch open
+      // until its end is reported
+      if (i_maint_valid && (i_maint_op == TCM_TOUCH)) begin
+        assume (i_maint_site == ctx_site(i_maint_ctx));
+        assume (!touch_open_r[i_maint_site] || (touch_done_valid && (ctx_site(
+            touch_done.ctx
+        ) == i_maint_site)));
       end
 
       // TMPL_BASE is not rewritten while its swap is pending
@@ -283,9 +310,6 @@ module saw_fv_tc_exclusive
   // enters the lookup or a touch of it is accepted again.
   logic [NUM_SITES-1:0] site_gone_r;
   logic [  NUM_CTX-1:0] ctx_gone_r;
-  logic                 touch_accept;
-
-  assign touch_accept = i_maint_valid && maint_ready && (i_maint_op == TCM_TOUCH);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -325,7 +349,8 @@ module saw_fv_tc_exclusive
   endfunction
 
   function automatic logic live_op(input tc_op_t op);
-    return ((op.kind == OP_READ) || (op.kind == OP_REPLAY) || (op.kind == OP_TOUCH)) && !op.aborted;
+    return ((op.kind == OP_READ) || (op.kind == OP_REPLAY) || (op.kind == OP_TOUCH) ||
+            (op.kind == OP_FETCH)) && !op.aborted;
   endfunction
 
   logic queue_ok;
@@ -339,8 +364,7 @@ module saw_fv_tc_exclusive
   // the harness sees open are those of the registers taking data, with the
   // same beat count
   always_comb begin
-    fill_ok = !u_tc.u_mshr.ar_valid_r ||
-        (u_tc.u_mshr.state_r[u_tc.u_mshr.ar_idx_r] == MSHR_ADDR);
+    fill_ok = !u_tc.u_mshr.ar_valid_r || (u_tc.u_mshr.state_r[u_tc.u_mshr.ar_idx_r] == MSHR_ADDR);
     for (int m = 0; m < TC_MSHRS; m++) begin
       fill_ok = fill_ok && (burst_open_r[m] == (u_tc.u_mshr.state_r[m] == MSHR_DATA));
       fill_ok = fill_ok && (!burst_open_r[m] || (burst_beat_r[m] == u_tc.u_mshr.beat_r[m]));
@@ -357,12 +381,14 @@ module saw_fv_tc_exclusive
     for (int m = 0; m < TC_MSHRS; m++) begin
       range_ok = range_ok && slot_ok(u_tc.u_mshr.stream_r[m]);
     end
-    range_ok = range_ok && (!has_stream(u_tc.u_lookup.s1_r.kind) || slot_ok(u_tc.u_lookup.s1_r.stream));
-    range_ok = range_ok && (!has_stream(u_tc.u_lookup.s2_r.kind) || slot_ok(u_tc.u_lookup.s2_r.stream));
-    range_ok = range_ok && (!u_tc.u_skid.out_valid_r ||
-                            slot_ok(u_tc.u_skid.out_data_r[$bits(tc_req_t)-1-:2]));
-    range_ok = range_ok && (!u_tc.u_skid.skid_valid_r ||
-                            slot_ok(u_tc.u_skid.skid_data_r[$bits(tc_req_t)-1-:2]));
+    range_ok = range_ok &&
+        (!has_stream(u_tc.u_lookup.s1_r.kind) || slot_ok(u_tc.u_lookup.s1_r.stream));
+    range_ok = range_ok &&
+        (!has_stream(u_tc.u_lookup.s2_r.kind) || slot_ok(u_tc.u_lookup.s2_r.stream));
+    range_ok = range_ok &&
+        (!u_tc.u_skid.out_valid_r || slot_ok(u_tc.u_skid.out_data_r[$bits(tc_req_t)-1-:2]));
+    range_ok = range_ok &&
+        (!u_tc.u_skid.skid_valid_r || slot_ok(u_tc.u_skid.skid_data_r[$bits(tc_req_t)-1-:2]));
   end
 
   // Every line address held in the cache lies in the modelled sets, and
@@ -396,9 +422,13 @@ module saw_fv_tc_exclusive
                           line_ok(line_addr_t'(u_tc.u_skid.out_data_r[$bits(beat_addr_t)-1:1])));
     addr_ok = addr_ok && (!u_tc.u_skid.skid_valid_r ||
                           line_ok(line_addr_t'(u_tc.u_skid.skid_data_r[$bits(beat_addr_t)-1:1])));
-    addr_ok = addr_ok && base_ok(u_tc.u_maint.run_base_r) &&
-        (u_tc.u_maint.run_next_r <= TOUCH_CNT_W'(TMPL_LINES));
-    addr_ok = addr_ok && base_ok(u_tc.u_maint.wait_base_r) && base_ok(u_tc.u_maint.maint_r.base);
+    for (int t = 0; t < NUM_SITES; t++) begin
+      addr_ok = addr_ok && base_ok(u_tc.u_maint.walk_base_r[t]) &&
+          (u_tc.u_maint.walk_next_r[t] <= TOUCH_CNT_W'(TMPL_LINES)) &&
+          (u_tc.u_maint.walk_line_r[t] ==
+           u_tc.u_maint.walk_base_r[t] + line_addr_t'(u_tc.u_maint.walk_next_r[t]));
+    end
+    addr_ok = addr_ok && base_ok(u_tc.u_maint.maint_r.base);
     addr_ok = addr_ok && base_ok(u_tc.u_maint.purge_base_r) && base_ok(
         u_tc.u_maint.request_base_r) && (u_tc.u_maint.purge_next_r <= TOUCH_CNT_W'(TMPL_LINES)) &&
         ((u_tc.u_maint.purge_state_r != 2'd2) ||
@@ -407,9 +437,13 @@ module saw_fv_tc_exclusive
       addr_ok = addr_ok && base_ok(u_tc.u_maint.old_base_r[c]);
     end
     for (int i = 0; i < RETRY_DEPTH; i++) begin
-      if (i < int'(u_tc.u_maint.u_retry.count_r)) begin
-        addr_ok = addr_ok &&
-            line_ok(u_tc.u_maint.u_retry.mem_r[2'(u_tc.u_maint.u_retry.rd_ptr_r+2'(i))]);
+      if (i < int'(u_tc.u_maint.g_walk[0].u_retry.count_r)) begin
+        addr_ok = addr_ok && line_ok(u_tc.u_maint.g_walk[0].u_retry.mem_r[
+                                     2'(u_tc.u_maint.g_walk[0].u_retry.rd_ptr_r+2'(i))]);
+      end
+      if (i < int'(u_tc.u_maint.g_walk[1].u_retry.count_r)) begin
+        addr_ok = addr_ok && line_ok(u_tc.u_maint.g_walk[1].u_retry.mem_r[
+                                     2'(u_tc.u_maint.g_walk[1].u_retry.rd_ptr_r+2'(i))]);
       end
     end
   end
@@ -434,15 +468,15 @@ module saw_fv_tc_exclusive
       end
     end
 
-    // Touch states 1 and 3 are TOUCH_RUN and TOUCH_HOLD
+    // Walk states 1 and 2 are WALK_HOLD and WALK_RUN
     touch_ok = 1'b1;
-    if (((u_tc.u_maint.touch_state_r == 2'd1) || (u_tc.u_maint.touch_state_r == 2'd3)) && gone(
-            u_tc.u_maint.run_ctx_r
-        )) begin
-      touch_ok = 1'b0;
-    end
-    if (u_tc.u_maint.wait_valid_r && gone(u_tc.u_maint.wait_ctx_r)) begin
-      touch_ok = 1'b0;
+    for (int t = 0; t < NUM_SITES; t++) begin
+      if (((u_tc.u_maint.walk_state_r[t] == 2'd1) || (u_tc.u_maint.walk_state_r[t] == 2'd2)) &&
+          gone(
+              u_tc.u_maint.walk_ctx_r[t]
+          )) begin
+        touch_ok = 1'b0;
+      end
     end
     if (u_tc.u_maint.maint_valid_r && (u_tc.u_maint.maint_r.op == TCM_TOUCH) && gone(
             u_tc.u_maint.maint_r.ctx

@@ -8,28 +8,29 @@ module saw_fv_tc_exclusive_small
 #(
     parameter bit INVARIANTS = 1'b0
 ) (
-    input logic                                   i_clk,
-    input logic                                   i_rst_n,
-    input logic                                   i_rd_valid,
-    input tc_req_t                                i_rd,
-    input logic                                   i_run_valid,
-    input slot_t                                  i_run_slot,
-    input logic         [   SLOTS-1:0]            i_cancel,
-    input logic                                   i_maint_valid,
-    input tc_maint_op_e                           i_maint_op,
-    input ctx_id_t                                i_maint_ctx,
-    input site_id_t                               i_maint_site,
-    input line_addr_t                             i_maint_base,
-    input logic                                   i_swap_valid,
-    input ctx_id_t                                i_swap_ctx,
-    input line_addr_t                             i_swap_base,
-    input logic         [   SLOTS-1:0]            i_slot_valid,
-    input line_addr_t   [   SLOTS-1:0]            i_slot_base,
-    input line_addr_t   [ NUM_CTX-1:0]            i_reset_base,
-    input logic                                   i_arready,
-    input logic                                   i_rvalid,
-    input logic         [ TC_ID_W-1:0]            i_rid,
-    input axi_resp_e                              i_rresp
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input logic                       i_rd_valid,
+    input tc_req_t                    i_rd,
+    input logic                       i_run_valid,
+    input slot_t                      i_run_slot,
+    input logic         [  SLOTS-1:0] i_cancel,
+    input logic                       i_maint_valid,
+    input tc_maint_op_e               i_maint_op,
+    input ctx_id_t                    i_maint_ctx,
+    input site_id_t                   i_maint_site,
+    input line_addr_t                 i_maint_base,
+    input gen_t                       i_maint_gen,
+    input gen_t         [NUM_CTX-1:0] i_ctx_gen,
+    input logic                       i_swap_valid,
+    input ctx_id_t                    i_swap_ctx,
+    input line_addr_t                 i_swap_old_base,
+    input logic         [  SLOTS-1:0] i_slot_valid,
+    input line_addr_t   [  SLOTS-1:0] i_slot_base,
+    input logic                       i_arready,
+    input logic                       i_rvalid,
+    input logic         [TC_ID_W-1:0] i_rid,
+    input axi_resp_e                  i_rresp
 );
 
   localparam int unsigned BEAT_W = $clog2(LINE_BEATS);
@@ -52,27 +53,18 @@ module saw_fv_tc_exclusive_small
   end
 
   // ---------------------------------------------------------------------------
-  // Context templates
+  // Context configuration
   // ---------------------------------------------------------------------------
-  line_addr_t               base_r        [NUM_CTX];
-  ctx_cfg_t                 ctx_cfg       [NUM_CTX];
-  line_addr_t               slot_base     [  SLOTS];
+  // Template bases and generations are free in every cycle, so touches of
+  // any base and of stale generations are included.
+  ctx_cfg_t                 ctx_cfg      [NUM_CTX];
+  line_addr_t               slot_base    [  SLOTS];
   logic       [NUM_CTX-1:0] swap_pending;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int c = 0; c < NUM_CTX; c++) begin
-        base_r[c] <= i_reset_base[c];
-      end
-    end else if (i_swap_valid) begin
-      base_r[i_swap_ctx] <= i_swap_base;
-    end
-  end
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      ctx_cfg[c]           = '0;
-      ctx_cfg[c].tmpl_base = base_r[c];
+      ctx_cfg[c]     = '0;
+      ctx_cfg[c].gen = i_ctx_gen[c];
     end
     for (int k = 0; k < SLOTS; k++) begin
       slot_base[k] = i_slot_base[k];
@@ -82,78 +74,85 @@ module saw_fv_tc_exclusive_small
   // ---------------------------------------------------------------------------
   // Cache
   // ---------------------------------------------------------------------------
-  logic                      rd_ready;
-  logic                      rsp_valid;
-  tc_rsp_t                   rsp;
-  logic                      maint_ready;
-  tc_maint_t                 maint;
-  logic                      poison_valid;
-  logic      [  NUM_CTX-1:0] poison_ctx;
-  logic      [NUM_SITES-1:0] site_clean;
-  logic                      arvalid;
-  logic      [  TC_ID_W-1:0] arid;
-  addr_t                     araddr;
-  logic      [          7:0] arlen;
-  logic      [          2:0] arsize;
-  logic      [          1:0] arburst;
-  logic                      rready;
-  logic                      rlast;
+  logic                           rd_ready;
+  logic                           rsp_valid;
+  tc_rsp_t                        rsp;
+  logic                           maint_ready;
+  tc_maint_t                      maint;
+  logic                           poison_valid;
+  logic           [  NUM_CTX-1:0] poison_ctx;
+  logic           [NUM_SITES-1:0] site_clean;
+  logic                           touch_done_valid;
+  tc_touch_done_t                 touch_done;
+  logic                           arvalid;
+  logic           [  TC_ID_W-1:0] arid;
+  addr_t                          araddr;
+  logic           [          7:0] arlen;
+  logic           [          2:0] arsize;
+  logic           [          1:0] arburst;
+  logic                           rready;
+  logic                           rlast;
 
   assign maint.op   = i_maint_op;
   assign maint.ctx  = i_maint_ctx;
   assign maint.site = i_maint_site;
-  assign maint.base = (i_maint_op == TCM_TOUCH) ? base_r[i_maint_ctx] : i_maint_base;
-  assign maint.gen  = '0;
+  assign maint.base = i_maint_base;
+  assign maint.gen  = i_maint_gen;
 
   saw_tc u_tc (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_rd_valid       (i_rd_valid),
-      .o_rd_ready       (rd_ready),
-      .i_rd             (i_rd),
-      .o_rsp_valid      (rsp_valid),
-      .o_rsp            (rsp),
-      .i_run_valid      (i_run_valid),
-      .i_run_slot       (i_run_slot),
-      .i_cancel         (i_cancel),
-      .i_slot_base_valid(i_slot_valid),
-      .i_slot_base      (slot_base),
-      .i_ctx_cfg        (ctx_cfg),
-      .i_maint_valid    (i_maint_valid),
-      .o_maint_ready    (maint_ready),
-      .i_maint          (maint),
-      .i_swap_valid     (i_swap_valid),
-      .i_swap_ctx       (i_swap_ctx),
-      .i_swap_old_base  (base_r[i_swap_ctx]),
-      .o_swap_pending   (swap_pending),
-      .o_poison_valid   (poison_valid),
-      .o_poison_ctx     (poison_ctx),
-      .o_site_clean     (site_clean),
-      .o_arvalid        (arvalid),
-      .i_arready        (i_arready),
-      .o_arid           (arid),
-      .o_araddr         (araddr),
-      .o_arlen          (arlen),
-      .o_arsize         (arsize),
-      .o_arburst        (arburst),
-      .i_rvalid         (i_rvalid),
-      .o_rready         (rready),
-      .i_rid            (i_rid),
-      .i_rdata          ('0),
-      .i_rresp          (i_rresp),
-      .i_rlast          (rlast)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_rd_valid        (i_rd_valid),
+      .o_rd_ready        (rd_ready),
+      .i_rd              (i_rd),
+      .o_rsp_valid       (rsp_valid),
+      .o_rsp             (rsp),
+      .i_run_valid       (i_run_valid),
+      .i_run_slot        (i_run_slot),
+      .i_cancel          (i_cancel),
+      .i_slot_base_valid (i_slot_valid),
+      .i_slot_base       (slot_base),
+      .i_ctx_cfg         (ctx_cfg),
+      .i_maint_valid     (i_maint_valid),
+      .o_maint_ready     (maint_ready),
+      .i_maint           (maint),
+      .i_swap_valid      (i_swap_valid),
+      .i_swap_ctx        (i_swap_ctx),
+      .i_swap_old_base   (i_swap_old_base),
+      .o_swap_pending    (swap_pending),
+      .o_poison_valid    (poison_valid),
+      .o_poison_ctx      (poison_ctx),
+      .o_site_clean      (site_clean),
+      .o_touch_done_valid(touch_done_valid),
+      .o_touch_done      (touch_done),
+      .o_arvalid         (arvalid),
+      .i_arready         (i_arready),
+      .o_arid            (arid),
+      .o_araddr          (araddr),
+      .o_arlen           (arlen),
+      .o_arsize          (arsize),
+      .o_arburst         (arburst),
+      .i_rvalid          (i_rvalid),
+      .o_rready          (rready),
+      .i_rid             (i_rid),
+      .i_rdata           ('0),
+      .i_rresp           (i_rresp),
+      .i_rlast           (rlast)
   );
 
   // ---------------------------------------------------------------------------
   // Requester and memory behaviour
   // ---------------------------------------------------------------------------
-  logic                     rd_held_r;
-  tc_req_t                  rd_last_r;
-  logic                     maint_held_r;
-  tc_maint_t                maint_last_r;
-  logic      [TC_MSHRS-1:0] burst_open_r;
-  logic      [  BEAT_W-1:0] burst_beat_r [TC_MSHRS];
+  logic                      touch_accept;
+  logic                      rd_held_r;
+  tc_req_t                   rd_last_r;
+  logic                      maint_held_r;
+  tc_maint_t                 maint_last_r;
+  logic      [NUM_SITES-1:0] touch_open_r;
+  logic      [ TC_MSHRS-1:0] burst_open_r;
+  logic      [   BEAT_W-1:0] burst_beat_r [TC_MSHRS];
 
+  assign touch_accept = i_maint_valid && maint_ready && (i_maint_op == TCM_TOUCH);
   assign rlast = burst_beat_r[i_rid] == BEAT_W'(LINE_BEATS - 1);
 
   always_ff @(posedge i_clk) begin
@@ -161,12 +160,19 @@ module saw_fv_tc_exclusive_small
       rd_held_r    <= 1'b0;
       maint_held_r <= 1'b0;
       burst_open_r <= '0;
+      touch_open_r <= '0;
       for (int m = 0; m < TC_MSHRS; m++) begin
         burst_beat_r[m] <= '0;
       end
     end else begin
       rd_held_r    <= i_rd_valid && !rd_ready;
       maint_held_r <= i_maint_valid && !maint_ready;
+      if (touch_done_valid) begin
+        touch_open_r[ctx_site(touch_done.ctx)] <= 1'b0;
+      end
+      if (touch_accept) begin
+        touch_open_r[i_maint_site] <= 1'b1;
+      end
       if (arvalid && i_arready) begin
         burst_open_r[arid] <= 1'b1;
         burst_beat_r[arid] <= '0;
@@ -195,6 +201,15 @@ module saw_fv_tc_exclusive_small
         assume (32'(i_rd.slot) < TC_STREAMS);
       end
       assume (32'(i_run_slot) < TC_STREAMS);
+
+      // A touch names its context's site, and a site has one touch open
+      // until its end is reported
+      if (i_maint_valid && (i_maint_op == TCM_TOUCH)) begin
+        assume (i_maint_site == ctx_site(i_maint_ctx));
+        assume (!touch_open_r[i_maint_site] || (touch_done_valid && (ctx_site(
+            touch_done.ctx
+        ) == i_maint_site)));
+      end
 
       // TMPL_BASE is not rewritten while its swap is pending
       if (i_swap_valid) begin
@@ -242,9 +257,6 @@ module saw_fv_tc_exclusive_small
   // enters the lookup or a touch of it is accepted again.
   logic [NUM_SITES-1:0] site_gone_r;
   logic [  NUM_CTX-1:0] ctx_gone_r;
-  logic                 touch_accept;
-
-  assign touch_accept = i_maint_valid && maint_ready && (i_maint_op == TCM_TOUCH);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -429,8 +441,9 @@ module saw_fv_tc_exclusive_small
         tag_ok = tag_ok && (u_tc.u_lookup.s2_set_r == set_of(s2.line.set, s2.ctx));
         for (int w = 0; w < TC_WAYS; w++) begin
           tag_ok = tag_ok && (u_tc.u_lookup.s2_match_r[w] ==
-                              (tag_mem_r[w][u_tc.u_lookup.s2_set_r] == tag_entry_t'{
-                                  ctx: s2.ctx, tag: s2.line.tag}));
+                              (tag_mem_r[w][u_tc.u_lookup.s2_set_r] == tag_entry_t
+'{ctx: s2.ctx, tag: s2.line.tag}
+          ));
         end
       end
     end
@@ -439,8 +452,7 @@ module saw_fv_tc_exclusive_small
     // the harness sees open are those of the registers taking data, with the
     // same beat count
     always_comb begin
-      fill_ok = !u_tc.u_mshr.ar_valid_r ||
-          (u_tc.u_mshr.state_r[u_tc.u_mshr.ar_idx_r] == MSHR_ADDR);
+      fill_ok = !u_tc.u_mshr.ar_valid_r || (u_tc.u_mshr.state_r[u_tc.u_mshr.ar_idx_r] == MSHR_ADDR);
       for (int m = 0; m < TC_MSHRS; m++) begin
         fill_ok = fill_ok && (burst_open_r[m] == (u_tc.u_mshr.state_r[m] == MSHR_DATA));
         fill_ok = fill_ok && (!burst_open_r[m] || (burst_beat_r[m] == u_tc.u_mshr.beat_r[m]));
@@ -448,25 +460,22 @@ module saw_fv_tc_exclusive_small
       end
     end
 
-    // No running, held or waiting touch and no live operation in the lookup
-    // belongs to an invalidated context. Touch states 1 to 3 are TOUCH_RUN,
-    // TOUCH_STOP and TOUCH_HOLD, and a stopped touch restarts only if its
-    // context was not invalidated.
+    // No walk that runs or waits for its purge, no touch in the holding
+    // register and no live operation in the lookup belongs to an invalidated
+    // context. Walk states 1 and 2 are WALK_HOLD and WALK_RUN.
     always_comb begin
       touch_ok = 1'b1;
-      if (((u_tc.u_maint.touch_state_r == 2'd1) || (u_tc.u_maint.touch_state_r == 2'd3)) &&
-          gone(u_tc.u_maint.run_ctx_r)) begin
-        touch_ok = 1'b0;
+      for (int t = 0; t < NUM_SITES; t++) begin
+        if (((u_tc.u_maint.walk_state_r[t] == 2'd1) || (u_tc.u_maint.walk_state_r[t] == 2'd2)) &&
+            gone(
+                u_tc.u_maint.walk_ctx_r[t]
+            )) begin
+          touch_ok = 1'b0;
+        end
       end
-      if ((u_tc.u_maint.touch_state_r == 2'd2) && u_tc.u_maint.run_restart_r &&
-          gone(u_tc.u_maint.run_ctx_r)) begin
-        touch_ok = 1'b0;
-      end
-      if (u_tc.u_maint.wait_valid_r && gone(u_tc.u_maint.wait_ctx_r)) begin
-        touch_ok = 1'b0;
-      end
-      if (u_tc.u_maint.maint_valid_r && (u_tc.u_maint.maint_r.op == TCM_TOUCH) &&
-          gone(u_tc.u_maint.maint_r.ctx)) begin
+      if (u_tc.u_maint.maint_valid_r && (u_tc.u_maint.maint_r.op == TCM_TOUCH) && gone(
+              u_tc.u_maint.maint_r.ctx
+          )) begin
         touch_ok = 1'b0;
       end
       pipe_ok = !(live_op(u_tc.u_lookup.s1_r) && gone(u_tc.u_lookup.s1_r.ctx)) &&
@@ -487,12 +496,12 @@ module saw_fv_tc_exclusive_small
       entry_state_e state   [ORDER_DEPTH];
       ctx_id_t      ctx     [ORDER_DEPTH];
 
-      assign head  = u_tc.g_order[k].u_order.head_r;
+      assign head = u_tc.g_order[k].u_order.head_r;
       assign issue = u_tc.g_order[k].u_order.issue_r;
-      assign tail  = u_tc.g_order[k].u_order.tail_r;
+      assign tail = u_tc.g_order[k].u_order.tail_r;
       assign epoch = u_tc.g_order[k].u_order.epoch_r;
       assign state = u_tc.g_order[k].u_order.state_r;
-      assign ctx   = u_tc.g_order[k].u_order.ctx_r;
+      assign ctx = u_tc.g_order[k].u_order.ctx_r;
 
       assign popping = ptr_t'(u_tc.u_lookup.s3_pop_r && (u_tc.u_lookup.s3_r.stream == stream_id_t'(k)));
       assign in_s2 = ptr_t'(in_order(u_tc.u_lookup.s2_r, k, epoch) && !u_tc.u_lookup.cancel1_r);
@@ -510,8 +519,7 @@ module saw_fv_tc_exclusive_small
         pointer_ok[k] = (issued <= queued) && (32'(queued) + 32'(reads) <= ORDER_DEPTH) &&
             (32'(issued) == 32'(popping) + 32'(in_s2) + 32'(in_s1));
         if (popping != '0) begin
-          pointer_ok[k] = pointer_ok[k] &&
-              (u_tc.u_lookup.s3_entry_r == head[ORDER_IDX_W-1:0]);
+          pointer_ok[k] = pointer_ok[k] && (u_tc.u_lookup.s3_entry_r == head[ORDER_IDX_W-1:0]);
         end
         if (in_s2 != '0) begin
           pointer_ok[k] = pointer_ok[k] &&
@@ -547,18 +555,41 @@ module saw_fv_tc_exclusive_small
     end
   end
 
-
   // ---------------------------------------------------------------------------
   // Reachability
   // ---------------------------------------------------------------------------
+  logic [NUM_SITES-1:0] site_flashed_r;
+  logic [  TC_WAYS-1:0] shared_ways;
+
+  // Ways of the decision stage's set that hold a line of another context
+  always_comb begin
+    for (int w = 0; w < TC_WAYS; w++) begin
+      shared_ways[w] = u_tc.u_lookup.valid_row[w] &&
+          (u_tc.u_lookup.u_repl.owner_row[w] != u_tc.u_lookup.s2_r.ctx);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      site_flashed_r <= '0;
+    end else if (u_tc.flash && u_tc.flash_site_mode) begin
+      site_flashed_r[u_tc.flash_site] <= 1'b1;
+    end
+  end
+
   always_comb begin
     if (i_rst_n && started_r) begin
       c_install : cover (u_tc.u_lookup.install);
       c_site_flash :
-      cover (u_tc.flash && u_tc.flash_site_mode && (u_tc.u_lookup.u_repl.valid_r[0] != '0));
+      cover (u_tc.flash && u_tc.flash_site_mode && (u_tc.site_used[u_tc.flash_site]));
+      c_refill : cover (u_tc.u_lookup.install && site_flashed_r[ctx_site(u_tc.u_lookup.s2_r.ctx)]);
       c_merge : cover (u_tc.merge && u_tc.u_mshr.want_r[u_tc.merge_idx]);
+      c_merge_cleared : cover (u_tc.merge && !u_tc.u_mshr.want_r[u_tc.merge_idx]);
+      c_touch_install :
+      cover (u_tc.u_lookup.install && !u_tc.u_mshr.read_r[u_tc.u_lookup.s2_r.mshr]);
+      c_touch_done : cover (touch_done_valid);
       c_drop : cover (u_tc.u_lookup.o_retire && u_tc.retire_drop);
-      c_evict : cover (u_tc.u_lookup.install && (u_tc.u_lookup.valid_row == '1));
+      c_shared_set : cover (u_tc.u_lookup.install && (shared_ways != '0));
     end
   end
 
