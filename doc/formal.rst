@@ -762,7 +762,7 @@ a_order_pointers   per order queue, the issue pointer lies between head and
 
 The proof is ``tc_exclusive_small.prove``, k-induction of depth 2 with
 bitwuzla. On the current cache ``make formal-tc_exclusive_small.prove`` with
-``FORMAL_JOBS=1`` passed in 20 s of CPU time and 57 s of wall time, so the
+``FORMAL_JOBS=1`` passed in 20 s of CPU time and 49 s of wall time, so the
 proof runs in ``make formal``. ``tc_exclusive_small.cover`` reaches, within
 24 cycles, an install, a site invalidate of a site that holds lines, an
 install for a site after its invalidate, a merge into a register with its
