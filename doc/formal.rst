@@ -661,8 +661,9 @@ PDR with a_gone_* and a_addr_range  abc pdr          stopped after 25 minutes in
 ==================================  ===============  ============================
 
 The harness has about 15,700 flops. These attempts ran on the cache before
-the touch walks were made per site. The bounded proof and the cover were run
-again on the current cache (section 1).
+the touch walks were made per site. On the current cache
+``make formal-tc_exclusive.bmc`` and ``make formal-tc_exclusive.cover``, with
+``FORMAL_JOBS=1`` on a loaded machine, passed in 561 s and 224 s of CPU time.
 
 **Reduced cache.** ``saw_fv_tc_exclusive_small`` proves the obligation
 unbounded on the same ``saw_tc`` RTL at a reduced size, changed by package
@@ -762,13 +763,13 @@ a_order_pointers   per order queue, the issue pointer lies between head and
 
 The proof is ``tc_exclusive_small.prove``, k-induction of depth 2 with
 bitwuzla. On the current cache ``make formal-tc_exclusive_small.prove`` with
-``FORMAL_JOBS=1`` passed in 20 s of CPU time and 49 s of wall time, so the
+``FORMAL_JOBS=1`` passed in 17 s of CPU time and 39 s of wall time, so the
 proof runs in ``make formal``. ``tc_exclusive_small.cover`` reaches, within
 24 cycles, an install, a site invalidate of a site that holds lines, an
 install for a site after its invalidate, a merge into a register with its
 requester bit set and one with the bit cleared, an install of a register
 taken by a touch, an install into a set that holds a line of another
-context, a reported touch end and a dropped fill. It passed in 40 s of CPU
+context, a reported touch end and a dropped fill. It passed in 38 s of CPU
 time. The harness has 887 flops after the unused logic is removed. Before
 the invariants were written, ``abc pdr`` on the same harness without them,
 on the cache before the touch walks were made per site, was stopped

@@ -395,7 +395,7 @@ module saw_fv_tc_exclusive_small
                               (32'(u_tc.u_skid.skid_data_r[$bits(tc_req_t)-1-:2]) < TC_STREAMS));
     end
 
-    // Install sequence: the pair and its bubble follow one completed register
+    // Install pair and bubble against their miss register
     always_comb begin
       tc_op_t s1;
       tc_op_t s2;
@@ -448,9 +448,7 @@ module saw_fv_tc_exclusive_small
       end
     end
 
-    // A pending address phase names a register waiting for it, and the bursts
-    // the harness sees open are those of the registers taking data, with the
-    // same beat count
+    // Address phase, open bursts and beat counts
     always_comb begin
       fill_ok = !u_tc.u_mshr.ar_valid_r || (u_tc.u_mshr.state_r[u_tc.u_mshr.ar_idx_r] == MSHR_ADDR);
       for (int m = 0; m < TC_MSHRS; m++) begin
