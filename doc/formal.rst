@@ -61,6 +61,9 @@ tc_exclusive.cover          saw_tc     reachability of the          as above    
 tc_exclusive_small.prove    saw_tc     exclusive ownership, whole   4 sets, 4 ways,        smtbmc    unbounded     pass
                                        cache, reduced               2-bit tags,            bitwuzla  k-induction
                                                                     4 contexts, 4 MSHRs
+tc_exclusive_small.prove8   saw_tc     as above                     8 sets, 8 ways,        smtbmc    unbounded     pass
+                                                                    2-bit tags,            bitwuzla  k-induction
+                                                                    4 contexts, 4 MSHRs
 tc_exclusive_small.cover    saw_tc     reachability of the          as above               smtbmc    cover, 24     pass
                                        ownership cases                                     yices
 xcor_slot.small             saw_xcor   no preemption finds the      2 ports, 4 contexts    abc pdr   unbounded     pass
@@ -670,7 +673,9 @@ unbounded on the same ``saw_tc`` RTL at a reduced size, changed by package
 parameters only. Its sby script writes a copy of ``saw_pkg.sv`` with the
 values of the following table, checks that each was replaced exactly once,
 and reads the copy in place of the package, as ``tc_preempt.prove4`` does for
-its ways. The build macros are those of the other cache proofs.
+its ways. The build macros are those of the other cache proofs. The task
+``prove8`` repeats the proof with 8 sets of the full 8 ways, through
+``TC_SETS`` of 8, ``TC_SET_W`` of 3 and ``AXI_ADDR_W`` of 11.
 
 ==========================  ==========  =========  ==========================
 Parameter                   Full size   Reduced    Effect
@@ -761,16 +766,18 @@ a_order_pointers   per order queue, the issue pointer lies between head and
                    queue order and with the context of their entries
 =================  ============================================================
 
-The proof is ``tc_exclusive_small.prove``, k-induction of depth 2 with
-bitwuzla. On the current cache ``make formal-tc_exclusive_small.prove`` with
-``FORMAL_JOBS=1`` passed in 17 s of CPU time and 39 s of wall time, so the
-proof runs in ``make formal``. ``tc_exclusive_small.cover`` reaches, within
+The proofs are ``tc_exclusive_small.prove`` and
+``tc_exclusive_small.prove8``, k-induction of depth 2 with bitwuzla. On the
+current cache, run by their own targets with ``FORMAL_JOBS=1``, they passed
+in 14 s and 32 s of CPU time and 42 s and 101 s of wall time, so both run in
+``make formal``. ``tc_exclusive_small.cover`` reaches, within
 24 cycles, an install, a site invalidate of a site that holds lines, an
 install for a site after its invalidate, a merge into a register with its
 requester bit set and one with the bit cleared, an install of a register
 taken by a touch, an install into a set that holds a line of another
-context, a reported touch end and a dropped fill. It passed in 38 s of CPU
-time. The harness has 887 flops after the unused logic is removed. Before
+context, a reported touch end and a dropped fill. It passed in 33 s of CPU
+time. The harness has about 900 flops after the unused logic is removed, and
+about 1,500 at 8 sets of 8 ways. Before
 the invariants were written, ``abc pdr`` on the same harness without them,
 on the cache before the touch walks were made per site, was stopped
 undecided after 6 minutes in frame 15.

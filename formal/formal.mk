@@ -38,6 +38,7 @@ FORMAL_CI   := seg_refs.bmc \
                tc_exclusive.bmc \
                tc_exclusive.cover \
                tc_exclusive_small.prove \
+               tc_exclusive_small.prove8 \
                tc_exclusive_small.cover \
                xcor_slot.small \
                xcor_slot.default \
@@ -124,7 +125,8 @@ formal-tc_lru: formal-tc_lru.prove
 formal-tc_preempt: $(addprefix formal-,$(filter tc_preempt.%,$(FORMAL_CI)))
 formal-tc_owner: formal-tc_owner.prove
 formal-tc_exclusive: formal-tc_exclusive.bmc formal-tc_exclusive.cover
-formal-tc_exclusive_small: formal-tc_exclusive_small.prove formal-tc_exclusive_small.cover
+formal-tc_exclusive_small: formal-tc_exclusive_small.prove formal-tc_exclusive_small.prove8 \
+                           formal-tc_exclusive_small.cover
 
 # -----------------------------------------------------------------------------
 # One proof
