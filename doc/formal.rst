@@ -783,9 +783,9 @@ on the cache before the touch walks were made per site, was stopped
 undecided after 6 minutes in frame 15.
 
 The invariants are inductive only together, and none of them has a
-counterpart in the unit testbench yet. The reduced proof does not cover the
-set index skew at full width, ages beyond four ways (``tc_lru`` and
-``tc_preempt`` prove those), or more than 16 lines per context.
+counterpart in the unit testbench yet. The reduced proofs do not cover the
+set index skew at full width or more than 32 lines per context (16 in
+``prove``).
 
 **Planted faults.** To show that the properties can fail, the faults of the
 following table were applied to scratch copies of the RTL, which were never
