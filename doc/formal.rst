@@ -710,9 +710,11 @@ assumptions.
 Reads name any line, context, slot and epoch. Maintenance carries any
 operation, base and generation, including context and site invalidates and
 purge requests. Swaps carry any old base, the context generations and slot
-bases are free, and fills answer with any response code. A context or site
-counts as invalidated from its flash until a read of it enters the lookup or
-a touch of it is accepted. The properties are listed in the following table.
+bases are free, and fills answer with any response code. A context counts
+as invalidated from a flash of it or of its site until a read of that
+context enters the lookup or a touch of it is accepted, so a site reset
+covers each of its contexts until that context itself is requested again.
+The properties are listed in the following table.
 
 =================  ============================================================
 Assertion          Statement
@@ -720,10 +722,9 @@ Assertion          Statement
 a_unique_tag       no two valid ways of a set hold the same line of the same
                    context
 a_owner_tag        a valid line is owned by the context named in its tag
-a_gone_lines       no valid line is owned by an invalidated context or by a
-                   context of an invalidated site
+a_gone_lines       no valid line is owned by an invalidated context
 a_gone_requests    no miss register in use holds a requester bit of an
-                   invalidated context or of a context of an invalidated site
+                   invalidated context
 =================  ============================================================
 
 The induction uses the invariants of the following table, which tie the
@@ -769,13 +770,13 @@ a_order_pointers   per order queue, the issue pointer lies between head and
 The proofs are ``tc_exclusive_small.prove`` and
 ``tc_exclusive_small.prove8``, k-induction of depth 2 with bitwuzla. On the
 current cache, run by their own targets with ``FORMAL_JOBS=1``, they passed
-in 14 s and 32 s of CPU time and 42 s and 101 s of wall time, so both run in
+in 14 s and 32 s of CPU time and 41 s and 94 s of wall time, so both run in
 ``make formal``. ``tc_exclusive_small.cover`` reaches, within
 24 cycles, an install, a site invalidate of a site that holds lines, an
 install for a site after its invalidate, a merge into a register with its
 requester bit set and one with the bit cleared, an install of a register
 taken by a touch, an install into a set that holds a line of another
-context, a reported touch end and a dropped fill. It passed in 33 s of CPU
+context, a reported touch end and a dropped fill. It passed in 36 s of CPU
 time. The harness has about 900 flops after the unused logic is removed, and
 about 1,500 at 8 sets of 8 ways. Before
 the invariants were written, ``abc pdr`` on the same harness without them,

@@ -253,40 +253,30 @@ module saw_fv_tc_exclusive_small
   // ---------------------------------------------------------------------------
   // Completed invalidates
   // ---------------------------------------------------------------------------
-  // A site or context counts as invalidated from its flash until a read of it
-  // enters the lookup or a touch of it is accepted again.
-  logic [NUM_SITES-1:0] site_gone_r;
-  logic [  NUM_CTX-1:0] ctx_gone_r;
+  // Every context of an invalidated site, or an invalidated context, counts
+  // as invalidated from the flash until a read of that context enters the
+  // lookup or a touch of it is accepted again.
+  logic [NUM_CTX-1:0] gone_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      site_gone_r <= '0;
-      ctx_gone_r  <= '0;
+      gone_r <= '0;
     end else begin
-      for (int s = 0; s < NUM_SITES; s++) begin
-        if (u_tc.flash && u_tc.flash_site_mode && (u_tc.flash_site == site_id_t'(s))) begin
-          site_gone_r[s] <= 1'b1;
-        end else if (((u_tc.op.kind == OP_READ) && (ctx_site(
-                u_tc.op.ctx
-            ) == site_id_t'(s))) || (touch_accept && (ctx_site(
-                i_maint_ctx
-            ) == site_id_t'(s)))) begin
-          site_gone_r[s] <= 1'b0;
-        end
-      end
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (u_tc.flash && !u_tc.flash_site_mode && (u_tc.flash_ctx == ctx_id_t'(c))) begin
-          ctx_gone_r[c] <= 1'b1;
+        if (u_tc.flash && (u_tc.flash_site_mode ? (ctx_site(
+                ctx_id_t'(c)
+            ) == u_tc.flash_site) : (u_tc.flash_ctx == ctx_id_t'(c)))) begin
+          gone_r[c] <= 1'b1;
         end else if (((u_tc.op.kind == OP_READ) && (u_tc.op.ctx == ctx_id_t'(c)))
                      || (touch_accept && (i_maint_ctx == ctx_id_t'(c)))) begin
-          ctx_gone_r[c] <= 1'b0;
+          gone_r[c] <= 1'b0;
         end
       end
     end
   end
 
   function automatic logic gone(input ctx_id_t ctx);
-    return ctx_gone_r[ctx] || site_gone_r[ctx_site(ctx)];
+    return gone_r[ctx];
   endfunction
 
   // ---------------------------------------------------------------------------
