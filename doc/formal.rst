@@ -661,10 +661,17 @@ range in every lookup operation                      rewinds its order queue to
                                                      an entry before the head
 PDR with a_gone_* and a_addr_range  abc pdr          stopped after 25 minutes in
                                                      frame 9
+k-induction, depth 2, with the      smtbmc bitwuzla  step fails on a_addr_range
+invariants of the reduced proof,                     after 16 minutes, twice,
+on the current cache                                 the second time with a
+                                                     check of the retry queue
+                                                     pointers added
 ==================================  ===============  ============================
 
-The harness has about 15,700 flops. These attempts ran on the cache before
-the touch walks were made per site. On the current cache
+The harness has about 15,700 flops. All but the last attempt ran on the
+cache before the touch walks were made per site, and the last one on a
+scratch copy of the harness, whose added invariants are not kept because
+the step did not close. On the current cache
 ``make formal-tc_exclusive.bmc`` and ``make formal-tc_exclusive.cover``, with
 ``FORMAL_JOBS=1`` on a loaded machine, passed in 561 s and 224 s of CPU time.
 
@@ -770,13 +777,13 @@ a_order_pointers   per order queue, the issue pointer lies between head and
 The proofs are ``tc_exclusive_small.prove`` and
 ``tc_exclusive_small.prove8``, k-induction of depth 2 with bitwuzla. On the
 current cache, run by their own targets with ``FORMAL_JOBS=1``, they passed
-in 14 s and 32 s of CPU time and 41 s and 94 s of wall time, so both run in
-``make formal``. ``tc_exclusive_small.cover`` reaches, within
+in 17 s and 41 s of CPU time and 40 s and 108 s of wall time, so both run
+in ``make formal``. ``tc_exclusive_small.cover`` reaches, within
 24 cycles, an install, a site invalidate of a site that holds lines, an
 install for a site after its invalidate, a merge into a register with its
 requester bit set and one with the bit cleared, an install of a register
 taken by a touch, an install into a set that holds a line of another
-context, a reported touch end and a dropped fill. It passed in 36 s of CPU
+context, a reported touch end and a dropped fill. It passed in 37 s of CPU
 time. The harness has about 900 flops after the unused logic is removed, and
 about 1,500 at 8 sets of 8 ways. Before
 the invariants were written, ``abc pdr`` on the same harness without them,
