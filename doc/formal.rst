@@ -683,7 +683,8 @@ cache before the touch walks were made per site, and the last one on a
 scratch copy of the harness, whose added invariants are not kept because
 the step did not close. On the current cache
 ``make formal-tc_exclusive.bmc`` and ``make formal-tc_exclusive.cover``, with
-``FORMAL_JOBS=1`` on a loaded machine, passed in 561 s and 224 s of CPU time.
+``FORMAL_JOBS=1`` on a loaded machine, passed in 546 s and 224 s of CPU time.
+The cover ran before the last change to the touch room of the cache.
 
 **Reduced cache.** ``saw_fv_tc_exclusive_small`` proves the obligation
 unbounded on the same ``saw_tc`` RTL at a reduced size, changed by package
