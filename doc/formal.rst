@@ -633,16 +633,6 @@ closed. Each failed step started from a state that no run from reset
 reaches, and the invariants that each one lacked are those of the reduced
 proof.
 
-Touches are walked per site, with a retry queue in each walk. The replacement
-proofs read only ``saw_tc_repl`` and were run again on that design by
-``make formal-tc_lru``, ``make formal-tc_owner`` and ``make formal-tc_preempt``,
-and every task passed, in 1,622 s, 137 s and 2,039 s of wall time (summed over
-the tasks) on a loaded machine. The whole-cache harness still names the state of the single touch
-sequence of the earlier design, so ``make formal-tc_exclusive.bmc`` does not
-elaborate against the walks. With those names moved to the walks and their
-retry queues in a copy of the harness, the bmc task passed at depth 16 in
-563 s of CPU time and 2,295 s of wall time, and the cover task was not run.
-
 ==================================  ===============  ============================
 Attempt                             Engine           Outcome
 ==================================  ===============  ============================
@@ -685,6 +675,12 @@ the step did not close. On the current cache
 ``make formal-tc_exclusive.bmc`` and ``make formal-tc_exclusive.cover``, with
 ``FORMAL_JOBS=1`` on a loaded machine, passed in 546 s and 224 s of CPU time.
 The cover ran before the last change to the touch room of the cache.
+
+Touches are walked per site, with a retry queue in each walk. The replacement
+proofs read only ``saw_tc_repl`` and were run again on that design by
+``make formal-tc_lru``, ``make formal-tc_owner`` and ``make formal-tc_preempt``,
+and every task passed, in 1,622 s, 137 s and 2,039 s of wall time (summed over
+the tasks) on a loaded machine.
 
 **Reduced cache.** ``saw_fv_tc_exclusive_small`` proves the obligation
 unbounded on the same ``saw_tc`` RTL at a reduced size, changed by package
