@@ -125,10 +125,13 @@ column names the test or run that covers the case, or says that none does yet.
        later phases from the new one, so the result mixed two templates.
      - high
      - A pulse latches base and generation at its first reference fetch,
-       including a prefetch.
-     - ``make test-unit-xcor`` (base latched at prefetch),
-       ``make test-top-default-swap_prefetch`` and ``swap_rt_prefetch``
-       (writes swept across the prefetch of the next pulse).
+       including a prefetch. This fix was replaced by the latch at dispatch
+       of row W5.
+     - ``make test-unit-xcor`` (a pulse addresses the base it was dispatched
+       with), ``make test-top-default-swap_prefetch`` and
+       ``swap_rt_prefetch`` (writes swept across the prefetch of the next
+       pulse, each result against the template of the generation it
+       reports).
    * - R11
      - A preempting context that hit a shared line took its ownership, and the
        preempted context then missed once more than the bound on lines brought
@@ -332,13 +335,11 @@ failing case from a proof or a test.
        which had made a cold pulse take about 990 cycles.
      - ``make test-unit-tc`` (prefetch holding its share while the running
        slot hits and misses, and reads without a register fetched
-       together). ``make test-top-default-site_capture`` passes, with no
-       observed record later than without the fault.
-       ``make test-top-default-site_abort`` still fails by 254 cycles, for a
-       cause outside the template path: a job abort invalidates its
-       context's lines, so the next job of that context runs its pulse cold,
-       and pulses of other sites queued behind it start later. Listed in the
-       README.
+       together). ``make test-top-default-site_capture``,
+       ``make test-top-default-site_abort`` and ``site_abort_rt`` pass, with
+       no observed record later than without the fault by more than one lag
+       group, once a cold context is touched before it runs (section 7).
+       ``make test-top-default-bad_device`` fails (section 7).
    * - P13
      - A real-time job with a resident template became ready while another
        site's background pulse waited on 400-cycle template fills. The
@@ -410,8 +411,8 @@ specification. The findings are listed in the following table.
      - ``make test-unit-tc`` (prefetch holding its share while the running
        slot hits and misses, across a change of the running slot, and reads
        without a register fetched together).
-       ``make test-top-default-site_capture`` (passes) and ``site_abort``
-       (fails for the causes of row P12).
+       ``make test-top-default-site_capture`` and ``site_abort`` (both
+       pass).
    * - C3
      - A cancel without a shared identity: a beat already in the cache's
        output stage after saw_frac dropped its read was taken as the running
@@ -531,3 +532,110 @@ column names the test or proof that covers each fix.
      - low
      - Not changed. Listed in the README.
      - None.
+
+7. Review of the Warm-Before-Run Change
+=======================================
+
+Two containment runs still failed when the block was otherwise complete. A
+job abort or a site reset left its context's template cold, the next pulse of
+that context stalled about 17 cycles per phase on the shared correlator, and
+records of other sites came up to 254 cycles late, a real-time job of another
+site 930 cycles late, against one lag group. The change fetches a cold
+context's template by a touch before any of its pulses may run (interface
+specification, section 9.5). It was reviewed against the requirements and the
+specification, and the findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - A job timed out and its context started a touch of base T0. Software
+       then wrote TMPL_BASE = T1, and with no user of T0 the purge ran at
+       once. The touch went on installing T0 lines after the purge and marked
+       the context warm while T1 was absent, so after the T0 buffer was
+       reused and swapped back, stale lines hit with no error.
+     - high
+     - A touch latches its base and generation and counts as a user of the
+       base. A TMPL_BASE write cancels the context's touch, with its walk
+       stopped, its fills marked to be dropped and its dropped reads not
+       issued again, and warm is set only on a full touch of the current
+       generation.
+     - ``make test-unit-tc`` (a swap in the middle of a touch ends it
+       without ``full``, and nothing of the old base is looked up, installed
+       or fetched twice afterwards), ``make test-unit-ctx`` (a full touch of a
+       stale generation leaves the context cold and a new touch follows) and
+       ``make test-top-default-warm_swap_touch`` (swap during a touch, old
+       buffer rewritten, swap back, results against the model).
+   * - W2
+     - Every context was cold at once with short watchdogs. 1,024 touch
+       fills through two miss registers outlasted the watchdog, every
+       timeout threw the touched lines away, and no context ever ran.
+     - high
+     - The watchdog does not count while the context is cold, a watchdog
+       expiry keeps the context's lines, and with the correlator empty
+       touches may take all four miss registers.
+     - ``make test-top-default-warm_all_cold`` (every context cold at once,
+       a watchdog of 9 units, every job completes), ``make test-unit-ctx``
+       (the watchdog counts warm cycles only, expiry cycle exact, and an
+       expiry keeps the lines) and ``make test-unit-tc`` (touches take four
+       registers with the correlator idle).
+   * - W3
+     - An idle real-time context stayed warm after another site's touches
+       evicted its lines. Its next real-time job was ready at window commit
+       and stalled about 272 cycles, beyond the latency bound behind one
+       other real-time site.
+     - high
+     - A touch is issued at every real-time acceptance, cold or warm, and a
+       real-time job is ready only when that touch has been answered and its
+       first window has committed.
+     - ``make test-top-default-warm_rt_idle`` (latencies of 2,105, 3,127
+       and 571 cycles against 3,648 and 2,624) and ``make test-unit-ctx`` (a
+       real-time acceptance on a warm context issues a touch and holds the
+       job until it is answered).
+   * - W4
+     - A site reset made four contexts cold. Their touches held the miss
+       registers for thousands of cycles, so another site's cold context
+       waited behind them and a running pulse that missed found only two
+       registers.
+     - medium
+     - Touches are walked one context per site and taken one line at a time,
+       round robin over sites, behind the correlator's reads. While a pulse
+       runs, touches and prefetches together hold at most two miss registers
+       and touches at most one. The specification states the touch time and
+       the slowdown from other sites.
+     - ``make test-unit-tc`` (touches of two sites interleaved beside a
+       running pulse that misses, fill bursts counted on the bus against both
+       limits) and ``make test-top-default-warm_site_reset`` (the cold
+       context of another site is ready 5,816 cycles after its job was
+       issued, against the 19,456 of the specification's touch bound).
+   * - W5
+     - A pulse dispatched to the next slot latched its base only at its
+       first fetch, so a swap in between made it run on a base its context
+       was never warmed for, and the rule that restarted a real-time
+       prefetch on the new base restarted a pulse of a context now cold.
+     - medium
+     - A pulse latches its base and generation at dispatch from the base its
+       context is warm on, and the restart rule is removed. Pulses dispatched
+       before a swap finish on the old base as its users.
+     - ``make test-top-default-warm_swap_dispatch`` (swaps around dispatch,
+       background and real-time, 38 pulses on the new generation and 26 on
+       the old, results and generations against the model),
+       ``make test-unit-xcor`` (a pulse addresses the base it was dispatched
+       with while the context's base differs) and the assertion
+       ``a_no_pick_while_swap`` of saw_top.
+
+The touch of a poisoned template is checked by
+``make test-top-default-touch_poison``, in which the job ends POISONED by its
+touch and no pulse of it is dispatched. The run of a bad device
+(``make test-top-default-bad_device``), in which every job of one site ends by
+its watchdog or a poisoned touch while the other sites are backlogged and one
+of them runs real-time jobs, keeps the shares within 0.41 % and every
+real-time job within its bound, but records of the backlogged sites drift by
+up to 6,551 cycles against the run without the fault, so it fails and is
+listed in the README.

@@ -436,7 +436,8 @@ during a swap. The model self-test checks that bit on a hand-worked set.
 The CI set runs every test above but fair_equal and fair_skewed in the
 default build, and the tests of the following table in the other builds,
 whose parameters are set by their file lists. The long set, which
-``make signoff`` runs beside the CI set, holds the other tests of the table. A test of several ports uses
+``make signoff`` runs beside the CI set, holds the other tests of the table.
+A test of several ports uses
 every port of its build, except the isolation and fairness tests of the large
 build, which leave the ports they do not list idle. site_reset needs three
 sites, so the small build runs neither.
@@ -451,8 +452,9 @@ mid      2      8         96      8       one_port, four_ports  accuracy,
 default  4      16        64      16      every test of the     fair4_skewed_long
                                           table above but
                                           fair4_skewed_long
-large    8      32        128     16      one_port, four_ports, accuracy,
-                                          site_reset            isolation,
+large    8      32        128     16      one_port,             accuracy,
+                                          four_ports,           isolation,
+                                          site_reset
                                                                 rt_sites,
                                                                 fair_equal,
                                                                 fair_skewed
