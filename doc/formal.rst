@@ -673,8 +673,7 @@ cache before the touch walks were made per site, and the last one on a
 scratch copy of the harness, whose added invariants are not kept because
 the step did not close. On the current cache
 ``make formal-tc_exclusive.bmc`` and ``make formal-tc_exclusive.cover``, with
-``FORMAL_JOBS=1`` on a loaded machine, passed in 546 s and 224 s of CPU time.
-The cover ran before the last change to the touch room of the cache.
+``FORMAL_JOBS=1`` on a loaded machine, passed in 546 s and 208 s of CPU time.
 
 Touches are walked per site, with a retry queue in each walk. The replacement
 proofs read only ``saw_tc_repl`` and were run again on that design by
