@@ -70,6 +70,9 @@ FORMAL_QUICK := tc_preempt.state \
                 tc_preempt.back7 \
                 tc_preempt.prove4 \
                 tc_owner.prove \
+                tc_exclusive_small.prove \
+                tc_exclusive_small.prove8 \
+                tc_exclusive_small.cover \
                 xcor_slot.small \
                 xcor_slot.default \
                 xcor_slot.large \
