@@ -103,20 +103,50 @@ Each proof leaves its SymbiYosys folder, log and result line in
 ``engine_0/trace_induct.vcd``.
 
 The sets and the last result of each proof are listed in the following
-table. The CPU time of the CI set was measured by ``make formal`` with
-``FORMAL_JOBS=2``, and that of a slow proof by its own target. The six
-proofs of the CI set that ran took 648 s of CPU time (10.8 minutes) in 6
-minutes of wall time, against a CI budget of 30 CPU minutes. After that run
-the whole-cache harness was brought up to the current saw_tc and its proofs
-were run again by their own targets, and the preemption proof became the
-unbounded tasks of ``tc_preempt``, run by ``make formal-tc_preempt``. Their
-rows give those runs, which add 396 s of CPU time, so the CI set takes about
-17.5 CPU minutes with the correlator slot and arbiter proofs, which were
-run later by their own targets. The unbounded whole-cache attempts of the slow set were
-stopped or ended undecided (section 5.4). The CPU time of a run that is
-stopped or times out counts only the processes that had finished.
+table. The set is quick for the proofs that ``make ci`` runs, CI for the
+rest of ``make formal`` and slow for ``make formal-slow``. A CPU time in the
+table comes from the proof's own target or from ``make formal`` on a machine
+shared with other work, and the rows marked with an asterisk were last run
+before the cache's touch walks were made per site, on RTL that these proofs
+do not read or that changed only in ports they leave free. In the last run of
+``make formal`` before that change, ``sched_wait.sites2`` passed its
+2,400 s wall-time limit after 560 s of CPU time on a loaded machine, and
+passed alone in 590 s of CPU time with ``FORMAL_TIMEOUT=7200``. The CPU time
+of a run that is stopped or times out counts only the processes that had
+finished.
 
-==========================  ====  ===============  ===========  =========  =======  ====
+==========================  =====  ===============  ===========  =========  =======  ===========
+Proof                       Set    Engine           Kind         Depth      Result   CPU time
+==========================  =====  ===============  ===========  =========  =======  ===========
+tc_preempt.state to back7   quick  smtbmc bitwuzla  k-induction  unbounded  pass     2 to 23 s
+tc_preempt.prove4           quick  smtbmc bitwuzla  k-induction  unbounded  pass     5 s
+tc_owner.prove              quick  abc pdr          PDR          unbounded  pass     9 s
+tc_exclusive_small.prove    quick  smtbmc bitwuzla  k-induction  unbounded  pass     17 s
+tc_exclusive_small.prove8   quick  smtbmc bitwuzla  k-induction  unbounded  pass     41 s
+tc_exclusive_small.cover    quick  smtbmc           cover        24         pass     37 s
+xcor_slot.small to large    quick  abc pdr          PDR          unbounded  pass     under 2 min \*
+rr_arb.n4 to n32            quick  abc pdr          PDR          unbounded  pass     under 2 min \*
+seg_refs.bmc                CI     abc bmc3         bounded      7          pass     111 s \*
+seg_refs.prove8             CI     smtbmc yices     k-induction  unbounded  pass     85 s \*
+sched_wait.sites2           CI     smtbmc yices     k-induction  unbounded  pass     590 s \*
+sched_wait.steady2          CI     smtbmc yices     k-induction  unbounded  pass     152 s \*
+tc_lru.prove                CI     smtbmc yices     k-induction  unbounded  pass     85 s
+tc_preempt.lemma            CI     smtbmc bitwuzla  k-induction  unbounded  pass     88 s
+tc_exclusive.bmc            CI     abc bmc3         bounded      16         pass     546 s
+tc_exclusive.cover          CI     smtbmc yices     cover        16         pass     208 s
+sched_wait.steady3          slow   smtbmc yices     k-induction  unbounded  pass     525 s \*
+sched_wait.steady4          slow   smtbmc yices     k-induction  unbounded  pass     348 s \*
+sched_wait.borrow2          slow   abc bmc3         bounded      80         pass     565 s \*
+sched_wait.borrow2_induct   slow   smtbmc yices     k-induction  unbounded  pass     883 s \*
+tc_exclusive.prove          slow   smtbmc yices     k-induction  -          unknown  725 s \*
+tc_exclusive.pdr            slow   abc pdr          PDR          -          stopped  - \*
+==========================  =====  ===============  ===========  =========  =======  ===========
+
+The slow whole-cache attempts at full size end undecided or are stopped
+(section 5.4), so ``make formal-slow``, and with it ``make signoff``, fails
+until they close. Exclusive ownership is proved unbounded on the reduced
+cache of ``tc_exclusive_small`` and to a depth of 16 at full size.
+
 3. Window Buffer
 ================
 
