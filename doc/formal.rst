@@ -105,8 +105,9 @@ Each proof leaves its SymbiYosys folder, log and result line in
 The sets and the last result of each proof are listed in the following
 table. The set is quick for the proofs that ``make ci`` runs, CI for the
 rest of ``make formal`` and slow for ``make formal-slow``. A CPU time in the
-table comes from the proof's own target or from ``make formal`` on a machine
-shared with other work, and the rows marked with an asterisk were last run
+table comes from the proof's own target or from ``make formal`` on six cores
+of a machine shared with other work, where proofs took two to six times the
+CPU time of an idle machine, and the rows marked with an asterisk were last run
 before the cache's touch walks were made per site, on RTL that these proofs
 do not read or that changed only in ports they leave free. In the last run of
 ``make formal`` before that change, ``sched_wait.sites2`` passed its
@@ -126,12 +127,12 @@ tc_exclusive_small.prove8   quick  smtbmc bitwuzla  k-induction  unbounded  pass
 tc_exclusive_small.cover    quick  smtbmc           cover        24         pass     37 s
 xcor_slot.small to large    quick  abc pdr          PDR          unbounded  pass     under 2 min \*
 rr_arb.n4 to n32            quick  abc pdr          PDR          unbounded  pass     under 2 min \*
-seg_refs.bmc                CI     abc bmc3         bounded      7          pass     111 s \*
-seg_refs.prove8             CI     smtbmc yices     k-induction  unbounded  pass     85 s \*
+seg_refs.bmc                CI     abc bmc3         bounded      7          pass     328 s \*
+seg_refs.prove8             CI     smtbmc yices     k-induction  unbounded  pass     500 s \*
 sched_wait.sites2           CI     smtbmc yices     k-induction  unbounded  pass     590 s \*
-sched_wait.steady2          CI     smtbmc yices     k-induction  unbounded  pass     152 s \*
-tc_lru.prove                CI     smtbmc yices     k-induction  unbounded  pass     85 s
-tc_preempt.lemma            CI     smtbmc bitwuzla  k-induction  unbounded  pass     88 s
+sched_wait.steady2          CI     smtbmc yices     k-induction  unbounded  pass     533 s \*
+tc_lru.prove                CI     smtbmc yices     k-induction  unbounded  pass     280 s
+tc_preempt.lemma            CI     smtbmc bitwuzla  k-induction  unbounded  pass     205 s
 tc_exclusive.bmc            CI     abc bmc3         bounded      16         pass     546 s
 tc_exclusive.cover          CI     smtbmc yices     cover        16         pass     208 s
 sched_wait.steady3          slow   smtbmc yices     k-induction  unbounded  pass     525 s \*

@@ -81,26 +81,8 @@ each and its last known result.
 | coverage of every unit over the whole set | `make coverage` or `make signoff` | 99.1 % line (saw_norm) and 99.2 % branch (saw_tc) worst, every cover item hit |
 
 The share and latency figures are those of the measured results below. The
-proofs that `make formal` runs beyond CI are listed in the following table.
-Each was last run by `make formal` on six cores shared with other work, and
-CPU time is that of the make target of the proof.
-
-| Proof | Result | CPU time |
-|-------|--------|----------|
-| seg_refs.bmc | pass | 328 s |
-| seg_refs.prove8 | pass | 500 s |
-| sched_wait.sites2 | pass by its own target with `FORMAL_TIMEOUT=7200`, time-out at the 2,400 s wall-clock limit in `make formal` on loaded cores | 590 s |
-| sched_wait.steady2 | pass | 533 s |
-| tc_lru.prove | pass | 280 s |
-| tc_preempt.lemma | pass | 205 s |
-| tc_exclusive.bmc | pass, bounded at 16 cycles | 461 s |
-| tc_exclusive.cover | pass | 179 s |
-
-That `make formal` run took 3,243 s of CPU time (54.0 minutes) for the 27
-proofs of the CI set. The proofs of the CI set took two to six times the CPU
-time recorded in doc/formal.rst, so those figures are out of date. The slow
-proofs were last run by their own targets on an earlier design, with the
-results of doc/formal.rst, sections 4.3 and 5.4.
+proofs that `make formal` runs beyond CI, with their last results and CPU
+times, are listed in the formal verification document, section 2.
 
 `make formal` prints one line per proof with its engine, depth or
 "unbounded", result and CPU time, and fails on any proof that fails, errors,
