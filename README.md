@@ -141,7 +141,11 @@ Each figure below names the make target that measured it.
 | the same in the large build (W = 128, eight ports) | 2,048 + 64 | 83 worst | `make test-top-large-isolation` |
 | real-time latency over own work with 1, 2 and 3 other real-time sites | k x 2,048 + 64 | 1,592, 2,616 and 3,128 | `make test-top-default-rt_sites` |
 | the same in the large build | k x 2,048 + 64 | 1,169, 2,244 and 3,325 | `make test-top-large-rt_sites` |
-| share error at the top, 10^6 cycles, flooding port, skewed weights, in CI | 2 % | 0.00 % | `make test-top-default-fair4_skewed_long` |
+| records of other sites later than without the fault, after a poisoned job and a watchdog expiry, with and without real-time jobs of another site | one lag group (8 cycles) | none later | `make test-top-default-site_abort`, `make test-top-default-site_abort_rt` |
+| the same, with every job of one site ending by watchdog or poisoned touch, three sites backlogged, one with real-time jobs | one lag group, 2 % shares, L_RT | 6,551 cycles early to 5,115 late (fails), shares within 0.41 %, real-time jobs within bound | `make test-top-default-bad_device` |
+| real-time latency of an idle warm context after another site's swap with a full cache | L_RT | 2,105, 3,127 and 571 cycles against 3,648 and 2,624 | `make test-top-default-warm_rt_idle` |
+| cold context of another site during a site reset, job issue to ready | 19,456 (touch bound of the specification, section 9.5) | 5,816 | `make test-top-default-warm_site_reset` |
+| share error at the top, 10^6 cycles, flooding port, skewed weights | 2 % | 0.00 % | `make test-top-default-fair4_skewed_long` |
 | share error at the top, 10^6 cycles, the other default `fair*_long` runs | 2 % | 0.06 % worst | `make -f dv/top/top.mk default/fair3_equal_long` and the others of `extra` |
 | share error at the top, 250,000 cycles, default build, in CI | 2 % | 1.64 % worst | `make test-top-default-fair4_skewed` |
 | share error at the top with a flooding port, mid and large builds | 2 % | 0.35 % and 0.00 % worst | `make test-top-mid-fair_skewed`, `make test-top-large-fair_equal` and the two other runs |
@@ -153,17 +157,18 @@ Each figure below names the make target that measured it.
 | coarse-then-fine pulse | 160 + T_CF, T_CF at most 16 | 172 (T_CF 13) | `make test-unit-xnorm` |
 | last MAC to records | 64 | 45 (41 to the result) | `make test-unit-xnorm` |
 | preemption point to first MAC | 16 | 1 | `make test-unit-xcor` |
-| worst setup slack at the slow corner before placement, every unit | 0 ps | 626 ps (saw_ctx) | `make synth-unit-<name>`, then `make synth-summary` |
+| worst setup slack at the slow corner before placement, every unit | 0 ps | 734 ps (saw_ctx, 114,347 cells, on the warm-before-run RTL); saw_tc was not synthesized again after its touch walks | `make synth-unit-<name>`, then `make synth-summary` |
 | chains between saw_frac and saw_xcor, before placement | 0 ps | 1,047 and 959 ps | `make chain-timing` |
 | layout of saw_fault, saw_sched, saw_regs, saw_q, saw_frac, the miss registers of saw_tc and the sequencer and window rows of saw_xcor: worst setup and hold slack at WC and BC, DRC, unrouted nets | 0 ps, 0, 0 | setup 456 ps, hold 3 ps, 0 DRC, 0 unrouted (doc/implementation.rst, section 6) | `make pnr-<entry>`, then `make pnr-summary` |
 | gate-level netlist of saw_fault (416 cells, 72 flops) under its unit testbench, 1,884,896 checks over 63,747 cycles, replayed from unknown start values: cycles with an unknown output after reset, outputs that differ from the RTL | 0 | 0 and 0 | `make gate` |
 | the same for saw_sched (10,950 cells, 755 flops), 36,218 checks over 3,449,171 cycles | 0 | 0 and 0 | `make gate` |
 | the same for saw_q (18,891 cells, 3,178 flops), 1,796,699 checks over 86,348 cycles | 0 | 0 and 0 | `make gate` |
-| line and branch coverage, every unit | 90 % | 99.1 % line (saw_norm) and 99.2 % branch (saw_tc) worst, every cover item of the test plan hit | `make ci` (or `make coverage`), then `make coverage-report` |
+| line and branch coverage, every unit, on the RTL before the warm-before-run change | 90 % | 99.1 % line (saw_norm) and 99.2 % branch (saw_tc) worst, every cover item of the test plan hit | `make signoff` (or `make coverage`), which ends with `make coverage-report` |
 | mutants killed or proven equivalent | every row | 43 of 43 (39 killed, 4 proven equivalent) | `make mutants` |
 
-The coverage of each unit in the CI set, merged over the unit and top-level
-runs by `make coverage-report` after `make ci`, is given below.
+The coverage of each unit, merged over the unit and top-level runs by
+`make coverage-report` on the RTL before the warm-before-run change, is given
+below. It has not been measured on the current RTL.
 
 | Unit | Line | Branch | Unit | Line | Branch |
 |------|------|--------|------|------|--------|
@@ -189,19 +194,22 @@ are far past 40,000 cells.
 Each line names a missing feature, a failing test or a missed target, with its
 reason.
 
-- `make test-top-default-site_abort` fails. A watchdog abort invalidates the
-  template lines of its context, so the next job of that context runs its
-  first pulse cold, and the pulses of other sites queued behind it finish up
-  to 254 cycles later than without the fault, against one lag group (review
-  row P12). The pulse stalls about 17 cycles in each of its last 15 phases
-  and never 32 in a row, so the stall rule of row P13 does not take the
-  correlator from it while a pulse of another site waits in the next slot.
-  The stall cycles are charged to the faulty site.
-- Exclusive ownership through the whole cache is proved to a depth of 16
-  cycles only (`make formal-tc_exclusive`). k-induction fails on unreachable
-  states for want of invariants that tie the install sequence, the lookup's
-  tag read data, the order queue pointers and the fill registers to the miss
-  registers, and PDR was undecided after 25 minutes.
+- `make test-top-default-bad_device` fails. One site's jobs end by their
+  watchdog or a poisoned touch, over and over, while the three other sites
+  are backlogged and one of them runs real-time jobs. Shares stay within
+  0.41 % and every real-time job within its bound, but from about 78,000
+  cycles on, records of the backlogged sites come between 6,551 cycles
+  earlier and 5,115 cycles later than in the same run without the fault,
+  against one lag group. The faulty site takes no correlator cycle in either
+  run, and the path by which it moves the others was not found (review
+  record, section 7).
+- Exclusive ownership is proved unbounded on a reduced cache of the same
+  RTL, 4 and 8 sets with 2 sites and 4 contexts
+  (`make formal-tc_exclusive_small`), and to a depth of 16 cycles at full
+  size (`make formal-tc_exclusive.bmc`). The full-size induction with the
+  same invariants failed its step on `a_addr_range` twice, and the reduced
+  proofs leave out the full-width set-index skew and wrap their templates in
+  a small address space. Their invariants have no simulation counterpart.
 - The segment proofs are unbounded only at 8 segments
   (`make formal-seg_refs.prove8`). The same induction at 16 segments did not
   finish in 30 minutes, and the full 256 segments are proved to a depth of 7
@@ -215,10 +223,6 @@ reason.
   work in only 723 cycles.
 - The debt limit of the specification, section 8.4, holds at nominal pulse
   work. Stall and recompute cycles are charged to the site and deepen it.
-- `make test-top-default-site_abort_rt` fails. With real-time jobs of
-  another site around the victim's aborts, a real-time job of site 2 ends
-  930 cycles later than without the fault, and sites 0 and 3 254 cycles
-  later, against one lag group.
 - A probe at the top saw a background pulse that a real-time pulse preempted
   about 290 cycles in end 512 cycles after the real-time pulse, as if rerun
   from its start, where the specification, section 8.3, resumes it at the
@@ -232,9 +236,9 @@ reason.
   reduced cache of the same RTL (8 sets and 4 contexts) only. At full size
   the partition of the replacement state was still unproven after 24
   minutes, when the run was stopped.
-- CI measures shares over 10^6 cycles in one run
-  (`make test-top-default-fair4_skewed_long`). The other runs over 10^6
-  cycles are outside CI, and the other share runs in CI span 250,000 cycles.
+- CI runs no share measurement over 10^6 cycles. Those runs and the
+  large-build isolation runs are in `make signoff` (section "Building and
+  testing"), and CI's share runs span 250,000 cycles.
 - The record queue reservation of saw_ctx, which holds off dispatch while
   the completion write channel stalls, is checked by simulation only
   (`make test-unit-ctx`, case record_stall, `make test-top-default-cpl_stall`
