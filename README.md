@@ -118,6 +118,11 @@ The builds are listed below. Each file list sets the build parameters.
   to their context with a context-skewed set index, four MSHRs of which a
   prefetch holds at most two, one return order per correlator slot, reads
   cancelled by slot and epoch, and the template swap protocol.
+- Warm before run: a context whose template may be absent (after a reset, a
+  poisoned fill or a template swap) is touched line by line, one walk per
+  site, off the correlator's time, and none of its pulses is dispatched
+  until the touch of its current template has been answered. A pulse latches
+  its template base and generation at dispatch.
 - Jobs from per-site descriptor rings, window claims, deficit round-robin
   sharing capped at one credit per visit, real-time admission and preemption,
   and completion records with per-site interrupts.
