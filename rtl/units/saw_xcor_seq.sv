@@ -193,6 +193,13 @@ module saw_xcor_seq
     end
   end
 
+  // Only an abandon that drops a slot holds the switch. One of another
+  // context, with nothing in the correlator, must not cost the running site a
+  // cycle at its pulse boundary.
+  logic abandon_hit;
+
+  assign abandon_hit = |hit;
+
   assign disp_take = i_disp_valid && o_disp_ready
       && !(i_abandon_valid && i_disp.ctx == i_abandon_ctx);
 
@@ -307,7 +314,7 @@ module saw_xcor_seq
   assign at_boundary = run_valid_r && !run_drop
       && (group_end ? !pulse_done : (block_r == '0 && !issue));
 
-  assign preempt = !i_abandon_valid && at_boundary && !run_rt && next_valid_r
+  assign preempt = !abandon_hit && at_boundary && !run_rt && next_valid_r
       && next_rt && i_slot_loaded[next_slot_r] && i_switch_ready;
 
   assign displace = preempt && suspended_valid_r;
@@ -316,7 +323,7 @@ module saw_xcor_seq
   // coarse-fine pulse restarts its coarse pass.
   assign resume_phase = run_exhaustive ? phase_nxt : '0;
 
-  assign need_select = !i_abandon_valid && (!run_valid_r || pulse_done);
+  assign need_select = !abandon_hit && (!run_valid_r || pulse_done);
   assign select_next = next_valid_r && (next_rt || !suspended_valid_r);
   assign select_suspended = !select_next && suspended_valid_r;
 

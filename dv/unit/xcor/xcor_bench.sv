@@ -976,6 +976,7 @@ module xcor_bench
   int     roll;
   int     random_abandons = 0;
   int     pick;
+  int     idle_tmpl;
 
   initial begin
     rst_n         = 1'b0;
@@ -1117,6 +1118,27 @@ module xcor_bench
     $display("%s: %0d preemptions, switch at most %0d cycles (limit %0d)", NAME, preemptions,
              max_switch, SWITCH_MAX);
     check(preemptions >= 4, "too few preemptions seen");
+
+    // Abandon of a context with no slot, in the last MAC cycle of a pulse,
+    // costs the next pulse no cycle
+    cache_mode(100, 4, 4, 0);
+    idle_tmpl = 0;
+    while (idle_tmpl == tmpl_of(2) || idle_tmpl == tmpl_of(3)) idle_tmpl++;
+    pick = completions[3];
+    dispatch(2, 1'b0);
+    dispatch(3, 1'b0);
+    @(negedge clk);
+    while (!(dut.u_seq.pulse_done && slot_pulse[dut.run_slot] == 2)) @(negedge clk);
+    abandon_valid = 1'b1;
+    abandon_ctx   = ctx_of_tmpl(idle_tmpl);
+    @(negedge clk);
+    abandon_valid = 1'b0;
+    at_rise       = 1'b0;
+    wait_done(3, pick + 1);
+    check(first_issue[3] == last_issue[2] + 1, $sformatf(
+          "abandon of an idle context left %0d idle MAC cycles at a pulse boundary",
+          first_issue[3] - last_issue[2] - 1));
+    wait_quiet();
 
     // Abandon of the running, next, suspended and arriving pulses
     cache_mode(90, 3, 10, 5);
