@@ -239,13 +239,11 @@ proven equivalent.
 The shares of the first 30 rows follow the candidate line counts of the units
 when those rows were drawn, 15 of them in control logic. The rows of saw_stat
 and saw_fault were drawn and committed when their unit tests first passed,
-before their first run. Row M01 left the table because its line was removed
-from saw_seg, and M17 replaces it. After saw_seg was pipelined, the old text
-of M17 stood on three lines, and the row was set by hand to the one that
-carries the original update of the free-list read pointer. Row M15 left the
-table when the template lines of saw_tc became private to each context and
-its line was removed. Rows M32 to M35 were drawn in saw_tc with a control
-weight. Row M32 was set by hand to its line in the abort branch after later
+before their first run. M17 replaces M01, whose line was removed from
+saw_seg. After saw_seg was pipelined, the old text of M17 stood on three
+lines, and the row was set by hand to the one that carries the original
+update of the free-list read pointer. Rows M32 to M35 were drawn in saw_tc
+with a control weight. Row M32 was set by hand to its line in the abort branch after later
 edits left its old text on two lines of saw_tc_lookup. Row M25 was set by
 hand to the same site clear of the consumer index when that index of
 saw_q_fetch moved into next-state logic, where the statement reads
@@ -266,11 +264,34 @@ ENT_ERROR and did not build, so it left the table, and M46 was drawn in saw_tc
 in its place with the same command and a count of 1, and committed before its
 run.
 
+The rows that have left the table are listed in the following table. No row
+was drawn in place of M13, M33, M36 or M37.
+
+====  =========  ==============================================================
+Row   Unit       Reason
+====  =========  ==============================================================
+M01   saw_seg    line removed from saw_seg
+M15   saw_tc     line removed when the template lines became private to each
+                 context
+M39   saw_tc     does not build, because ENT_READY took the encoding of
+                 ENT_ERROR
+M13   saw_tc     line removed by the change to per-site touch walks in
+                 saw_tc_maint (start of the single touch run)
+M33   saw_tc     line removed by the change to per-site touch walks in
+                 saw_tc_maint (fill set of the single touch run)
+M36   saw_tc     line removed by the change to per-site touch walks in
+                 saw_tc_maint (restart of a touch stopped by a swap)
+M37   saw_tc     line removed by the change to per-site touch walks in
+                 saw_tc_maint (line count of the single touch run)
+====  =========  ==============================================================
+
 6.2 Outcome
 -----------
 
-The last full run, ``make mutants`` on the merged tree, gave the results of
-the following table.
+The last full run, ``make mutants`` on the merged tree before the per-site
+touch walks of saw_tc, gave the results of the following table. Its saw_tc
+rows include M13, M33, M36 and M37, which have left the table since (section
+6.1). The runs made on the touch walks are given in section 6.5.
 
 ==========  ====  ======  ======  ======  ========
 Unit        Rows  Killed  Proven  Waived  Survived
@@ -376,7 +397,9 @@ M32, M36, M43 and M45. Each was closed as follows.
   so the touch of the new template never runs. The cache test now swaps a
   touched context at 12 offsets from the start of its touch, requires every
   line of the new base to be fetched and none of the old one left, and fails
-  unless some swap landed with lookups in flight.
+  unless some swap landed with lookups in flight. M36 has since left the
+  table with the single touch run, and the swap check stays in the cache
+  test.
 * M02, M16, M43 and M45 are proven equivalent (section 4). The proof of M16
   failed for a time after the fetch lookup was added to ``saw_tc_lookup``,
   because eqy paired the read ports of the replacement arrays by position
