@@ -635,7 +635,11 @@ The touch of a poisoned template is checked by
 touch and no pulse of it is dispatched. The run of a bad device
 (``make test-top-default-bad_device``), in which every job of one site ends by
 its watchdog or a poisoned touch while the other sites are backlogged and one
-of them runs real-time jobs, keeps the shares within 0.41 % and every
-real-time job within its bound, but records of the backlogged sites drift by
-up to 6,551 cycles against the run without the fault, so it fails and is
-listed in the README.
+of them runs real-time jobs, first failed after the change. Records of the
+backlogged sites drifted by up to 6,551 cycles against the run without the
+fault, because the abandon of a context with nothing in the correlator held
+the pulse switch for one cycle, and a later preemption then fell on another
+lag-group boundary and turned deficit round robin onto another site. The
+switch now waits only for an abandon that drops a slot, with a case in
+``make test-unit-xcor``, and every record of the backlogged sites then lands
+on its fault-free cycle.

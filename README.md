@@ -147,7 +147,7 @@ Each figure below names the make target that measured it.
 | real-time latency over own work with 1, 2 and 3 other real-time sites | k x 2,048 + 64 | 1,592, 2,616 and 3,128 | `make test-top-default-rt_sites` |
 | the same in the large build | k x 2,048 + 64 | 1,169, 2,244 and 3,325 | `make test-top-large-rt_sites` |
 | records of other sites later than without the fault, after a poisoned job and a watchdog expiry, with and without real-time jobs of another site | one lag group (8 cycles) | none later | `make test-top-default-site_abort`, `make test-top-default-site_abort_rt` |
-| the same, with every job of one site ending by watchdog or poisoned touch, three sites backlogged, one with real-time jobs | one lag group, 2 % shares, L_RT | 6,551 cycles early to 5,115 late (fails), shares within 0.41 %, real-time jobs within bound | `make test-top-default-bad_device` |
+| the same, with every job of one site ending by watchdog or poisoned touch, three sites backlogged, one with real-time jobs | one lag group, 2 % shares, L_RT | every record on its fault-free cycle, real-time jobs at most 75 cycles over their own work | `make test-top-default-bad_device` |
 | real-time latency of an idle warm context after another site's swap with a full cache | L_RT | 2,105, 3,127 and 571 cycles against 3,648 and 2,624 | `make test-top-default-warm_rt_idle` |
 | cold context of another site during a site reset, job issue to ready | 19,456 (touch bound of the specification, section 9.5) | 5,816 | `make test-top-default-warm_site_reset` |
 | share error at the top, 10^6 cycles, flooding port, skewed weights | 2 % | 0.00 % | `make test-top-default-fair4_skewed_long` |
@@ -199,15 +199,12 @@ are far past 40,000 cells.
 Each line names a missing feature, a failing test or a missed target, with its
 reason.
 
-- `make test-top-default-bad_device` fails. One site's jobs end by their
-  watchdog or a poisoned touch, over and over, while the three other sites
-  are backlogged and one of them runs real-time jobs. Shares stay within
-  0.41 % and every real-time job within its bound, but from about 78,000
-  cycles on, records of the backlogged sites come between 6,551 cycles
-  earlier and 5,115 cycles later than in the same run without the fault,
-  against one lag group. The faulty site takes no correlator cycle in either
-  run, and the path by which it moves the others was not found (review
-  record, section 7).
+- An abandon that drops a slot of the correlator holds its pulse switch for
+  one cycle, which a deficit round-robin turn can turn into a shift of whole
+  pulses for other sites. The abandon of a context with nothing in the
+  correlator no longer does (`make test-top-default-bad_device`), but no run
+  places the abandon of an occupied next or suspended slot on the last MAC
+  cycle of another site's pulse.
 - Exclusive ownership is proved unbounded on a reduced cache of the same
   RTL, 4 and 8 sets with 2 sites and 4 contexts
   (`make formal-tc_exclusive_small`), and to a depth of 16 cycles at full
