@@ -338,8 +338,8 @@ failing case from a proof or a test.
        together). ``make test-top-default-site_capture``,
        ``make test-top-default-site_abort`` and ``site_abort_rt`` pass, with
        no observed record later than without the fault by more than one lag
-       group, once a cold context is touched before it runs (section 7).
-       ``make test-top-default-bad_device`` fails (section 7).
+       group, once a cold context is touched before it runs (section 7), and
+       so does ``make test-top-default-bad_device``.
    * - P13
      - A real-time job with a resident template became ready while another
        site's background pulse waited on 400-cycle template fills. The
