@@ -120,7 +120,7 @@ saw_cap    4       60,930     8,017        0       1,102    1,391    2.2 min   0
 saw_seg    1       61,852     94,998       32      936      1,394    13 min    0.8 GB
 saw_norm   1       295,796    39,436       0       739      739      24 min    1.3 GB
 saw_xcor   1       818,327    93,156       0       1,013    1,591    21 min    12.8 GB
-saw_ctx    1       112,250    14,588       0       626      1,076    9 min     1.0 GB
+saw_ctx    1       114,347    15,032       0       734      1,189    41 min    n/a
 saw_tc     1       312,789    63,696       8       846      846      19 min    3.0 GB
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 
@@ -138,7 +138,10 @@ which checks the room of every real-time context, the row of ``saw_q`` with
 ``make synth-unit-q`` after the resets of section 7, the row of ``saw_cap``
 with ``make synth-unit-cap`` after TREADY and the committed count were gated
 by the site reset, and the row of ``saw_ctx`` with ``make synth-unit-ctx``
-with the 12-entry record queue and its reservations. The other rows are
+on the warm-before-run RTL, on a machine at a load of about 20, so its time
+is not comparable and its memory was not recorded. The rows of ``saw_tc``,
+``saw_xcor``, ``saw_frac`` and ``saw_sched`` predate the warm-before-run
+change, and their synthesis on it was not finished. The other rows are
 older.
 
 No synthesized unit has a failing path, and every one keeps more than 400 ps.
