@@ -124,9 +124,9 @@ saw_ctx    1       114,347    15,032       0       734      1,189    41 min    n
 saw_tc     1       312,789    63,696       8       846      846      19 min    3.0 GB
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 
-The units hold 1,991,414 cells and 356,917 um2, with ``saw_cap`` counted
+The units hold 1,993,511 cells and 357,361 um2, with ``saw_cap`` counted
 four times and the 40 macros included, and the worst setup slack of the block
-is 626 ps in ``saw_ctx``. ``make synth-summary`` prints these totals when the
+is 734 ps in ``saw_ctx``. ``make synth-summary`` prints these totals when the
 reports of every unit are present. The rows of ``saw_sched``, ``saw_q``,
 ``saw_regs``, ``saw_fault``, ``saw_ctx`` and ``saw_seg`` were taken again
 with ``make synth-flow-<name>`` after the changes of section 5.2, and
@@ -189,7 +189,7 @@ them start at an input port, because inputs arrive at a fifth of the cycle.
 =========  ==========================  ===================================  ========
 Unit       Start                       End                                  Slack
 =========  ==========================  ===================================  ========
-saw_ctx    ``i_res``                   ``u_context.o_last``                 626 ps
+saw_ctx    ``i_res``                   ``u_context.o_last``                 734 ps
 saw_sched  ``i_pulse``                 ``o_pick_valid``                     887 ps
 saw_norm   ``u_search.o_rec``          ``u_peak.u_peak_cmp.parts_b_r``      739 ps
 saw_norm   final slot (merged flop)    ``u_finish.m1_side_part_r``          756 ps

@@ -186,8 +186,8 @@ below. It has not been measured on the current RTL.
 | common | 12/12 | 32/32 | | | |
 
 Synthesis of the default build, unit by unit because the whole block does
-not fit one run in 24 GiB (`make synth-unit-<name>`), gives 1,991,414 cells
-and 356,917 um2, with saw_cap counted four times and the 40 RAM macros
+not fit one run in 24 GiB (`make synth-unit-<name>`), gives 1,993,511 cells
+and 357,361 um2, with saw_cap counted four times and the 40 RAM macros
 (fakeram7_256x256, 32 in the window buffer and 8 in the template cache)
 included. The figures per unit are in
 `doc/implementation.rst`. Layout (`make pnr`) takes the units one at a time
