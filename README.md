@@ -212,6 +212,22 @@ reason.
   same invariants failed its step on `a_addr_range` twice, and the reduced
   proofs leave out the full-width set-index skew and wrap their templates in
   a small address space. Their invariants have no simulation counterpart.
+- The warm-before-run change touched saw_sched (a real-time turn blocks a
+  waiting job only while its context is ready) and saw_xcor_seq (the pulse
+  switch after an abandon) after their last layouts and the last gate-level
+  run of saw_sched, and saw_tc was not synthesized again after its touch
+  walks. The synthesis of saw_tc_lookup alone had not finished after 1 hour
+  45 minutes on a loaded machine and was stopped.
+- The scheduler proof and bench assume that a context's ready flag never
+  drops alone while another context of its site stays ready. A template
+  swap or a poisoned fill now makes it do so, and that case is not proved.
+- T_FILL of the touch bound (specification, section 9.5) is computed from
+  the top-level memory model, not measured, and the bound leaves out cycles
+  taken by correlator reads, which have precedence over touch lines. Touches
+  that took all four miss registers while the correlator was idle keep them
+  when a pulse starts, so its first misses wait for those fills.
+- saw_ctx (about 730 lines of logic) and saw_tc (615) are past the house
+  limit of about 600 lines for one module.
 - The segment proofs are unbounded only at 8 segments
   (`make formal-seg_refs.prove8`). The same induction at 16 segments did not
   finish in 30 minutes, and the full 256 segments are proved to a depth of 7
