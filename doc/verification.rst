@@ -175,8 +175,9 @@ zero                  a threshold of zero on a      invalid results with zero fi
 edge                  pulses tuned to peak at -32   EDGE set and PASS clear at the      corner case
                       and +31 in both modes         edges, clear one lag inside
 errors                bad descriptors, SLVERR and   BAD_DESCRIPTOR, POISONED and        containment
-                      DECERR fills, a watchdog      TIMEOUT records, ERR_CAUSE, FAULT,
-                      with no pulses                other sites unchanged
+                      DECERR touch fills, a         TIMEOUT records, the expiry timed
+                      watchdog with no pulses       from the last touch fill, ERR_CAUSE,
+                                                    FAULT, other sites unchanged
 reset                 global reset in mid-traffic,  quiet outputs in reset, the write,  reset rules
                       then a write, a read and a    read and beat in the first cycle
                       beat in the first cycle       served normally, samples counted
@@ -738,7 +739,8 @@ default/zero          pass     83 checks
 default/registers     pass     336 checks
 default/site_reset    pass     158 checks, site 1 reset took 93 cycles
 default/edge          pass     110 checks
-default/errors        pass     watchdog record 2,125 cycles after activation
+default/errors        pass     137 checks, watchdog record 2,172 cycles after the
+                               last touch fill (2,048 to 2,280)
 default/reset         pass     83 checks
 default/throughput    pass     busy 99.9 % over the burst, target-rate jobs
                                94,171 cycles against a limit of 98,400, no drop

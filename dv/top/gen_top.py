@@ -731,14 +731,16 @@ def test_errors(sc):
     sc.add_job(0, 0, count)
     sc.cmd("ERRALLOW", 0)
 
-    sc.note("site 1: fills answered SLVERR and DECERR")
+    sc.note("site 1: touch fills answered SLVERR and DECERR")
     template = template_for(build, 30, SHAPES[1])
+    poisoned = []
     for ctx, resp in ((0, RESP_SLVERR), (2, RESP_DECERR)):
         base = TMPL_REGION + (build.ctx_per_site + ctx) * TMPL_STRIDE
         sc.cmd("MEMERR", "%x" % base, "%x" % (base + build.tmpl_bytes), resp)
         sc.setup_context(1, ctx, template, sm.MODE_EXHAUSTIVE, 4, base=base)
         job = sc.add_job(1, ctx, 2 if ctx == 0 else 1)
         job.status = sm.JOB_POISONED
+        poisoned.append(job)
     sc.setup_context(1, 1, template, sm.MODE_EXHAUSTIVE, 4)
     sc.add_job(1, 1, count)
     sc.cmd("ERRALLOW", 1)
@@ -753,8 +755,22 @@ def test_errors(sc):
 
     for site in ports:
         sc.kick(site)
-    for site in (0, 1, 3):
+
+    # The watchdog counts from the end of the touch, so the last touch fill
+    # marks the start of its window
+    base = sc.context(2, 0).base
+    sc.cmd("FILLWAIT", "%x" % base, "%x" % (base + build.tmpl_bytes),
+           build.tmpl_bytes // 64, 40000)
+    sc.cmd("TMARK", 0)
+    for site in (0, 3):
         sc.wait_accepted(site)
+
+    sc.note("the touches of site 1 poison their jobs before any window")
+    for job in poisoned:
+        sc.cmd("WAITTAG", "%x" % MASK32, "%x" % job.tag, 40000)
+    sc.poll(sm.reg_ctx(1, 1, "CTX_STATUS"), 2, 0x6)
+    for job in poisoned:
+        sc.read(sm.reg_ctx(1, job.ctx, "CTX_STATUS"), 0, 0x6)
 
     sc.note("traffic")
     streaming = [s for s in ports if s != 2]
@@ -768,9 +784,13 @@ def test_errors(sc):
     sc.resolve(2, [])
 
     sc.note("final state")
-    sc.note("expiry exactly 2,048 cycles after activation, record soon after")
-    sc.cmd("DEADLINE", "ffffffff", "7d000002", 2 * sm.WDOG_UNIT,
-           3 * sm.WDOG_UNIT)
+    sc.note("expiry 2,048 warm cycles after the touch, record soon after")
+    # The context turns warm once the last touch fill is installed, and
+    # memory stalls can stretch its beats to twice their time
+    last_fill = 60 + 2 * 16 + 12
+    earliest = sm.watchdog_expiry(0, 2, [(0, 0)])
+    latest = sm.watchdog_expiry(0, 2, [(0, last_fill)]) + 128
+    sc.cmd("SPANFROM", "ffffffff", "7d000002", 0, earliest, latest, 0)
     causes = {0: sm.ERR_BAD_DESC, 1: sm.ERR_POISON, 2: sm.ERR_TIMEOUT, 3: 0}
     for site in ports:
         sc.read(sm.reg_site(site, "ERR_CAUSE"), causes.get(site, 0))
