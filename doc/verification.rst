@@ -218,13 +218,16 @@ fair_equal,           mid and large builds, the     shares of the backlogged sit
 fair_skewed           flooding port backlogged      the flooding port within 2 % of
                       beside one or two sites,      their weights, every record
                       equal or skewed weights
-preempt_fill          a background pulse on slow    its result exact after the          corner case
-                      fills preempted by a          preemption, each template line
-                      real-time job                 filled once as the model predicts
-preempt_share,        preemption on a template      as preempt_fill, each context       corner case
-preempt_repeat,       that both contexts use,       fills its own copy once
-preempt_next          three preemptions of one
-                      pulse, a cold next pulse
+preempt_fill          a warm background pulse       its result exact after the          corner case
+                      whose lines eight contexts    preemption, a refill of its own
+                      of sites 1 and 2 evicted,     copy open over the 32 cycles after
+                      refilling on slow fills and   the real-time job is ready, each
+                      preempted by a real-time job  line filled as the model predicts
+preempt_share,        as preempt_fill, on a         as preempt_fill, each context       corner case
+preempt_repeat,       template that both contexts   fills its own copy
+preempt_next          use, three preemptions of
+                      one pulse, an evicted next
+                      pulse
 swap_job              TMPL_BASE written while the   every record from the template of   corner case
                       first pulse of a job runs     its GEN, SWAP_PENDING held by the
                       and during a real-time        running pulse and the SLVERR of a
@@ -764,7 +767,9 @@ default/rt_sites      pass     693 checks, worst 1,592, 2,616 and 3,128 cycles
 default/fair*         pass     shares within 1.64 % over 250,000 cycles, and
                                within 0.06 % over 10^6 cycles in the four
                                fair*_long runs
-preempt_*             pass     45 to 62 checks each
+preempt_*             pass     179 to 194 checks each, a refill of the preempted
+                               copy open 114 to 136 cycles before the real-time
+                               job is ready and 172 to 213 cycles after
 swap_job              pass     69 checks
 swap_prefetch         pass     234 checks
 swap_rt_prefetch      pass     91 checks

@@ -143,8 +143,12 @@ class saw_tb_axi_read_port;
   saw_tb_burst_t pending[$];
   int unsigned serial_next;
 
-  // Address log and added latency of this port
+  // Address log and added latency of this port, with the cycles of each
+  // address and last data beat by burst serial
   axi_addr_t ar_log[$];
+  int unsigned ar_serial[$];
+  longint unsigned ar_at[int unsigned];
+  longint unsigned last_at[int unsigned];
   int unsigned lat_extra = 0;
 
   bit showing;
@@ -202,6 +206,8 @@ class saw_tb_axi_read_port;
       burst.ready_at = mem.sys.cycle + mem.latency() + lat_extra + mem.extra_at(burst.addr);
       pending.push_back(burst);
       ar_log.push_back(burst.addr);
+      ar_serial.push_back(burst.serial);
+      ar_at[burst.serial] = mem.sys.cycle;
     end
     vif.arready <= !mem.stall();
 
@@ -209,7 +215,10 @@ class saw_tb_axi_read_port;
     if (showing && vif.rvalid && vif.rready) begin
       chosen = find(shown_serial);
       pending[chosen].beat++;
-      if (pending[chosen].beat > pending[chosen].len) pending.delete(chosen);
+      if (pending[chosen].beat > pending[chosen].len) begin
+        last_at[pending[chosen].serial] = mem.sys.cycle;
+        pending.delete(chosen);
+      end
       showing = 0;
     end
     if (showing) return;

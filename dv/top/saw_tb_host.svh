@@ -721,6 +721,45 @@ class saw_tb_host;
           repeats, low, high, lines));
   endfunction
 
+  // A fill of the range issued since the fill mark, after the first ones
+  // skipped, that is still outstanding from the cycle the tagged job became
+  // ready until a number of cycles later
+  function automatic void mid_fill(int mark, axi_addr_t low, axi_addr_t high, int unsigned skip,
+                                   word_t tag, int unsigned hold);
+    bit any;
+    bit found;
+    word_t ready;
+    longint issued;
+    longint ended;
+    int unsigned passed;
+    any   = 0;
+    found = 0;
+    foreach (board.jobs[i]) begin
+      if (board.jobs[i].tag != tag) continue;
+      any    = 1;
+      ready  = board.jobs[i].ready_cycle;
+      passed = 0;
+      for (int k = int'(fill_marks[mark]); k < mt_read.ar_log.size() && !found; k++) begin
+        int unsigned serial;
+        if (mt_read.ar_log[k] < low || mt_read.ar_log[k] >= high) continue;
+        if (passed++ < skip) continue;
+        serial = mt_read.ar_serial[k];
+        issued = longint'(int'(ready - word_t'(mt_read.ar_at[serial])));
+        ended  = mt_read.last_at.exists(serial) ?
+            longint'(int'(word_t'(mt_read.last_at[serial]) - ready)) : longint'(hold);
+        if (issued >= 0 && ended >= longint'(hold)) begin
+          found = 1;
+          $display("tb_top %s: job %h ready at %0d, fill %h issued %0d cycles before, answered %0d after",
+                   test, tag, ready, mt_read.ar_log[k], issued, ended);
+        end
+      end
+      check(found, $sformatf(
+            "no fill of %h to %h since mark %0d, after %0d, outstanding from the ready cycle %0d of job %h for %0d cycles",
+            low, high, mark, skip, ready, tag, hold));
+    end
+    if (!any) check_fail($sformatf("no job record %h to time the fills against", tag));
+  endfunction
+
   // Cycles of one site's records in a run with a fault against the same
   // records of a run without it, each counted from its own mark. A job record
   // gives its DONE_CYCLE, a pulse record the cycle its write completed.
@@ -1080,7 +1119,10 @@ class saw_tb_host;
           rc = $fscanf(fd, "%s", text);
           mem.load(text);
         end
-        "FILLMARK": mt_read.ar_log.delete();
+        "FILLMARK": begin
+          mt_read.ar_log.delete();
+          mt_read.ar_serial.delete();
+        end
         "FILLWAIT": begin
           longint unsigned first;
           rc = $fscanf(fd, "%h %h %d %d", a, b, c, d);
@@ -1231,6 +1273,10 @@ class saw_tb_host;
             @(posedge sys.clk);
           check(fill_count(a[AXI_ADDR_W-1:0], b[AXI_ADDR_W-1:0]) > issued, $sformatf(
                 "no fill of %h to %h in %0d cycles", a, b, c));
+        end
+        "MIDFILL": begin
+          rc = $fscanf(fd, "%d %h %h %d %h %d", a, b, c, d, e, f);
+          mid_fill(int'(a), b[AXI_ADDR_W-1:0], c[AXI_ADDR_W-1:0], int'(d), e[31:0], int'(f));
         end
         "FILLSET": begin
           rc = $fscanf(fd, "%d %h %h %d", a, b, c, d);

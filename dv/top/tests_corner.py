@@ -237,12 +237,103 @@ def own_work(sc, pulses, mode):
 # Preemption in the middle of a fill
 # =============================================================================
 
+FILLER_CONTEXTS = ((1, 0), (1, 1), (1, 2), (1, 3), (2, 0), (2, 1), (2, 2),
+                   (2, 3))
+FILLER_REGION = CORNER_REGION + 8 * SET_SPAN
+
+
+class Fillers:
+    """Eight contexts of sites 1 and 2 on templates in the sets of one copy.
+
+    Once the copy is the oldest line of each of its sets, their touches take
+    the remaining ways and then evict it, so its context stays warm and its
+    next pulse misses on every line.
+    """
+
+    def __init__(self, sc, victim):
+        build = sc.build
+        self.contexts = FILLER_CONTEXTS
+        self.bases = [same_sets(sc, site, ctx, victim,
+                                FILLER_REGION + SET_SPAN * k)
+                      for k, (site, ctx) in enumerate(self.contexts)]
+        self.streams = {}
+        for site in (1, 2):
+            self.streams[site] = stream_for(
+                sc, site, g.pulse_centres(1, 30, first_beat=40),
+                g.SHAPES[site])
+            sc.stream_file(site, self.streams[site][0])
+        self.templates = [g.template_for(build, 26 + 2 * k,
+                                         g.SHAPES[site])
+                          for k, (site, _) in enumerate(self.contexts)]
+        self.ids = [add_template(sc, base, template)
+                    for base, template in zip(self.bases, self.templates)]
+        self.cfgs = []
+        self.jobs = []
+
+    def setup(self, sc):
+        for site in (1, 2):
+            site_setup(sc, site, self.streams[site][2])
+        self.cfgs = [configure(sc, site, ctx, base, span=3)
+                     for (site, ctx), base in zip(self.contexts, self.bases)]
+
+    def evict(self, sc):
+        """Touch, then run, one pulse of each filler."""
+        self.jobs = [sc.add_job(site, ctx, 1) for site, ctx in self.contexts]
+        for site in (1, 2):
+            sc.kick(site)
+        for site, ctx in self.contexts:
+            job_active(sc, site, ctx)
+        for base in self.bases:
+            fill_wait(sc, base, sc.build.tmpl_bytes // LINE_BYTES)
+        sc.cmd("WAIT", 400)
+        g.start_streams(sc, [1, 2])
+        for site, ctx in self.contexts:
+            job_idle(sc, site, ctx)
+
+    def traces(self, sc):
+        """Touches, then pulses, in the order the model replays them."""
+        passes = [trace_of(sc, site, ctx, base)
+                  for (site, ctx), base in zip(self.contexts, self.bases)]
+        return sum(passes, []) + sum(passes, [])
+
+    def expect(self, sc):
+        for job, template, tid, cfg in zip(self.jobs, self.templates,
+                                           self.ids, self.cfgs):
+            expect_job(sc, job, self.streams[job.site][1],
+                       [[(template, tid, 1)]], cfg)
+
+
+def touched(sc, base, limit=40000):
+    """All lines of a template filled, then time for the last installs."""
+    fill_wait(sc, base, sc.build.tmpl_bytes // LINE_BYTES, limit)
+    sc.cmd("WAIT", 400)
+
+
+def evicted(sc, cache, site, ctx, base):
+    assert all(cache.lookup(global_ctx(sc, site, ctx), line) is None
+               for _, line in trace_of(sc, site, ctx, base)), \
+        "the model kept a line of the preempted context"
+
+
+def mid_fill(sc, mark, base, tag):
+    """A refill of the preempted copy, after the touch that made it warm,
+    outstanding over the 32 cycles after the real-time job is ready, in
+    which the preemption or abandon lands."""
+    sc.cmd("MIDFILL", mark, "%x" % base, "%x" % (base + sc.build.tmpl_bytes),
+           sc.build.tmpl_bytes // LINE_BYTES, "%x" % tag, 32)
+
+
 def test_preempt_fill(sc):
-    """A background pulse waiting on slow fills meets a real-time job."""
+    """A background pulse waiting on slow fills meets a real-time job.
+
+    The background context is warm when its window comes, and its lines have
+    been evicted by eight contexts of other sites, so its pulse refills every
+    line on slow fills while the real-time job arrives.
+    """
     build = sc.build
     shape = g.SHAPES[0]
     base_bg = CORNER_REGION
-    base_rt = CORNER_REGION + SET_SPAN + 0x1000
+    base_rt = CORNER_REGION + SET_SPAN
     centres = g.pulse_centres(1, 100, first_beat=40) + \
         g.pulse_centres(1, 100, first_beat=400 + 40) + \
         g.pulse_centres(1, 100, first_beat=800 + 40)
@@ -252,6 +343,7 @@ def test_preempt_fill(sc):
     rt_template = g.template_for(build, 34, shape)
     bg_id = add_template(sc, base_bg, bg_template)
     rt_id = add_template(sc, base_rt, rt_template)
+    fillers = Fillers(sc, (0, 0, base_bg))
 
     sc.note("setup, site 0 alone with a large weight")
     sc.cmd("MEMCFG", 4, 30, 0, 0)
@@ -260,65 +352,82 @@ def test_preempt_fill(sc):
     site_setup(sc, 0, threshold)
     bg = configure(sc, 0, 0, base_bg, span=3)
     rt = configure(sc, 0, 1, base_rt, span=4)
+    fillers.setup(sc)
     sc.write(sm.reg_site(0, "CAP_CTRL"), 1)
 
-    sc.note("real-time template brought in by a background pulse")
+    sc.note("real-time template touched and used once")
     warm = sc.add_job(0, 1, 1, tag=0x61000000)
     sc.kick(0)
     job_active(sc, 0, 1)
     play(sc, 0, names[0])
     job_idle(sc, 0, 1)
 
-    sc.note("slow background pulse, then a real-time job in its fills")
-    sc.cmd("MTLAT", SLOW_FILL)
+    sc.note("background context touched, then its lines evicted")
+    sc.cmd("ARMARK", 0)
     job_bg = sc.add_job(0, 0, 1, tag=0x60000000)
     sc.kick(0)
     job_active(sc, 0, 0)
+    touched(sc, base_bg)
+    fillers.evict(sc)
+
+    sc.note("slow refills of the background pulse, a real-time job in them")
+    sc.cmd("MTLAT", SLOW_FILL)
     play(sc, 0, names[1])
-    fill_wait(sc, base_bg, 8)
+    fill_wait(sc, base_bg, 64 + 8)
     job_rt = sc.add_job(0, 1, 1, rt=True, tag=0x62000000)
     sc.kick(0)
     job_active(sc, 0, 1)
     play(sc, 0, names[2])
     job_idle(sc, 0, 1)
     job_idle(sc, 0, 0, 100000)
-    sc.cycles = 120000
+    sc.cycles = 150000
     sc.cmd("WAITREC", 20000)
 
     expect_job(sc, warm, windows[0:1], [[(rt_template, rt_id, 1)]], rt)
     expect_job(sc, job_bg, windows[1:2], [[(bg_template, bg_id, 1)]], bg)
     expect_job(sc, job_rt, windows[2:3], [[(rt_template, rt_id, 1)]], rt,
                rt=True)
+    fillers.expect(sc)
 
-    sc.note("preemption order, latency and the fills of both templates")
+    sc.note("preemption order, a background fill open, latency and fills")
     sc.cmd("DONEORDER", "62000000", "60000000")
+    mid_fill(sc, 0, base_bg, 0x62000000)
     sc.cmd("DEADLINE", "ffffffff", "62000000", own_work(sc, 1, rt.mode),
            latency_limit(sc, 1, rt.mode))
     lines_bg = trace_of(sc, 0, 0, base_bg)
     lines_rt = trace_of(sc, 0, 1, base_rt)
+    before = lines_rt * 2 + lines_bg + fillers.traces(sc)
+    cache = new_cache(sc)
+    cache.run(before)
+    evicted(sc, cache, 0, 0, base_bg)
     # The preemption point in the trace is not observable, so the expected
-    # fills must come out the same for every point
+    # fills must come out the same for every point, an abandon included
     expected = None
     for split in (0, 4, 8, 32, 60):
-        trace = lines_rt + lines_bg[:split] + lines_rt + lines_rt + \
-            lines_bg[split - split % 4:]
-        got = (misses(sc, trace, base_bg, base_bg + build.tmpl_bytes),
-               misses(sc, trace, base_rt, base_rt + build.tmpl_bytes))
-        assert expected is None or got == expected
-        expected = got
+        for resume in (split - split % 4, 0):
+            trace = before + lines_bg[:split] + lines_rt + lines_rt + \
+                lines_bg[resume:]
+            got = (misses(sc, trace, base_bg, base_bg + build.tmpl_bytes),
+                   misses(sc, trace, base_rt, base_rt + build.tmpl_bytes))
+            assert expected is None or got == expected
+            expected = got
     expect_fills(sc, base_bg, expected[0])
     expect_fills(sc, base_rt, expected[1])
-    sc.check_idle([0])
+    sc.check_idle([0, 1, 2])
     sc.check_capture(0, 3, 3)
 
 
 def test_preempt_next(sc):
-    """A real-time job arrives while a cold background pulse waits as next."""
+    """A real-time job arrives while a cold background pulse waits as next.
+
+    Both background contexts are warm with their lines evicted, so the
+    running pulse refills on slow fills and the next one misses in turn.
+    """
     build = sc.build
     shape = g.SHAPES[1]
     bg_contexts = (0, 2)
     bg_bases = [CORNER_REGION + 0x1000 * k for k in (0, 2)]
-    base_rt = CORNER_REGION + 0x1000 * 5
+    base_rt = CORNER_REGION + 0x1000 * 4
     centres = g.pulse_centres(1, 30, first_beat=40) + \
         g.pulse_centres(1, 30, first_beat=120 + 40) + \
         g.pulse_centres(1, 30, first_beat=240 + 40)
@@ -330,6 +439,7 @@ def test_preempt_next(sc):
               for base, template in zip(bg_bases, bg_templates)]
     rt_template = g.template_for(build, 33, shape)
     rt_id = add_template(sc, base_rt, rt_template)
+    fillers = Fillers(sc, (0, bg_contexts[0], bg_bases[0]))
 
     sc.note("setup, site 0 alone with a large weight")
     sc.cmd("MEMCFG", 4, 30, 0, 0)
@@ -339,6 +449,7 @@ def test_preempt_next(sc):
     bg = [configure(sc, 0, ctx, base, span=3)
           for ctx, base in zip(bg_contexts, bg_bases)]
     rt = configure(sc, 0, 1, base_rt, span=4)
+    fillers.setup(sc)
     sc.write(sm.reg_site(0, "CAP_CTRL"), 1)
     warm = sc.add_job(0, 1, 1, tag=0x76000000)
     sc.kick(0)
@@ -346,15 +457,20 @@ def test_preempt_next(sc):
     play(sc, 0, names[0])
     job_idle(sc, 0, 1)
 
-    sc.note("two cold background pulses on one window, slow fills")
-    sc.cmd("MTLAT", SLOW_FILL)
+    sc.note("two background contexts touched, then their lines evicted")
+    sc.cmd("ARMARK", 0)
     bg_jobs = [sc.add_job(0, ctx, 1, tag=0x77000000 | ctx)
                for ctx in bg_contexts]
     sc.kick(0)
-    for ctx in bg_contexts:
+    for ctx, base in zip(bg_contexts, bg_bases):
         job_active(sc, 0, ctx)
+        touched(sc, base)
+    fillers.evict(sc)
+
+    sc.note("both background pulses on one window, slow refills")
+    sc.cmd("MTLAT", SLOW_FILL)
     play(sc, 0, names[1])
-    fill_wait(sc, bg_bases[0], 8)
+    fill_wait(sc, bg_bases[0], 64 + 8)
     job_rt = sc.add_job(0, 1, 1, rt=True, tag=0x78000000)
     sc.kick(0)
     job_active(sc, 0, 1)
@@ -362,7 +478,7 @@ def test_preempt_next(sc):
     job_idle(sc, 0, 1)
     for ctx in bg_contexts:
         job_idle(sc, 0, ctx, 100000)
-    sc.cycles = 120000
+    sc.cycles = 150000
     sc.cmd("WAITREC", 20000)
 
     expect_job(sc, warm, windows[0:1], [[(rt_template, rt_id, 1)]], rt)
@@ -370,24 +486,47 @@ def test_preempt_next(sc):
         expect_job(sc, job, windows[1:2], [[(template, tid, 1)]], cfg)
     expect_job(sc, job_rt, windows[2:3], [[(rt_template, rt_id, 1)]], rt,
                rt=True)
+    fillers.expect(sc)
+    sc.cmd("DONEORDER", "78000000", "77000000")
+    mid_fill(sc, 0, bg_bases[0], 0x78000000)
     sc.cmd("DEADLINE", "ffffffff", "78000000", own_work(sc, 1, rt.mode),
            latency_limit(sc, 1, rt.mode))
-    expect_fills(sc, base_rt, misses(sc, trace_of(sc, 0, 1, base_rt) * 3,
-                                     base_rt, base_rt + build.tmpl_bytes))
-    sc.check_idle([0])
+
+    sc.note("each background copy touched, evicted and refilled once")
+    lines_bg = [trace_of(sc, 0, ctx, base)
+                for ctx, base in zip(bg_contexts, bg_bases)]
+    cache = new_cache(sc)
+    cache.run(trace_of(sc, 0, 1, base_rt) * 2 + sum(lines_bg, []) +
+              fillers.traces(sc))
+    for ctx, base in zip(bg_contexts, bg_bases):
+        evicted(sc, cache, 0, ctx, base)
+    trace = trace_of(sc, 0, 1, base_rt) * 2 + sum(lines_bg, []) + \
+        fillers.traces(sc) + lines_bg[0] + trace_of(sc, 0, 1, base_rt) * 2 + \
+        lines_bg[1]
+    for base in bg_bases + [base_rt]:
+        expect_fills(sc, base, misses(sc, trace, base,
+                                      base + build.tmpl_bytes))
+    sc.check_idle([0, 1, 2])
 
 
 def test_preempt_share(sc):
-    """Two contexts of one site use one template that is still filling."""
+    """Two contexts of one site use one template that is still filling.
+
+    The real-time copy is resident from an earlier job, and the background
+    copy has been evicted after its touch, so the background pulse refills
+    the template that the real-time job then runs on.
+    """
     build = sc.build
     shape = g.SHAPES[3]
     base = CORNER_REGION + 0x5000
     centres = g.pulse_centres(1, 30, first_beat=40) + \
-        g.pulse_centres(1, 30, first_beat=120 + 40)
+        g.pulse_centres(1, 30, first_beat=120 + 40) + \
+        g.pulse_centres(1, 30, first_beat=240 + 40)
     stream, windows, threshold = stream_for(sc, 0, centres, shape)
-    names = parts(sc, 0, stream, (120,))
+    names = parts(sc, 0, stream, (120, 240))
     template = g.template_for(build, 31, shape)
     tid = add_template(sc, base, template)
+    fillers = Fillers(sc, (0, 0, base))
 
     sc.note("setup, a coarse-then-fine and an exhaustive context")
     sc.cmd("MEMCFG", 4, 30, 0, 0)
@@ -396,42 +535,67 @@ def test_preempt_share(sc):
     site_setup(sc, 0, threshold)
     bg = configure(sc, 0, 0, base, sm.MODE_COARSE_FINE, 2)
     rt = configure(sc, 0, 1, base, sm.MODE_EXHAUSTIVE, 4)
+    fillers.setup(sc)
     sc.write(sm.reg_site(0, "CAP_CTRL"), 1)
 
-    sc.note("the real-time touch fills its own copy beside the background")
-    sc.cmd("MTLAT", 80)
+    sc.note("the real-time copy touched and used once")
+    warm = sc.add_job(0, 1, 1, tag=0x70000000)
+    sc.kick(0)
+    job_active(sc, 0, 1)
+    play(sc, 0, names[0])
+    job_idle(sc, 0, 1)
+
+    sc.note("the background copy touched, then evicted")
+    sc.cmd("ARMARK", 0)
     job_bg = sc.add_job(0, 0, 1, tag=0x71000000)
     sc.kick(0)
     job_active(sc, 0, 0)
-    play(sc, 0, names[0])
-    fill_wait(sc, base, 8)
+    touched(sc, base)
+    fills_so_far = 2 * build.tmpl_bytes // LINE_BYTES
+    fillers.evict(sc)
+
+    sc.note("the background pulse refills its copy, the real-time job meets it")
+    sc.cmd("MTLAT", SLOW_FILL)
+    play(sc, 0, names[1])
+    fill_wait(sc, base, fills_so_far + 8)
     job_rt = sc.add_job(0, 1, 1, rt=True, tag=0x72000000)
     sc.kick(0)
     job_active(sc, 0, 1)
-    play(sc, 0, names[1])
+    play(sc, 0, names[2])
     job_idle(sc, 0, 1)
-    job_idle(sc, 0, 0)
-    sc.cycles = 60000
+    job_idle(sc, 0, 0, 100000)
+    sc.cycles = 150000
     sc.cmd("WAITREC", 20000)
 
-    expect_job(sc, job_bg, windows[0:1], [[(template, tid, 1)]], bg)
-    sc.note("not resident when the window came, so a demotion is allowed")
-    expect_job(sc, job_rt, windows[1:2], [[(template, tid, 1)]], rt, rt=True,
-               any_overrun=True)
+    expect_job(sc, warm, windows[0:1], [[(template, tid, 1)]], rt)
+    expect_job(sc, job_bg, windows[1:2], [[(template, tid, 1)]], bg)
+    expect_job(sc, job_rt, windows[2:3], [[(template, tid, 1)]], rt,
+               rt=True)
+    fillers.expect(sc)
+    sc.cmd("DONEORDER", "72000000", "71000000")
+    mid_fill(sc, 0, base, 0x72000000)
     lines = trace_of(sc, 0, 0, base)
-    trace = lines[:4] + lines[:8] + trace_of(sc, 0, 1, base) * 2 + \
-        lines[:4] + lines
+    rt_lines = trace_of(sc, 0, 1, base)
+    cache = new_cache(sc)
+    before = rt_lines * 2 + lines + fillers.traces(sc)
+    cache.run(before)
+    evicted(sc, cache, 0, 0, base)
+    trace = before + rt_lines + lines[:4] + rt_lines + lines
     expect_fills(sc, base, misses(sc, trace, base, base + build.tmpl_bytes))
-    sc.check_idle([0])
+    sc.check_idle([0, 1, 2])
 
 
 def test_preempt_repeat(sc):
-    """One slow background pulse preempted by each pulse of a real-time job."""
+    """One slow background pulse preempted by each pulse of a real-time job.
+
+    The background context is warm with its lines evicted, so its pulse
+    refills every line on slow fills while the real-time windows come.
+    """
     build = sc.build
     shape = g.SHAPES[0]
     rt_pulses = 3
     base_bg = CORNER_REGION
-    base_rt = CORNER_REGION + SET_SPAN + 0x1000
+    base_rt = CORNER_REGION + SET_SPAN
     centres = g.pulse_centres(1, 30, first_beat=40) + \
         g.pulse_centres(1, 30, first_beat=400 + 40) + \
         g.pulse_centres(rt_pulses, 1000, first_beat=800 + 40)
@@ -441,6 +605,7 @@ def test_preempt_repeat(sc):
     rt_template = g.template_for(build, 35, shape)
     bg_id = add_template(sc, base_bg, bg_template)
     rt_id = add_template(sc, base_rt, rt_template)
+    fillers = Fillers(sc, (0, 0, base_bg))
 
     sc.note("setup, site 0 alone with a large weight")
     sc.cmd("MEMCFG", 4, 30, 0, 0)
@@ -449,6 +614,7 @@ def test_preempt_repeat(sc):
     site_setup(sc, 0, threshold)
     bg = configure(sc, 0, 0, base_bg, span=2)
     rt = configure(sc, 0, 1, base_rt, span=5)
+    fillers.setup(sc)
     sc.write(sm.reg_site(0, "CAP_CTRL"), 1)
     warm = sc.add_job(0, 1, 1, tag=0x73000000)
     sc.kick(0)
@@ -456,33 +622,46 @@ def test_preempt_repeat(sc):
     play(sc, 0, names[0])
     job_idle(sc, 0, 1)
 
-    sc.note("real-time windows far apart, each in the background fills")
-    sc.cmd("MTLAT", SLOW_FILL)
+    sc.note("background context touched, then its lines evicted")
+    sc.cmd("ARMARK", 0)
     job_bg = sc.add_job(0, 0, 1, tag=0x74000000)
     sc.kick(0)
     job_active(sc, 0, 0)
+    touched(sc, base_bg)
+    fillers.evict(sc)
+
+    sc.note("real-time windows far apart, each in the background refills")
+    sc.cmd("MTLAT", SLOW_FILL)
     play(sc, 0, names[1])
-    fill_wait(sc, base_bg, 8)
+    fill_wait(sc, base_bg, 64 + 8)
     job_rt = sc.add_job(0, 1, rt_pulses, rt=True, tag=0x75000000)
     sc.kick(0)
     job_active(sc, 0, 1)
     play(sc, 0, names[2])
     job_idle(sc, 0, 1, 100000)
     job_idle(sc, 0, 0, 100000)
-    sc.cycles = 120000
+    sc.cycles = 150000
     sc.cmd("WAITREC", 20000)
 
     expect_job(sc, warm, windows[0:1], [[(rt_template, rt_id, 1)]], rt)
     expect_job(sc, job_bg, windows[1:2], [[(bg_template, bg_id, 1)]], bg)
     expect_job(sc, job_rt, windows[2:], [[(rt_template, rt_id, 1)]] *
                rt_pulses, rt, rt=True)
+    fillers.expect(sc)
     sc.cmd("DONEORDER", "75000000", "74000000")
-    expect_fills(sc, base_bg, misses(sc, trace_of(sc, 0, 0, base_bg),
-                                     base_bg, base_bg + build.tmpl_bytes))
-    expect_fills(sc, base_rt, misses(sc, trace_of(sc, 0, 1, base_rt) *
-                                     (2 + rt_pulses), base_rt,
+    mid_fill(sc, 0, base_bg, 0x75000000)
+    lines_bg = trace_of(sc, 0, 0, base_bg)
+    lines_rt = trace_of(sc, 0, 1, base_rt)
+    cache = new_cache(sc)
+    before = lines_rt * 2 + lines_bg + fillers.traces(sc)
+    cache.run(before)
+    evicted(sc, cache, 0, 0, base_bg)
+    trace = before + lines_rt + lines_bg + lines_rt * rt_pulses
+    expect_fills(sc, base_bg, misses(sc, trace, base_bg,
+                                     base_bg + build.tmpl_bytes))
+    expect_fills(sc, base_rt, misses(sc, trace, base_rt,
                                      base_rt + build.tmpl_bytes))
-    sc.check_idle([0])
+    sc.check_idle([0, 1, 2])
 
 
 # =============================================================================
