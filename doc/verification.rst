@@ -740,7 +740,7 @@ default/stats         pass     400 checks
 default/four_ports    pass     236 checks, both real-time jobs without RT_OVERRUN
 default/zero          pass     83 checks
 default/registers     pass     336 checks
-default/site_reset    pass     158 checks, site 1 reset took 93 cycles
+default/site_reset    pass     159 checks, site 1 reset took 94 cycles
 default/edge          pass     110 checks
 default/errors        pass     137 checks, watchdog record 2,172 cycles after the
                                last touch fill (2,048 to 2,280)
@@ -770,14 +770,14 @@ default/fair*         pass     shares within 1.64 % over 250,000 cycles, and
 preempt_*             pass     179 to 194 checks each, a refill of the preempted
                                copy open 114 to 136 cycles before the real-time
                                job is ready and 172 to 213 cycles after
-swap_job              pass     69 checks
+swap_job              pass     68 checks
 swap_prefetch         pass     234 checks
 swap_rt_prefetch      pass     91 checks
 cold_neighbour        pass     123 checks
-cold_single_slow      pass     69 checks, real-time job 1,877 cycles against
+cold_single_slow      pass     69 checks, real-time job 1,593 cycles against
                                3,648
-cold_neighbour_slow   fail     121 checks, 2 failed, RT_OVERRUN and 4,101 cycles
-                               against 3,648
+cold_neighbour_slow   pass     123 checks, real-time job 1,593 cycles against
+                               3,648
 rt_evict              pass     163 checks
 rt_admit              pass     86 checks
 cap_faults            pass     137 checks
