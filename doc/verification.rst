@@ -767,7 +767,7 @@ default/rt_sites      pass     693 checks, worst 1,592, 2,616 and 3,128 cycles
 default/fair*         pass     shares within 1.64 % over 250,000 cycles, and
                                within 0.06 % over 10^6 cycles in the four
                                fair*_long runs
-preempt_*             pass     179 to 194 checks each, a refill of the preempted
+preempt_*             pass     180 to 194 checks each, a refill of the preempted
                                copy open 114 to 136 cycles before the real-time
                                job is ready and 172 to 213 cycles after
 swap_job              pass     68 checks

@@ -574,6 +574,8 @@ def test_preempt_share(sc):
     fillers.expect(sc)
     sc.cmd("DONEORDER", "72000000", "71000000")
     mid_fill(sc, 0, base, 0x72000000)
+    sc.cmd("DEADLINE", "ffffffff", "72000000", own_work(sc, 1, rt.mode),
+           latency_limit(sc, 1, rt.mode))
     lines = trace_of(sc, 0, 0, base)
     rt_lines = trace_of(sc, 0, 1, base)
     cache = new_cache(sc)
