@@ -175,8 +175,9 @@ zero                  a threshold of zero on a      invalid results with zero fi
 edge                  pulses tuned to peak at -32   EDGE set and PASS clear at the      corner case
                       and +31 in both modes         edges, clear one lag inside
 errors                bad descriptors, SLVERR and   BAD_DESCRIPTOR, POISONED and        containment
-                      DECERR fills, a watchdog      TIMEOUT records, ERR_CAUSE, FAULT,
-                      with no pulses                other sites unchanged
+                      DECERR touch fills, a         TIMEOUT records, the expiry timed
+                      watchdog with no pulses       from the last touch fill, ERR_CAUSE,
+                                                    FAULT, other sites unchanged
 reset                 global reset in mid-traffic,  quiet outputs in reset, the write,  reset rules
                       then a write, a read and a    read and beat in the first cycle
                       beat in the first cycle       served normally, samples counted
@@ -217,13 +218,16 @@ fair_equal,           mid and large builds, the     shares of the backlogged sit
 fair_skewed           flooding port backlogged      the flooding port within 2 % of
                       beside one or two sites,      their weights, every record
                       equal or skewed weights
-preempt_fill          a background pulse on slow    its result exact after the          corner case
-                      fills preempted by a          preemption, each template line
-                      real-time job                 filled once as the model predicts
-preempt_share,        preemption on a template      as preempt_fill, each context       corner case
-preempt_repeat,       that both contexts use,       fills its own copy once
-preempt_next          three preemptions of one
-                      pulse, a cold next pulse
+preempt_fill          a warm background pulse       its result exact after the          corner case
+                      whose lines eight contexts    preemption, a refill of its own
+                      of sites 1 and 2 evicted,     copy open over the 32 cycles after
+                      refilling on slow fills and   the real-time job is ready, each
+                      preempted by a real-time job  line filled as the model predicts
+preempt_share,        as preempt_fill, on a         as preempt_fill, each context       corner case
+preempt_repeat,       template that both contexts   fills its own copy
+preempt_next          use, three preemptions of
+                      one pulse, an evicted next
+                      pulse
 swap_job              TMPL_BASE written while the   every record from the template of   corner case
                       first pulse of a job runs     its GEN, SWAP_PENDING held by the
                       and during a real-time        running pulse and the SLVERR of a
@@ -736,9 +740,10 @@ default/stats         pass     400 checks
 default/four_ports    pass     236 checks, both real-time jobs without RT_OVERRUN
 default/zero          pass     83 checks
 default/registers     pass     336 checks
-default/site_reset    pass     158 checks, site 1 reset took 93 cycles
+default/site_reset    pass     159 checks, site 1 reset took 94 cycles
 default/edge          pass     110 checks
-default/errors        pass     watchdog record 2,125 cycles after activation
+default/errors        pass     137 checks, watchdog record 2,172 cycles after the
+                               last touch fill (2,048 to 2,280)
 default/reset         pass     83 checks
 default/throughput    pass     busy 99.9 % over the burst, target-rate jobs
                                94,171 cycles against a limit of 98,400, no drop
@@ -762,15 +767,17 @@ default/rt_sites      pass     693 checks, worst 1,592, 2,616 and 3,128 cycles
 default/fair*         pass     shares within 1.64 % over 250,000 cycles, and
                                within 0.06 % over 10^6 cycles in the four
                                fair*_long runs
-preempt_*             pass     45 to 62 checks each
-swap_job              pass     69 checks
+preempt_*             pass     180 to 194 checks each, a refill of the preempted
+                               copy open 114 to 136 cycles before the real-time
+                               job is ready and 172 to 213 cycles after
+swap_job              pass     68 checks
 swap_prefetch         pass     234 checks
 swap_rt_prefetch      pass     91 checks
 cold_neighbour        pass     123 checks
-cold_single_slow      pass     69 checks, real-time job 1,877 cycles against
+cold_single_slow      pass     69 checks, real-time job 1,593 cycles against
                                3,648
-cold_neighbour_slow   fail     121 checks, 2 failed, RT_OVERRUN and 4,101 cycles
-                               against 3,648
+cold_neighbour_slow   pass     123 checks, real-time job 1,593 cycles against
+                               3,648
 rt_evict              pass     163 checks
 rt_admit              pass     86 checks
 cap_faults            pass     137 checks
