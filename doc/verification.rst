@@ -604,7 +604,9 @@ is fixed.
 
 The cover points of the following table are reached by construction of their
 tests, and a point counts as covered only when every check that depends on it
-passes. The cover items of section 6.1 are counted from the coverage data.
+passes. A point marked unsure has a passing test whose stimulus was not
+checked again to reach the point after the warm-before-run change. The cover
+items of section 6.1 are counted from the coverage data.
 
 ===================================================  ===================  =======
 Cover point                                          Test                 Status
@@ -640,7 +642,7 @@ real-time jobs on two to four sites                  rt_sites             covere
 isolation with a flooding port                       isolation            covered
 fairness over 10^6 cycles                            fair4_skewed_long    covered
 real-time job behind a pulse stalled on slow fills   cold_single_slow     covered
-real-time pulse behind an abandoned slot's misses    cold_neighbour_slow  failing
+real-time pulse behind an abandoned slot's misses    cold_neighbour_slow  unsure
 preemption on a shared template, ways full           cache_preempt        covered
 template swap beside a sibling's copy                cache_swap_sibling   covered
 sixteen copies of four templates resident            throughput_shared    covered

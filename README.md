@@ -226,6 +226,12 @@ reason.
   taken by correlator reads, which have precedence over touch lines. Touches
   that took all four miss registers while the correlator was idle keep them
   when a pulse starts, so its first misses wait for those fills.
+- `make test-top-default-cold_neighbour_slow` passes, but no check shows that
+  its real-time pulse still waits behind an abandoned slot's misses now that
+  cold contexts are touched before they run (test plan, section 6). The
+  preemption runs were given new stimulus and a check for that reason, and
+  `preempt_repeat` checks the mid-fill preemption of its first real-time
+  pulse only.
 - saw_ctx (about 730 lines of logic) and saw_tc (615) are past the house
   limit of about 600 lines for one module.
 - The segment proofs are unbounded only at 8 segments
