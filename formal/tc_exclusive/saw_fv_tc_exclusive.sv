@@ -40,11 +40,11 @@ module saw_fv_tc_exclusive
 );
 
   localparam int unsigned SETS = 1 << SET_W;
-  localparam int unsigned BEAT_W = $clog2(LINE_BEATS);
   localparam int unsigned SKEW_W = CTX_W;
   localparam int unsigned TAG_SETS = SETS << SKEW_W;
 
   typedef logic [TAG_W-1:0] small_tag_t;
+  typedef logic [$clog2(TAG_SETS)-1:0] tag_set_t;
 
   // Line addresses use a few tags in the low sets. A template starts at set 0
   // and covers TMPL_LINES consecutive sets. The context skew moves each copy
@@ -56,20 +56,19 @@ module saw_fv_tc_exclusive
     return line_addr_t'(line);
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // Reset at the start
-  // ---------------------------------------------------------------------------
-  logic started_r = 1'b0;
+  // Tag RAM rows are the sets in use, the low SET_W index bits under each
+  // context skew
+  function automatic tag_set_t tag_set(input tc_set_t set);
+    return {set[TC_SET_W-1-:SKEW_W], set[SET_W-1:0]};
+  endfunction
 
-  always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-  end
+  function automatic tc_set_t cache_set(input tag_set_t row);
+    return tc_set_t'({row[SET_W+:SKEW_W], {(TC_SET_W - SKEW_W - SET_W) {1'b0}}, row[SET_W-1:0]});
+  endfunction
 
-  always_comb begin
-    if (!started_r) begin
-      assume (!i_rst_n);
-    end
-  end
+  function automatic logic set_used(input tc_set_t set);
+    return set[TC_SET_W-SKEW_W-1:SET_W] == '0;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Context templates
@@ -103,27 +102,10 @@ module saw_fv_tc_exclusive
   end
 
   // ---------------------------------------------------------------------------
-  // Cache
+  // Requests
   // ---------------------------------------------------------------------------
-  logic                           rd_ready;
-  tc_req_t                        rd;
-  logic                           rsp_valid;
-  tc_rsp_t                        rsp;
-  logic                           maint_ready;
-  tc_maint_t                      maint;
-  logic                           poison_valid;
-  logic           [  NUM_CTX-1:0] poison_ctx;
-  logic           [NUM_SITES-1:0] site_clean;
-  logic                           touch_done_valid;
-  tc_touch_done_t                 touch_done;
-  logic                           arvalid;
-  logic           [  TC_ID_W-1:0] arid;
-  addr_t                          araddr;
-  logic           [          7:0] arlen;
-  logic           [          2:0] arsize;
-  logic           [          1:0] arburst;
-  logic                           rready;
-  logic                           rlast;
+  tc_req_t   rd;
+  tc_maint_t maint;
 
   assign rd.slot    = i_rd_slot;
   assign rd.epoch   = i_rd_epoch;
@@ -135,169 +117,17 @@ module saw_fv_tc_exclusive
   assign maint.base = line_of(base_r[i_maint_ctx], '0);
   assign maint.gen  = i_maint_gen;
 
-  saw_tc u_tc (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_rd_valid        (i_rd_valid),
-      .o_rd_ready        (rd_ready),
-      .i_rd              (rd),
-      .o_rsp_valid       (rsp_valid),
-      .o_rsp             (rsp),
-      .i_run_valid       (i_run_valid),
-      .i_run_slot        (i_run_slot),
-      .i_cancel          (i_cancel),
-      .i_slot_base_valid (i_slot_valid),
-      .i_slot_base       (slot_base),
-      .i_ctx_cfg         (ctx_cfg),
-      .i_maint_valid     (i_maint_valid),
-      .o_maint_ready     (maint_ready),
-      .i_maint           (maint),
-      .i_swap_valid      (i_swap_valid),
-      .i_swap_ctx        (i_swap_ctx),
-      .i_swap_old_base   (swap_old_base),
-      .o_swap_pending    (swap_pending),
-      .o_poison_valid    (poison_valid),
-      .o_poison_ctx      (poison_ctx),
-      .o_site_clean      (site_clean),
-      .o_touch_done_valid(touch_done_valid),
-      .o_touch_done      (touch_done),
-      .o_arvalid         (arvalid),
-      .i_arready         (i_arready),
-      .o_arid            (arid),
-      .o_araddr          (araddr),
-      .o_arlen           (arlen),
-      .o_arsize          (arsize),
-      .o_arburst         (arburst),
-      .i_rvalid          (i_rvalid),
-      .o_rready          (rready),
-      .i_rid             (i_rid),
-      .i_rdata           ('0),
-      .i_rresp           (i_rresp),
-      .i_rlast           (rlast)
-  );
+  `include "saw_fv_tc_exclusive_common.svh"
 
-  // ---------------------------------------------------------------------------
-  // Requester and memory behaviour
-  // ---------------------------------------------------------------------------
-  logic                      touch_accept;
-  logic      [NUM_SITES-1:0] touch_open_r;
-  logic                      rd_held_r;
-  tc_req_t                   rd_last_r;
-  logic                      maint_held_r;
-  tc_maint_t                 maint_last_r;
-  logic      [ TC_MSHRS-1:0] burst_open_r;
-  logic      [   BEAT_W-1:0] burst_beat_r [TC_MSHRS];
-
-  assign touch_accept = i_maint_valid && maint_ready && (i_maint_op == TCM_TOUCH);
-  assign rlast = burst_beat_r[i_rid] == BEAT_W'(LINE_BEATS - 1);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_held_r    <= 1'b0;
-      maint_held_r <= 1'b0;
-      burst_open_r <= '0;
-      touch_open_r <= '0;
-      for (int m = 0; m < TC_MSHRS; m++) begin
-        burst_beat_r[m] <= '0;
-      end
-    end else begin
-      rd_held_r    <= i_rd_valid && !rd_ready;
-      maint_held_r <= i_maint_valid && !maint_ready;
-      if (touch_done_valid) begin
-        touch_open_r[ctx_site(touch_done.ctx)] <= 1'b0;
-      end
-      if (touch_accept) begin
-        touch_open_r[i_maint_site] <= 1'b1;
-      end
-      if (arvalid && i_arready) begin
-        burst_open_r[arid] <= 1'b1;
-        burst_beat_r[arid] <= '0;
-      end
-      if (i_rvalid && rready) begin
-        burst_beat_r[i_rid] <= burst_beat_r[i_rid] + 1'b1;
-        if (rlast) begin
-          burst_open_r[i_rid] <= 1'b0;
-        end
-      end
-    end
-    rd_last_r    <= rd;
-    maint_last_r <= maint;
-  end
-
+  // No purges
   always_comb begin
-    if (i_rst_n) begin
-      // Requests hold until taken
-      if (rd_held_r) begin
-        assume (i_rd_valid && (rd == rd_last_r));
-      end
-      if (maint_held_r) begin
-        assume (i_maint_valid && (maint == maint_last_r));
-      end
-      if (i_rd_valid) begin
-        assume (32'(i_rd_slot) < TC_STREAMS);
-      end
-      assume (32'(i_run_slot) < TC_STREAMS);
-      if (i_maint_valid) begin
-        assume (i_maint_op != TCM_PURGE);
-      end
-
-      // A touch names its context's site, and a site has one touch open
-      // until its end is reported
-      if (i_maint_valid && (i_maint_op == TCM_TOUCH)) begin
-        assume (i_maint_site == ctx_site(i_maint_ctx));
-        assume (!touch_open_r[i_maint_site] || (touch_done_valid && (ctx_site(
-            touch_done.ctx
-        ) == i_maint_site)));
-      end
-
-      // TMPL_BASE is not rewritten while its swap is pending
-      if (i_swap_valid) begin
-        assume (!swap_pending[i_swap_ctx]);
-      end
-
-      // Read data only for an open burst, while ready
-      if (i_rvalid) begin
-        assume (burst_open_r[i_rid] && rready && (i_rresp != RESP_EXOKAY));
-      end
+    if (i_rst_n && i_maint_valid) begin
+      assume (i_maint_op != TCM_PURGE);
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Tag RAMs
-  // ---------------------------------------------------------------------------
-  // The RAM wrappers are cut points. The tag RAMs are modelled here over the
-  // sets in use, with the wrapper's timing: read data one cycle after an
-  // enable without write, held until the next read. Data RAM contents are
-  // free, because no property depends on them.
-  typedef logic [$clog2(TAG_SETS)-1:0] tag_set_t;
-
-  function automatic tag_set_t tag_set(input tc_set_t set);
-    return {set[TC_SET_W-1-:SKEW_W], set[SET_W-1:0]};
-  endfunction
-
-  function automatic logic set_used(input tc_set_t set);
-    return set[TC_SET_W-SKEW_W-1:SET_W] == '0;
-  endfunction
-
-  tag_entry_t tag_mem_r [TC_WAYS] [TAG_SETS];
-  tag_entry_t tag_read_r[TC_WAYS];
-
-  always_ff @(posedge i_clk) begin
-    for (int w = 0; w < TC_WAYS; w++) begin
-      if (u_tc.u_lookup.tag_en[w]) begin
-        if (u_tc.u_lookup.tag_we[w]) begin
-          tag_mem_r[w][tag_set(u_tc.u_lookup.tag_addr)] <= u_tc.u_lookup.tag_wdata;
-        end else begin
-          tag_read_r[w] <= tag_mem_r[w][tag_set(u_tc.u_lookup.tag_addr)];
-        end
-      end
-    end
-  end
-
+  // Tag RAM accesses stay in the sets in use
   always_comb begin
-    for (int w = 0; w < TC_WAYS; w++) begin
-      assume (u_tc.u_lookup.tag_rdata[w] == tag_read_r[w]);
-    end
     if (i_rst_n && (u_tc.u_lookup.tag_en != '0)) begin
       a_tag_sets : assert (set_used(u_tc.u_lookup.tag_addr));
     end
@@ -338,16 +168,16 @@ module saw_fv_tc_exclusive
     end
   end
 
+  function automatic logic gone(input ctx_id_t ctx);
+    return ctx_gone_r[ctx] || site_gone_r[ctx_site(ctx)];
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Invariants for induction
   // ---------------------------------------------------------------------------
   // Every request of a context that is still live in the cache postdates its
   // last invalidate: queued reads, touches and operations in the lookup
   // pipeline that are not marked aborted.
-  function automatic logic gone(input ctx_id_t ctx);
-    return ctx_gone_r[ctx] || site_gone_r[ctx_site(ctx)];
-  endfunction
-
   function automatic logic live_op(input tc_op_t op);
     return ((op.kind == OP_READ) || (op.kind == OP_REPLAY) || (op.kind == OP_TOUCH) ||
             (op.kind == OP_FETCH)) && !op.aborted;
@@ -491,72 +321,21 @@ module saw_fv_tc_exclusive
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
-  logic unique_ok;
-  logic site_ok;
-  logic gone_ok;
-  logic bits_ok;
+  logic sets_ok;
 
+  // Only the modelled sets hold lines
   always_comb begin
-    unique_ok = 1'b1;
-    site_ok   = 1'b1;
-    gone_ok   = 1'b1;
-    bits_ok   = 1'b1;
-    // Only the modelled sets hold lines
+    sets_ok = 1'b1;
     for (int s = 0; s < TC_SETS; s++) begin
       if (!set_used(tc_set_t'(s)) && (u_tc.u_lookup.u_repl.valid_r[s] != '0)) begin
-        site_ok = 1'b0;
-      end
-    end
-
-    for (int t = 0; t < TAG_SETS; t++) begin
-      for (int w = 0; w < TC_WAYS; w++) begin
-        tc_set_t    set;
-        logic       line_valid;
-        ctx_id_t    line_owner;
-        tag_entry_t line_tag;
-        set = tc_set_t'({t[SET_W+:SKEW_W], {(TC_SET_W - SKEW_W - SET_W) {1'b0}}, t[SET_W-1:0]});
-        line_valid = u_tc.u_lookup.u_repl.valid_r[set][w];
-        line_owner = u_tc.u_lookup.u_repl.owner_r[set][w];
-        line_tag = tag_mem_r[w][t];
-
-        // One owner, the context in the line's tag
-        if (line_valid && (line_owner != line_tag.ctx)) begin
-          site_ok = 1'b0;
-        end
-
-        // No owner whose invalidate has completed
-        if (line_valid && (site_gone_r[ctx_site(line_owner)] || ctx_gone_r[line_owner])) begin
-          gone_ok = 1'b0;
-        end
-
-        // One valid way per tag and owner
-        for (int v = w + 1; v < TC_WAYS; v++) begin
-          if (line_valid && u_tc.u_lookup.u_repl.valid_r[set][v] && (tag_mem_r[v][t] == line_tag))
-              begin
-            unique_ok = 1'b0;
-          end
-        end
-      end
-    end
-
-    // No miss register still requests for an invalidated context
-    for (int m = 0; m < TC_MSHRS; m++) begin
-      ctx_id_t ctx;
-      ctx = u_tc.u_mshr.ctx_r[m];
-      if ((u_tc.u_mshr.state_r[m] != MSHR_FREE) && u_tc.u_mshr.want_r[m] && (site_gone_r[ctx_site(
-              ctx
-          )] || ctx_gone_r[ctx])) begin
-        bits_ok = 1'b0;
+        sets_ok = 1'b0;
       end
     end
   end
 
   always_comb begin
     if (i_rst_n && started_r) begin
-      a_unique_tag : assert (unique_ok);
-      a_owner_site : assert (site_ok);
-      a_gone_lines : assert (gone_ok);
-      a_gone_requests : assert (bits_ok);
+      a_owner_site : assert (owner_ok && sets_ok);
       a_gone_queued : assert (queue_ok);
       a_gone_touch : assert (touch_ok);
       a_gone_pipeline : assert (pipe_ok);

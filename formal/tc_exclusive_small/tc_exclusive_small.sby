@@ -39,4 +39,5 @@ rtl/units/saw_tc_lookup.sv
 rtl/units/saw_tc_mshr.sv
 rtl/units/saw_tc_maint.sv
 rtl/units/saw_tc.sv
+formal/tc_exclusive/saw_fv_tc_exclusive_common.svh
 formal/tc_exclusive_small/saw_fv_tc_exclusive_small.sv
