@@ -122,9 +122,9 @@ Proof                       Set    Engine           Kind         Depth      Resu
 tc_preempt.state to back7   quick  smtbmc bitwuzla  k-induction  unbounded  pass     2 to 23 s
 tc_preempt.prove4           quick  smtbmc bitwuzla  k-induction  unbounded  pass     5 s
 tc_owner.prove              quick  abc pdr          PDR          unbounded  pass     9 s
-tc_exclusive_small.prove    quick  smtbmc bitwuzla  k-induction  unbounded  pass     17 s
+tc_exclusive_small.prove    quick  smtbmc bitwuzla  k-induction  unbounded  pass     19 s
 tc_exclusive_small.prove8   quick  smtbmc bitwuzla  k-induction  unbounded  pass     41 s
-tc_exclusive_small.cover    quick  smtbmc           cover        24         pass     37 s
+tc_exclusive_small.cover    quick  smtbmc           cover        24         pass     46 s
 xcor_slot.small to large    quick  abc pdr          PDR          unbounded  pass     under 2 min \*
 rr_arb.n4 to n32            quick  abc pdr          PDR          unbounded  pass     under 2 min \*
 seg_refs.bmc                CI     abc bmc3         bounded      7          pass     328 s \*
@@ -133,8 +133,8 @@ sched_wait.sites2           CI     smtbmc yices     k-induction  unbounded  pass
 sched_wait.steady2          CI     smtbmc yices     k-induction  unbounded  pass     533 s \*
 tc_lru.prove                CI     smtbmc yices     k-induction  unbounded  pass     280 s
 tc_preempt.lemma            CI     smtbmc bitwuzla  k-induction  unbounded  pass     205 s
-tc_exclusive.bmc            CI     abc bmc3         bounded      16         pass     546 s
-tc_exclusive.cover          CI     smtbmc yices     cover        16         pass     208 s
+tc_exclusive.bmc            CI     abc bmc3         bounded      16         pass     779 s
+tc_exclusive.cover          CI     smtbmc yices     cover        16         pass     237 s
 sched_wait.steady3          slow   smtbmc yices     k-induction  unbounded  pass     525 s \*
 sched_wait.steady4          slow   smtbmc yices     k-induction  unbounded  pass     348 s \*
 sched_wait.borrow2          slow   abc bmc3         bounded      80         pass     565 s \*
@@ -632,6 +632,11 @@ a_flushed_clean    from a flash invalidate of a site or context until its next
                    access, no valid line is owned by it, including a line
                    installed in the cycle of the flash
 =================  ============================================================
+
+The whole-cache harness and the reduced one of ``tc_exclusive_small`` share
+the instance, the input assumptions, the tag-RAM stand-ins and the logic of
+``a_unique_tag``, ``a_gone_lines`` and ``a_gone_requests`` through
+``formal/tc_exclusive/saw_fv_tc_exclusive_common.svh``.
 
 ``saw_fv_tc_exclusive`` checks the same ownership through the whole of
 ``saw_tc``, with its lookup pipeline, skewed set index, miss registers,
