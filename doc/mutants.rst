@@ -418,3 +418,58 @@ user and 98 s system) and 18 minutes 22 seconds on an eight-core machine
 shared with other work. The 11 unchanged unit builds took the first 4
 minutes. The M16 proof took 227 s on one thread, M43 114 s, M02 40 s and M45
 2 s, and each mutant bench between 4 s and 86 s, most of it C++ compilation.
+
+6.5 Runs on the Touch Walks
+---------------------------
+
+After the per-site touch walks, the warm and cold contexts and the template
+base latched at dispatch were merged, every row was checked against the RTL
+before any run. The rows whose lines moved kept their statements, and the
+four rows whose lines were removed left the table (section 6.1). The CI
+sample was then run with ``make mutants-ci JOBS=2
+MUTANT_FLAGS="--jobs 2 --threads 2"``, and the moved rows with
+``make mutants`` and ``--ids``, on two threads at a time. The results are
+given in the following table.
+
+====  =========================  ====  =============  ==========
+Row   File                       Line  Run            Result
+====  =========================  ====  =============  ==========
+M02   saw_norm_side.sv           38    mutants-ci     proven
+M03   saw_norm_peak.sv           190   mutants-ci     killed
+M05   saw_xcor_seq.sv            389   mutants-ci     killed
+M07   saw_sched.sv               422   mutants-ci     killed
+M09   saw_cap_detect.sv          213   mutants-ci     killed
+M11   saw_tc_mshr.sv             246   mutants-ci     killed
+M17   saw_seg.sv                 594   mutants-ci     killed
+M18   saw_ctx_context.sv         296   mutants-ci     killed
+M22   saw_frac.sv                179   mutants-ci     killed
+M24   saw_q_cpl.sv               323   mutants-ci     killed
+M26   saw_regs_site.sv           365   mutants-ci     killed
+M28   saw_stat.sv                183   mutants-ci     killed
+M30   saw_fault.sv               131   mutants-ci     killed
+M45   saw_fault.sv               196   mutants-ci     proven
+M08   saw_sched.sv               412   --ids          killed
+M12   saw_tc_lookup.sv           379   --ids          killed
+M14   saw_tc_maint.sv            564   --ids          killed
+M16   saw_tc_lookup.sv           244   --ids          proven  
+M19   saw_ctx_context.sv         377   --ids          killed
+M20   saw_ctx.sv                 427   --ids          killed
+M23   saw_frac.sv                291   --ids          killed
+M32   saw_tc_lookup.sv           308   --ids          killed  
+M38   saw_tc.sv                  414   --ids          killed  
+M40   saw_sched.sv               713   --ids          killed
+M41   saw_sched.sv               507   --ids          killed
+M43   saw_ctx_context.sv         570   --ids          proven
+M44   saw_ctx.sv                 624   --ids          killed
+M46   saw_tc_mshr.sv             253   --ids          unfinished
+====  =========================  ====  =============  ==========
+
+The CI sample printed
+``mutants: 12 killed, 0 survived, 0 not built, 2 proven equivalent, 0 waived``
+and took 16 minutes on a shared machine, the last 5 of them alongside the
+runs by ``--ids``. M43 was proven with the partition file of section 4
+unchanged, in 348 s on one thread, and M16 with its partition and reduction
+files unchanged, in 767 s on one thread, with all 64 partitions proven. The
+run of M46 had not ended when this table was written.
+The other 11 rows (M04, M06, M10, M21, M25, M27, M29, M31, M34, M35 and M42),
+whose lines did not move, were not run on this tree.
