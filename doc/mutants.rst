@@ -451,12 +451,12 @@ M45   saw_fault.sv               196   mutants-ci     proven
 M08   saw_sched.sv               412   --ids          killed
 M12   saw_tc_lookup.sv           379   --ids          killed
 M14   saw_tc_maint.sv            564   --ids          killed
-M16   saw_tc_lookup.sv           244   --ids          proven  
+M16   saw_tc_lookup.sv           244   --ids          proven
 M19   saw_ctx_context.sv         377   --ids          killed
 M20   saw_ctx.sv                 427   --ids          killed
 M23   saw_frac.sv                291   --ids          killed
-M32   saw_tc_lookup.sv           308   --ids          killed  
-M38   saw_tc.sv                  414   --ids          killed  
+M32   saw_tc_lookup.sv           308   --ids          killed
+M38   saw_tc.sv                  414   --ids          killed
 M40   saw_sched.sv               713   --ids          killed
 M41   saw_sched.sv               507   --ids          killed
 M43   saw_ctx_context.sv         570   --ids          proven
@@ -471,5 +471,6 @@ runs by ``--ids``. M43 was proven with the partition file of section 4
 unchanged, in 348 s on one thread, and M16 with its partition and reduction
 files unchanged, in 767 s on one thread, with all 64 partitions proven. The
 run of M46 had not ended when this table was written.
+
 The other 11 rows (M04, M06, M10, M21, M25, M27, M29, M31, M34, M35 and M42),
 whose lines did not move, were not run on this tree.
