@@ -461,7 +461,7 @@ M40   saw_sched.sv               713   --ids          killed
 M41   saw_sched.sv               507   --ids          killed
 M43   saw_ctx_context.sv         570   --ids          proven
 M44   saw_ctx.sv                 624   --ids          killed
-M46   saw_tc_mshr.sv             253   --ids          unfinished
+M46   saw_tc_mshr.sv             253   --ids          killed
 ====  =========================  ====  =============  ==========
 
 The CI sample printed
@@ -469,8 +469,7 @@ The CI sample printed
 and took 16 minutes on a shared machine, the last 5 of them alongside the
 runs by ``--ids``. M43 was proven with the partition file of section 4
 unchanged, in 348 s on one thread, and M16 with its partition and reduction
-files unchanged, in 767 s on one thread, with all 64 partitions proven. The
-run of M46 had not ended when this table was written.
+files unchanged, in 767 s on one thread, with all 64 partitions proven.
 
 The other 11 rows (M04, M06, M10, M21, M25, M27, M29, M31, M34, M35 and M42),
 whose lines did not move, were not run on this tree.
