@@ -199,6 +199,13 @@ are far past 40,000 cells.
 Each line names a missing feature, a failing test or a missed target, with its
 reason.
 
+- `make test-top-default-site_capture` fails since the warm-before-run
+  change. With a site reset of site 1 while its port streams, the first
+  record of site 0 comes 31 cycles later than without the fault, against one
+  lag group (8 cycles). The cause was not found before this landing. The
+  reset site's touches, which may take all four miss registers while the
+  correlator is idle, and the one-cycle hold of the pulse switch by an
+  abandon that drops a slot are the suspects.
 - An abandon that drops a slot of the correlator holds its pulse switch for
   one cycle, which a deficit round-robin turn can turn into a shift of whole
   pulses for other sites. The abandon of a context with nothing in the
