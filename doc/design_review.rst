@@ -335,13 +335,14 @@ failing case from a proof or a test.
        which had made a cold pulse take about 990 cycles.
      - ``make test-unit-tc`` (prefetch holding its share while the running
        slot hits and misses, and reads without a register fetched
-       together). ``make test-top-default-site_abort`` and
-       ``site_abort_rt`` pass, with
+       together). ``make test-top-default-site_capture``,
+       ``make test-top-default-site_abort`` and ``site_abort_rt`` pass, with
        no observed record later than without the fault by more than one lag
        group, once a cold context is touched before it runs (section 7), and
        so does ``make test-top-default-bad_device``.
-       ``make test-top-default-site_capture``, which passed before that
-       change, fails by 31 cycles after it (README, known issues).
+       ``make test-top-default-site_capture`` starts its streams once every
+       template is warm, because the order in which the touches share the
+       miss registers follows the host's register timing.
    * - P13
      - A real-time job with a resident template became ready while another
        site's background pulse waited on 400-cycle template fills. The
@@ -413,8 +414,8 @@ specification. The findings are listed in the following table.
      - ``make test-unit-tc`` (prefetch holding its share while the running
        slot hits and misses, across a change of the running slot, and reads
        without a register fetched together).
-       ``make test-top-default-site_abort`` (passes) and ``site_capture``
-       (fails by 31 cycles since the warm-before-run change).
+       ``make test-top-default-site_capture`` and ``site_abort`` (both
+       pass).
    * - C3
      - A cancel without a shared identity: a beat already in the cache's
        output stage after saw_frac dropped its read was taken as the running

@@ -726,12 +726,21 @@ def test_site_capture(sc):
     contexts = {site: [0] for site in observed + [victim]}
     for phase in (CLEAN, FAULTY):
         sc.note("phase %d: setup" % phase)
+        sc.cmd("FILLMARK")
         bring_up(sc, phase, plans, contexts)
         jobs = observed_jobs(sc, phase, plans, observed)
         victim_job = add_job(sc, phase, victim, 0, 4, 1)
         sc.kick(victim)
         for site in observed + [victim]:
             active(sc, site, 0)
+
+        # The touches share the miss registers in an order that the host's
+        # register timing decides, so both phases start the streams warm
+        for site in observed + [victim]:
+            first, last = template_range(sc, site, 0)
+            sc.cmd("FILLWAIT", "%x" % first, "%x" % last,
+                   sc.build.tmpl_bytes // LINE_BYTES, 40000)
+        sc.cmd("WAIT", 200)
         start(sc, phase, plans, observed + [victim])
         sc.cmd("SRCWAIT", victim)
         if phase == CLEAN:

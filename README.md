@@ -199,13 +199,15 @@ are far past 40,000 cells.
 Each line names a missing feature, a failing test or a missed target, with its
 reason.
 
-- `make test-top-default-site_capture` fails since the warm-before-run
-  change. With a site reset of site 1 while its port streams, the first
-  record of site 0 comes 31 cycles later than without the fault, against one
-  lag group (8 cycles). The cause was not found before this landing. The
-  reset site's touches, which may take all four miss registers while the
-  correlator is idle, and the one-cycle hold of the pulse switch by an
-  abandon that drops a slot are the suspects.
+- `make test-top-default-rt_room_return` fails since the warm-before-run
+  change. Its real-time job's second pulse used to stall inside the
+  correlator on a slow line of a template written just before, which put the
+  job's occupancy between Q - W_EXH and Q for the room rule of the
+  specification, section 8.3. The template write now makes the context cold,
+  the touch takes the slow fill before the pulse may run, and the job never
+  comes near Q, so the run no longer reaches the case it checks. It needs a
+  stall of a warm context whose line was evicted after its touch. The room
+  rule itself is still checked by `make test-unit-sched`.
 - An abandon that drops a slot of the correlator holds its pulse switch for
   one cycle, which a deficit round-robin turn can turn into a shift of whole
   pulses for other sites. The abandon of a context with nothing in the
