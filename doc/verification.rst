@@ -787,25 +787,23 @@ ring_full             pass     70 checks
 site_lines            pass     555 checks
 site_pair             pass     496 checks
 site_enable           pass     512 checks
-site_abort            fail     524 checks, 20 failed, other sites delayed 47 to
-                               337 cycles
+site_abort            pass     546 checks, no record of another site later
+                               than without the fault
 site_desc_error       pass     486 checks
 site_cpl_error        pass     471 checks
-site_capture          fail     300 checks, 2 failed, another site's running
-                               pulse delayed 62 cycles
-site_abort_rt         fail     519 checks, 6 failed, a real-time job of site 2
-                               930 cycles later than without the fault, sites
-                               0 and 3 254 cycles later
+site_capture          pass     309 checks, streams started with every
+                               template warm
+site_abort_rt         pass     521 checks, no record of another site later
+                               than without the fault
 dispatch_rt_wait      pass     185 checks, both stops, every job real-time,
                                worst 3,132 cycles from the enable against 3,648
 dispatch_bg_pulse     pass     223 checks, each running pulse written 550 to
                                1,065 cycles before the enable, the sweep
                                passing from a job ready in the stop to one
                                dispatched before it
-rt_room_return        pass     321 checks, with the second pulse in flight
-                               at the third window (record 152 cycles after
-                               the commit) and with nothing in flight, site 1
-                               is 536 cycles later against 576
+rt_room_return        fail     314 checks, 7 failed, the touch of the new
+                               template takes the stall that put the job near
+                               Q, so the room rule is not reached
 cache_preempt         pass     244 checks, each of the 64 evicted lines of the
                                preempted copy refilled once, at most one fill
                                per set, real-time job 577 cycles against 2,624
