@@ -318,11 +318,15 @@ reason.
 - The reference-energy order of the normalizer is checked by the assertions
   `a_energy_ready` and `a_energy_latency` only. Probes on copies showed that
   they fire, but no bench case sends the tokens out of order.
-- A clean-clone `.ci/run` with an empty HOME took 51 minutes 29 seconds
-  and 98.6 CPU minutes (5,630 s user, 284 s system) at commit 41760e9, on two
-  cores (taskset -c 0,1) of an eight-core machine shared with other work,
-  against the aim of half an hour. The mutant sample was the longest step
-  (1,297 s), and that run also ran the single default-build accuracy run of
-  the extra set (299 s) by mistake, which later commits no longer do. The
-  whole set, which CI ran before `make signoff` took it over, took 41 minutes
-  and 289 CPU minutes on eight cores, and `make signoff` has not been timed.
+- A clean-clone `.ci/run` with an empty HOME took 71 minutes 8 seconds and
+  136.6 CPU minutes (7,835 s user, 362 s system) at commit c03ad26, on two
+  cores (taskset -c 0,1) of an eight-core machine that ran a layout and other
+  work beside it, within CI's 90-minute mark but against the aim of half an
+  hour. The mutant sample was the longest step (2,383 s, against 1,297 s in
+  a run of the same sample on a less loaded machine). That run reported 96
+  steps passed and 4 failed. Later commits changed only tests and documents:
+  errors and site_capture follow the amended specification and pass,
+  rt_room_return is a known failure, and large four_ports is listed above.
+  The whole set, which CI ran before `make signoff` took it over, took 41
+  minutes and 289 CPU minutes on eight cores, and `make signoff` has not
+  been timed.
