@@ -208,6 +208,10 @@ reason.
   comes near Q, so the run no longer reaches the case it checks. It needs a
   stall of a warm context whose line was evicted after its touch. The room
   rule itself is still checked by `make test-unit-sched`.
+- `make test-top-large-four_ports` fails since the warm-before-run change.
+  One real-time job of site 2 in the large build ends with RT_OVERRUN where
+  the model expects none. Its cause was not found before this landing, so
+  it is not known whether the test's expectation or the RTL is at fault.
 - An abandon that drops a slot of the correlator holds its pulse switch for
   one cycle, which a deficit round-robin turn can turn into a shift of whole
   pulses for other sites. The abandon of a context with nothing in the
