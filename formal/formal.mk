@@ -55,30 +55,17 @@ FORMAL_SLOW := sched_wait.steady3 \
                tc_exclusive.prove \
                tc_exclusive.pdr
 
-# The proofs of FORMAL_CI that took under two CPU minutes each in their last
-# runs. make ci runs them with make formal-quick.
-FORMAL_QUICK := tc_preempt.state \
-                tc_preempt.order \
-                tc_preempt.link \
-                tc_preempt.back0 \
-                tc_preempt.back1 \
-                tc_preempt.back2 \
-                tc_preempt.back3 \
-                tc_preempt.back4 \
-                tc_preempt.back5 \
-                tc_preempt.back6 \
-                tc_preempt.back7 \
-                tc_preempt.prove4 \
-                tc_owner.prove \
-                tc_exclusive_small.prove \
-                tc_exclusive_small.prove8 \
-                tc_exclusive_small.cover \
-                xcor_slot.small \
-                xcor_slot.default \
-                xcor_slot.large \
-                rr_arb.n4 \
-                rr_arb.n16 \
-                rr_arb.n32
+# The proofs of FORMAL_CI that took two CPU minutes or more in their last
+# runs. make ci runs the others with make formal-quick.
+FORMAL_LONG  := seg_refs.bmc \
+                seg_refs.prove8 \
+                sched_wait.sites2 \
+                sched_wait.steady2 \
+                tc_lru.prove \
+                tc_preempt.lemma \
+                tc_exclusive.bmc \
+                tc_exclusive.cover
+FORMAL_QUICK := $(filter-out $(FORMAL_LONG),$(FORMAL_CI))
 
 FORMAL_ALL  := $(foreach f,$(sort $(wildcard formal/*/*.sby)),$(addprefix \
                  $(basename $(notdir $(f))).,$(shell sed -n '/^\[tasks\]/,/^\[/{/^[A-Za-z0-9_]/p}' \
