@@ -129,6 +129,7 @@ module saw_xcor_seq
   logic   [NUM_SLOTS-1:0] free_vec;
   slot_t                  free_slot;
   logic   [NUM_SLOTS-1:0] hit;
+  logic                   abandon_hit;
   logic                   disp_take;
 
   assign run_vec       = slot_bit(run_valid_r, run_slot_r);
@@ -196,8 +197,6 @@ module saw_xcor_seq
   // Only an abandon that drops a slot holds the switch. One of another
   // context, with nothing in the correlator, must not cost the running site a
   // cycle at its pulse boundary.
-  logic abandon_hit;
-
   assign abandon_hit = |hit;
 
   assign disp_take = i_disp_valid && o_disp_ready
