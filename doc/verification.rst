@@ -136,7 +136,14 @@ Each run ends with the line ``tb_top <test>: N passed, M failed`` and exits
 nonzero on any failure. ``dv/top/check_top.py`` then reads the dumped records
 and fails when its input is missing or cannot be parsed, when a pulse record
 has no window, when RHO differs from the float64 rho by more than 2^-12, or
-when the lag or phase differs from the float64 argmax.
+when the lag or phase differs from the float64 argmax. In the runs whose
+generator asks for it, it then runs the preemption check of
+``dv/top/check_preempt.py`` (section 4.3) on the record timing that the
+testbench dumps beside the records: the first cycle in which each record
+write was offered on the write address channel of the ring master with the
+writes still open then (``record_cycles.txt``), the cycle of every template
+read (``template_reads.txt``), and the cycle of the first beat of every
+capture stream (``sources.txt``).
 
 A unit testbench in ``dv/unit`` must not change an input of its unit in the
 time step of the rising edge at which the unit samples it, because the order
@@ -197,8 +204,10 @@ isolation             ports 0 to 2 each with a      every record, every real-tim
                       400-pulse background job and  within N x W_pulse + 2,048 + 64,
                       40 real-time jobs of 1 to 3   no window dropped or skipped on
                       pulses in bursts, the last    ports 0 to 2, the last port within
-                      port flooding every holdoff   its quota and the other reserves
-                      with two background jobs
+                      port flooding every holdoff   its quota and the other reserves,
+                      with two background jobs      every preempted pulse resumed
+                                                    within its remaining work and a
+                                                    switch (section 4.3)
 fair3_equal           ports 0 to 2 backlogged on    shares of sites 0 to 2 within 2 %   fairness
                       four contexts each, port 3    of their weights, every record
                       flooding without jobs, equal
@@ -212,8 +221,8 @@ fair4_skewed          as fair4_equal, weights 112,  as fair4_equal              
                       48, 48 and 48
 rt_sites              real-time bursts on two,      L_RT with k of 1, 2 and 3, no       real-time bounds
                       three and four sites at       abandoned job while k is 1,
-                      once, a background job on     every record
-                      each
+                      once, a background job on     every record, every preempted
+                      each                          pulse as in isolation
 fair_equal,           mid and large builds, the     shares of the backlogged sites and  fairness
 fair_skewed           flooding port backlogged      the flooding port within 2 % of
                       beside one or two sites,      their weights, every record
@@ -585,6 +594,64 @@ Over the 250,000 cycles of the CI runs, 8 x WEIGHT_s + W_EXH stays below
 large build allows only two or three backlogged sites. A weight of 8 in the
 large build gives a share of about 32,000 cycles over 10^6 cycles, of which
 one pulse alone is 3.2 %.
+
+4.3 Preemption Loss
+-------------------
+
+The isolation, isolation_shared and rt_sites runs check the time that a
+preempted background pulse takes to finish after the real-time pulses that
+preempted it. The check uses only the port timing of the records. Every
+pulse runs the same drain (specification, section 10.1), so the cycles in
+which its pulse record is offered on the ring master give the order in
+which pulses leave the correlator, and the spacing of two records is the
+work and switch cycles of the later pulse plus whatever ran between them.
+
+A pulse of a real-time job (its job record has RT set and RT_OVERRUN clear)
+marks a preemption when its record follows the previous pulse record by more
+than its own work plus half a lag group. The excess is the work that the
+preempted pulse did before the preemption point plus two switches. The first
+background record after the real-time pulses belongs to the resumed pulse,
+because a background pulse never runs while another is suspended. Its
+remaining work is ``resume_work()`` of the model: the work from the first lag
+group of the phase that the excess reached (exhaustive) or the whole pulse
+(coarse-then-fine), as the specification, section 8.3, states. Its record
+must follow the last real-time record by at most that remaining work plus
+the switch of 16 cycles of the specification, section 8.3. A pulse that is
+preempted again before it ends advances, at every further excess, from the
+point at which it resumed.
+
+Each switch may take up to 16 cycles, so the limit takes the phase reached
+by the excess less 32 cycles, which is the least work the pulse can have
+done. A coarse-then-fine real-time pulse may end its coarse pass up to T_CF
+early, so its excess may be up to T_CF larger. The check therefore catches a
+pulse that reruns from its start only when it had done one phase and 32
+cycles before the preemption, or one phase and 48 cycles behind a
+coarse-then-fine pulse (64 and 80 cycles in the default build, 96 and 112
+in the large build), and a resume one phase too early is not always caught.
+The figure it prints, the resume beyond the remaining work,
+is taken from the phase of the whole excess, as is the work done twice, the
+cycles that the resumed pulse took beyond the work it had not yet done.
+
+A preemption is not judged when its excess cannot be work of the resumed
+pulse, and the run reports how many were left out and why:
+
+* the excess is longer than the pulse, so the correlator was idle,
+* the last sample of the resumed pulse's window reached its port less than
+  W_EXH + D before the record that preceded the preemption, so the
+  correlator may have been idle before the preempted pulse started,
+* a template read lies in the span, so a pulse may have stalled, or
+* a real-time job that ended with RT_OVERRUN was active in the span, so the
+  excess may be an abandoned real-time pulse.
+
+The check fails on a resume past its limit, on a missing or unreadable
+input, and when it judges fewer preemptions than its test asks for, which
+is 20 in the isolation runs and none in rt_sites. Neither the default nor
+the large rt_sites run has a preemption, because the real-time pulses of a
+burst run before the background pulses of the same windows and the
+correlator is idle between bursts, so the check judges nothing there. Its
+gaps before real-time pulses are all longer than a pulse. The large
+isolation run fails the check, because most of its preempted pulses take
+their whole work after the real-time pulse (known issues of the README).
 
 5. Stimulus
 ===========

@@ -996,6 +996,21 @@ def latency_bound(build, pulses, mode, others=0):
     return max(1, others) * QUANTUM + pulses * build.w_pulse(mode) + DRAIN_MAX
 
 
+def resume_work(build, mode, done):
+    """Correlator cycles left to a pulse suspended after done MAC cycles.
+
+    An exhaustive pulse resumes at the first lag group of the phase it was
+    in and a coarse-then-fine pulse at the start of its coarse pass.
+    """
+    if mode == MODE_COARSE_FINE:
+        return build.w_cf
+    order = evaluation_order(build, mode)
+    group = min(max(done, 0) // build.group_cycles, len(order) - 1)
+    phase = order[group][1]
+    first = next(n for n, entry in enumerate(order) if entry[1] == phase)
+    return (len(order) - first) * build.group_cycles
+
+
 def wait_bound(build, weights, site, borrowers=0):
     """T_wait of a backlogged site."""
     others = sum(credit(w) + build.w_exh
@@ -1493,6 +1508,15 @@ def _selftest_scheduling():
     assert fairness_applies(weights) and share(weights, 2) == 0.25
     assert not fairness_applies([16, 16, 16, 1])
     assert credit(0) == 8
+    assert resume_work(build, MODE_EXHAUSTIVE, 0) == 512
+    assert resume_work(build, MODE_EXHAUSTIVE, 31) == 512
+    assert resume_work(build, MODE_EXHAUSTIVE, 32) == 480
+    assert resume_work(build, MODE_EXHAUSTIVE, 290) == 224
+    assert resume_work(build, MODE_EXHAUSTIVE, 511) == 32
+    assert resume_work(build, MODE_COARSE_FINE, 100) == 176
+    large = Build.named("large")
+    assert resume_work(large, MODE_EXHAUSTIVE, 290) == 768
+    assert resume_work(large, MODE_COARSE_FINE, 300) == 336
 
 
 def selftest():

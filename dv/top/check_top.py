@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# check_top.py : float64 accuracy check of dumped pulse records
+# check_top.py : float64 accuracy and preemption checks of a run
 # =============================================================================
 
 import argparse
@@ -13,6 +13,7 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)),
                                 "..", "model"))
 import saw_model as sm  # noqa: E402
+import check_preempt  # noqa: E402
 
 RHO_LIMIT = 2.0 ** -12
 
@@ -124,7 +125,14 @@ def main():
     print("check_top %s: %d valid pulse records, worst |rho - float64| = "
           "%.3g (2^-%.1f), %d failed" % (name, checked, worst, bits,
                                          len(failures)))
-    return 1 if failures else 0
+    status = 1 if failures else 0
+
+    # Runs that time their preemptions leave the settings beside the records
+    if os.path.exists(os.path.join(args.rundir, "preempt.txt")):
+        lines, preempt_status = check_preempt.check(args.rundir)
+        print("\n".join(lines))
+        status |= preempt_status
+    return status
 
 
 if __name__ == "__main__":

@@ -88,6 +88,8 @@ class Scenario:
         self.templates = []
         self.post = []
         self.cycles = 0
+        self.pre = {}
+        self.preempt_least = None
 
     # -------------------------------------------------------------------------
     # Script
@@ -148,6 +150,7 @@ class Scenario:
             self.write(sm.reg_site(site, "CAP_HOLDOFF"), holdoff)
         if pre is not None:
             self.write(sm.reg_site(site, "CAP_PRE"), pre)
+            self.pre[site] = pre
         self.write(sm.reg_site(site, "SITE_CTRL"), 1)
 
     def setup_context(self, site, ctx, template, mode=sm.MODE_EXHAUSTIVE,
@@ -189,6 +192,14 @@ class Scenario:
         if not job.bad:
             self.context(site, job.ctx).jobs.append(job)
         return job
+
+    def check_preemptions(self, least):
+        """Time every preempted pulse from the record writes, after the run.
+
+        check_preempt.py reads the settings, and fails with fewer than least
+        preemptions judged.
+        """
+        self.preempt_least = least
 
     def kick(self, site):
         self.cmd("KICK", site)
@@ -378,6 +389,14 @@ class Scenario:
                                              len(beats)))
                 for beat in sorted(beats):
                     handle.write("%x %048x\n" % (beat, beats[beat]))
+        if self.preempt_least is not None:
+            build = self.build
+            with open(os.path.join(out, "preempt.txt"), "w") as handle:
+                handle.write("build %d %d %d %d\n" % (
+                    build.ports, build.contexts, build.win, build.phases))
+                for site, pre in sorted(self.pre.items()):
+                    handle.write("pre %d %d\n" % (site, pre))
+                handle.write("least %d\n" % self.preempt_least)
         win = self.build.win
         count = len(self.post)
         keys = np.zeros((count, 5), dtype=np.int64)

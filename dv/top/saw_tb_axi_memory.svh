@@ -282,6 +282,13 @@ class saw_tb_axi_write_port;
   int unsigned okay_count[int];
   longint unsigned done_cycle[axi_addr_t];
 
+  // First cycle of each write address offered, and the writes still open
+  // then, for the timing checks
+  longint unsigned offer_cycle[axi_addr_t];
+  int unsigned offer_open[axi_addr_t];
+  bit aw_waiting;
+  int unsigned open_writes;
+
   function new(virtual saw_tb_axi_if bus, saw_tb_axi_memory memory);
     vif = bus;
     mem = memory;
@@ -292,6 +299,8 @@ class saw_tb_axi_write_port;
     data_beats.delete();
     responses.delete();
     showing = 0;
+    aw_waiting = 0;
+    open_writes = 0;
     vif.awready <= 1'b0;
     vif.wready  <= 1'b0;
     vif.bvalid  <= 1'b0;
@@ -339,7 +348,13 @@ class saw_tb_axi_write_port;
     end
 
     // Address and data
+    if (vif.awvalid && !aw_waiting) begin
+      offer_cycle[vif.awaddr] = mem.sys.cycle;
+      offer_open[vif.awaddr]  = open_writes;
+    end
+    aw_waiting = vif.awvalid && !vif.awready;
     if (vif.awvalid && vif.awready) begin
+      open_writes++;
       burst.serial = 0;
       burst.id = vif.awid;
       burst.addr = vif.awaddr;
@@ -391,6 +406,7 @@ class saw_tb_axi_write_port;
         end
       end
       done_cycle[shown.addr] = mem.sys.cycle;
+      open_writes--;
       showing = 0;
     end
     if (showing) return;

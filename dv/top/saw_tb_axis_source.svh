@@ -17,6 +17,13 @@ class saw_tb_axis_source;
   // Nonzero replays the loaded beats with this period, without end
   int unsigned period;
 
+  // Index and cycle of the first beat taken after each load
+  virtual saw_tb_sys_if sys;
+  int unsigned load_index[$];
+  longint unsigned load_cycle[$];
+  int unsigned load_gaps[$];
+  bit load_seen;
+
   function new(virtual saw_tb_axis_if bus, int number);
     vif  = bus;
     port = number;
@@ -59,6 +66,7 @@ class saw_tb_axis_source;
     gap_pct = gaps;
     check_ready = 0;
     armed = 1;
+    load_seen = 0;
     present();
   endtask
 
@@ -100,6 +108,12 @@ class saw_tb_axis_source;
     taken = vif.tvalid && vif.tready;
     if (check_ready && vif.tvalid && !vif.tready) begin
       check_fail($sformatf("port %0d held TREADY low at beat %0d", port, index));
+    end
+    if (taken && armed && !load_seen && sys != null) begin
+      load_index.push_back(index);
+      load_cycle.push_back(sys.cycle);
+      load_gaps.push_back(gap_pct);
+      load_seen = 1;
     end
     if (taken) index++;
 

@@ -58,6 +58,7 @@ class saw_tb_host;
     join_none
     foreach (sources[p]) begin
       automatic int port = p;
+      sources[port].sys = sys;
       fork
         sources[port].run();
       join_none
@@ -105,6 +106,8 @@ class saw_tb_host;
     record_t words;
     axi_addr_t addr;
     longint unsigned posted;
+    longint unsigned offered;
+    int unsigned open_writes;
 
     my_epoch = epoch + site_epoch[site];
     axil.lock();
@@ -152,7 +155,9 @@ class saw_tb_host;
                    ));
       end
       posted = mq_write.done_cycle.exists(addr) ? mq_write.done_cycle[addr] : sys.cycle;
-      board.receive(site, words, posted);
+      offered = mq_write.offer_cycle.exists(addr) ? mq_write.offer_cycle[addr] : 0;
+      open_writes = mq_write.offer_open.exists(addr) ? mq_write.offer_open[addr] : 0;
+      board.receive(site, words, posted, offered, open_writes);
       consumed[site]++;
       cq_cons[site]++;
       if (cq_cons[site] == cq_size[site]) begin
@@ -1368,7 +1373,29 @@ class saw_tb_host;
   endtask
 
   task finish();
+    int fd;
     board.close_dump();
+
+    // Template reads with their cycles, for the timing checks
+    fd = $fopen("template_reads.txt", "w");
+    if (fd != 0) begin
+      foreach (mt_read.ar_log[i]) begin
+        $fwrite(fd, "%0d %h\n", mt_read.ar_at[mt_read.ar_serial[i]], mt_read.ar_log[i]);
+      end
+      $fclose(fd);
+    end
+
+    // First beat of every stream load, for the window arrival cycles
+    fd = $fopen("sources.txt", "w");
+    if (fd != 0) begin
+      foreach (sources[p]) begin
+        foreach (sources[p].load_index[k]) begin
+          $fwrite(fd, "%0d %0d %0d %0d\n", p, sources[p].load_index[k], sources[p].load_cycle[k],
+                  sources[p].load_gaps[k]);
+        end
+      end
+      $fclose(fd);
+    end
     $display("tb_top %s: %0d passed, %0d failed", test, checks_passed, checks_failed);
     if (checks_failed != 0 || checks_passed == 0) $fatal(1);
     $finish;

@@ -63,6 +63,7 @@ class saw_tb_scoreboard;
   saw_tb_posted_t posted_log[$];
   saw_tb_logged_t record_log[$];
   int dump_fd;
+  int cycles_fd;
   int unsigned received;
 
   // Pulse records that may come from either template, chosen by GEN
@@ -179,13 +180,16 @@ class saw_tb_scoreboard;
     $fclose(fd);
   endfunction
 
-  function automatic void open_dump(string file);
-    dump_fd = $fopen(file, "w");
+  function automatic void open_dump(string file, string cycles_file);
+    dump_fd   = $fopen(file, "w");
+    cycles_fd = $fopen(cycles_file, "w");
   endfunction
 
   function automatic void close_dump();
     if (dump_fd != 0) $fclose(dump_fd);
-    dump_fd = 0;
+    if (cycles_fd != 0) $fclose(cycles_fd);
+    dump_fd   = 0;
+    cycles_fd = 0;
   endfunction
 
   // Forget the order state of earlier traffic, as after a global reset
@@ -209,7 +213,8 @@ class saw_tb_scoreboard;
     end
   endfunction
 
-  function automatic void receive(int site, record_t words, longint unsigned posted);
+  function automatic void receive(int site, record_t words, longint unsigned posted,
+                                  longint unsigned offered = 0, int unsigned open_writes = 0);
     string key;
     string job;
     string context_key;
@@ -228,6 +233,11 @@ class saw_tb_scoreboard;
       $fwrite(dump_fd, "%0d", site);
       foreach (words[i]) $fwrite(dump_fd, " %08h", words[i]);
       $fwrite(dump_fd, "\n");
+    end
+    if (cycles_fd != 0) begin
+      $fwrite(cycles_fd, "%0d", site);
+      foreach (words[i]) $fwrite(cycles_fd, " %08h", words[i]);
+      $fwrite(cycles_fd, " %0d %0d %0d\n", offered, open_writes, posted);
     end
 
     key = key_of(site, words);

@@ -185,7 +185,7 @@ module tb_top;
     host.sources = sources;
     mem.load("mem.txt");
     host.board.load("expect.txt");
-    host.board.open_dump("records.txt");
+    host.board.open_dump("records.txt", "record_cycles.txt");
     host.start();
 
     repeat (RESET_CYCLES) @(posedge clk);

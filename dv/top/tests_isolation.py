@@ -22,6 +22,7 @@ SHORT_WARMUP = 25000
 SHORT_SPAN = 250000
 SHARE_PERMILLE = 20
 BACKGROUND_PULSES = 400
+PREEMPTIONS_LEAST = 20
 
 
 # =============================================================================
@@ -301,6 +302,7 @@ def test_isolation(sc, bursts=40, fast=3, shared=False):
     sc.cmd("SEGEND")
 
     sc.note("own work plus 2,048 plus 64 for every real-time job")
+    sc.check_preemptions(PREEMPTIONS_LEAST)
     for site in sites:
         expect_unfinished(sc, site, 0, windows[site])
     finish_sites(sc, sites, windows)
@@ -482,6 +484,7 @@ def test_rt_sites(sc, period=None):
             masks[0] &= ~(1 << 24)
             sc.expected[n] = (site, required, words, masks)
     sc.note("k x Q plus own work plus D, by the number of other sites")
+    sc.check_preemptions(0)
     parities = sorted({(site % 2, rt_mode(build, site)) for site in sites})
     for others in sorted({others for others, _ in groups}):
         if len({mode for _, mode in parities}) == 1:

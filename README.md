@@ -71,7 +71,7 @@ each and its last known result.
 |-------|-------------|-------------------|
 | share error over 10^6 cycles, flooding port, skewed weights | `make test-top-default-fair4_skewed_long` | 0.00 % |
 | rho error over 2,000 pulses, mid and large builds | `make -f dv/top/top.mk long`, then `make test-top-mid-accuracy_total` and `make test-top-large-accuracy_total` | 3.05e-5, lag and phase exact, in both |
-| real-time latency, large build | `make test-top-large-isolation`, `make test-top-large-rt_sites` | 83 cycles worst, and 1,169, 2,244 and 3,325 with k of 1, 2 and 3 |
+| real-time latency and preemption loss, large build | `make test-top-large-isolation`, `make test-top-large-rt_sites` | isolation fails (known issues): 4,071 and 11,764 cycles over own work on sites 0 and 1, and 90 of 108 resumed pulses up to 960 cycles late; rt_sites 1,080, 2,097 and 3,093 with k of 1, 2 and 3, no preemption |
 | share error with a flooding port, mid and large builds, 250,000 cycles | `make test-top-mid-fair_equal`, `make test-top-mid-fair_skewed`, `make test-top-large-fair_equal`, `make test-top-large-fair_skewed` | 0.35 % (mid) and 0.00 % (large) worst |
 | share error over 10^6 cycles, the other `fair*_long` runs | `make -f dv/top/top.mk extra` | 0.06 % worst in the default build, the mid and large runs not recorded |
 | single 2,000-pulse accuracy runs of the mid, default and large builds | `make -f dv/top/top.mk extra` | not recorded |
@@ -141,11 +141,13 @@ Each figure below names the make target that measured it.
 | rho error, small build, 2,000 pulses | 2^-12 | 3.05e-5, lag and phase exact | `make test-top-small-accuracy` |
 | rho error, mid build, 2,000 pulses | 2^-12 | 3.05e-5, lag and phase exact | `make test-top-mid-accuracy1` to `8`, then `make test-top-mid-accuracy_total` |
 | rho error, large build, 2,048 pulses | 2^-12 | 3.05e-5, lag and phase exact | `make test-top-large-accuracy1` to `16`, then `make test-top-large-accuracy_total` |
-| real-time latency over own work, three backlogged sites and a flooding port, 120 jobs | 2,048 + 64 | 467 worst | `make test-top-default-isolation` |
-| the same, real-time and background contexts of each site on one template | 2,048 + 64 | 513 worst | `make test-top-default-isolation_shared` |
-| the same in the large build (W = 128, eight ports) | 2,048 + 64 | 83 worst | `make test-top-large-isolation` |
+| real-time latency over own work, three backlogged sites and a flooding port, 120 jobs | 2,048 + 64 | 454 worst | `make test-top-default-isolation` |
+| the same, real-time and background contexts of each site on one template | 2,048 + 64 | 454 worst | `make test-top-default-isolation_shared` |
+| the same in the large build (W = 128, eight ports) | 2,048 + 64 | 4,071 (site 0), 11,764 (site 1) and 2,103 (site 2) worst, missed (known issues) | `make test-top-large-isolation` |
 | real-time latency over own work with 1, 2 and 3 other real-time sites | k x 2,048 + 64 | 1,592, 2,616 and 3,128 | `make test-top-default-rt_sites` |
-| the same in the large build | k x 2,048 + 64 | 1,169, 2,244 and 3,325 | `make test-top-large-rt_sites` |
+| the same in the large build | k x 2,048 + 64 | 1,080, 2,097 and 3,093 | `make test-top-large-rt_sites` |
+| cycles a preempted background pulse takes after the real-time pulses beyond its work from the first lag group of its phase, default isolation runs | 16 (one switch) | 0 worst over 116 preemptions in each run, at most 24 cycles of work done twice | `make test-top-default-isolation`, `make test-top-default-isolation_shared` |
+| the same in the large build | 16 | 960 worst, 90 of 108 resumed pulses (122 preemptions) over the limit (known issues) | `make test-top-large-isolation` |
 | records of other sites later than without the fault, after a poisoned job and a watchdog expiry, with and without real-time jobs of another site | one lag group (8 cycles) | none later | `make test-top-default-site_abort`, `make test-top-default-site_abort_rt` |
 | the same, with every job of one site ending by watchdog or poisoned touch, three sites backlogged, one with real-time jobs | one lag group, 2 % shares, L_RT | every record on its fault-free cycle, real-time jobs at most 75 cycles over their own work | `make test-top-default-bad_device` |
 | real-time latency of an idle warm context after another site's swap with a full cache | L_RT | 2,105, 3,127 and 571 cycles against 3,648 and 2,624 | `make test-top-default-warm_rt_idle` |
@@ -266,11 +268,37 @@ reason.
   work in only 723 cycles.
 - The debt limit of the specification, section 8.4, holds at nominal pulse
   work. Stall and recompute cycles are charged to the site and deepen it.
-- A probe at the top saw a background pulse that a real-time pulse preempted
-  about 290 cycles in end 512 cycles after the real-time pulse, as if rerun
-  from its start, where the specification, section 8.3, resumes it at the
-  first lag group of its phase. No test checks the cycles a preempted pulse
-  loses.
+- `make test-top-large-isolation` fails, and failed in the same way before
+  its preemption check was added (identical records at commit 0004413). The
+  check (test plan, section 4.3) finds 90 of 108 judged resumed pulses (122
+  preemptions) over their limit: most take their whole work of 1,024
+  cycles after the real-time pulse, where the specification, section 8.3,
+  resumes it at the first lag group of its phase. For example, the record
+  of the one-pulse real-time job 0x60000003 of site 0 is offered at
+  testbench cycle 41,090, 1,984 cycles after the record before it, so a
+  background pulse had run about 960 cycles (phase 15 of 16). The next
+  record, pulse 2 of the flooding port's job 0x7F010000, is due within 64
+  to 128 cycles plus a switch and comes 1,024 cycles later. The record
+  timing cannot tell a rerun from its start from 960 idle cycles before the
+  real-time pulse while windows were ready, and both lose the cycles. Every
+  preemption by the exhaustive jobs of sites 0 and 2 fails. Of those by the
+  coarse-then-fine jobs of site 1, almost every one of a flooding-port
+  pulse fails, and those of pulses of sites 1 and 2 resume as specified.
+  The same run misses the real-time bound: jobs of sites 0 and 1 take
+  4,071 and 11,764 cycles over their own work against 2,112, and 149 record
+  checks fail, mostly pulse records of real-time jobs that claimed the
+  window after their own because the job before them ended late. The lost
+  cycles deepen the debt of the sites, which may cause the latency misses,
+  but that was not shown.
+- The preemption check judges 116 preemptions in each of
+  `make test-top-default-isolation` and
+  `make test-top-default-isolation_shared`, all within their remaining work
+  (0 cycles beyond it, at most 24 cycles of work done twice), so the rerun
+  of a 512-cycle pulse that an earlier probe saw does not occur there. The
+  check cannot tell a rerun from a resume for a pulse preempted within its
+  first phase and 32 cycles (48 behind a coarse-then-fine pulse), and the
+  rt_sites runs of both builds have no preemption, so it judges nothing in
+  them.
 - At the top level a context holds at most one line of its template per set,
   so no top-level test tells Selfish-LRU victims from plain LRU. The victim
   order is checked by the cache unit bench, its proofs and the model's
