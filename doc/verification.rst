@@ -49,7 +49,8 @@ Part                         Content
                              aborts and site resets, with every access logged
 ``ready_cycle()``            READY_CYCLE of a job
 ``watchdog_expiry()``        watchdog expiry over the warm cycles of a job
-``rt_admitted()``, others    admission, L_RT, T_wait, credit and share
+``rt_admitted()``, others    admission, L_RT, T_wait, credit, share and the
+                             remaining work of a resumed pulse
 ===========================  ====================================================
 
 ``SelfishLru(ways=8, sets=128, contexts=16, selfish=True)`` takes accesses as
