@@ -160,8 +160,17 @@ preempted pulse moves to the suspended slot, or is abandoned and rerun when
 that slot is taken. At a pulse boundary the correlator runs, in order of
 preference, a real-time pulse in the next slot, the suspended pulse, then any
 pulse in the next slot. A suspended exhaustive pulse resumes at the first lag
-group of the phase it was in, and a suspended coarse-fine pulse restarts its
-coarse pass. The cycles it recomputes are charged to its own context.
+group of the phase it was in, or of the next phase when it was preempted after
+the last group of a phase, and a suspended coarse-fine pulse restarts its
+coarse pass. The sequencer keeps the resume phase in the slot, and saw_frac
+prefetches that phase as the switch target while the real-time pulse runs, so
+the resumed pulse takes its first MAC cycle in the cycle after the last MAC
+cycle of the real-time pulse. An exhaustive pulse therefore recomputes at most
+three lag groups and a coarse-fine pulse what it had run, and then runs exactly
+the rest of its work. The cycles it recomputes are charged to its own context.
+``make test-unit-xcor`` checks this for exhaustive pulses preempted early, in
+mid-phase and in the last phase, and for coarse-fine pulses preempted in the
+coarse pass, in the turnaround and in the fine pass.
 
 An abandon drops every pulse of its context held in a slot, including a pulse
 dispatched in the same cycle. A pulse whose last group token has already left

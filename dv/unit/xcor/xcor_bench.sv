@@ -22,6 +22,7 @@ module xcor_bench
   localparam int RANDOM_STEPS = 200;
   localparam int WORK_EXH = PULSE_WORK_EXH;
   localparam int WORK_CF = PULSE_WORK_CF;
+  localparam int PHASE_WORK = LAG_GROUPS * G;
   localparam longint WATCHDOG = 64'd2_000_000;
   localparam line_addr_t TBASE = line_addr_t'('h40000);
   localparam gen_t GEN_SWAP = 8'h40;
@@ -462,6 +463,12 @@ module xcor_bench
   bit                      slot_coarse           [NUM_SLOTS];
   bit                      slot_ended            [NUM_SLOTS];
   int                      slot_resume           [NUM_SLOTS];
+  int                      slot_work             [NUM_SLOTS];
+  int                      slot_resume_work      [NUM_SLOTS];
+  int                      slot_preempt_work     [NUM_SLOTS];
+  int                      slot_preempts         [NUM_SLOTS];
+  longint                  slot_resume_cycle     [NUM_SLOTS];
+  longint                  slot_resume_gap       [NUM_SLOTS];
 
   int                      dispatches            [       NP];
   int                      completions           [       NP];
@@ -474,6 +481,12 @@ module xcor_bench
   longint                  last_coarse           [       NP];
   longint                  first_fine            [       NP];
   longint                  disp_cycle            [       NP];
+  int                      pulse_issues          [       NP];
+  int                      resume_count          [       NP];
+  int                      preempt_work          [       NP];
+  int                      resume_work           [       NP];
+  longint                  resume_cycle          [       NP];
+  longint                  resume_gap            [       NP];
   bit                      disp_idle             [       NP];
   longint                  prev_issue_cycle = -1;
   int                      prev_issue_pulse = -1;
@@ -521,6 +534,12 @@ module xcor_bench
     slot_coarse[s] = 1'b0;
     slot_ended[s]  = 1'b0;
     slot_resume[s] = -1;
+    slot_work[s] = 0;
+    slot_resume_work[s] = -1;
+    slot_preempt_work[s] = -1;
+    slot_preempts[s] = 0;
+    slot_resume_cycle[s] = -1;
+    slot_resume_gap[s] = -1;
     for (int k = 0; k < P * LAG_GROUPS + LAG_GROUPS + P; k++) begin
       slot_cover[s][k] = 1'b0;
     end
@@ -706,9 +725,8 @@ module xcor_bench
         end
       end
     end
-    if (prev_issue_pulse >= 0 && prev_issue_pulse != id && !prev_issue_end && slot_pulse_of(
-            prev_issue_pulse
-        )) begin
+    if (prev_issue_pulse >= 0 && prev_issue_slot != s && !prev_issue_end
+        && slot_pulse[prev_issue_slot] == prev_issue_pulse && !slot_abort[prev_issue_slot]) begin
       // The previous pulse is still in a slot, so it was preempted
       preemptions++;
       if (mode_of(prev_issue_pulse) == MODE_EXHAUSTIVE) begin
@@ -718,6 +736,10 @@ module xcor_bench
       end else begin
         slot_resume[prev_issue_slot] = 0;
       end
+      slot_preempt_work[prev_issue_slot] = slot_work[prev_issue_slot];
+      slot_resume_work[prev_issue_slot] =
+          resume_point(prev_issue_pulse, slot_work[prev_issue_slot]);
+      slot_preempts[prev_issue_slot]++;
       switch_time = int'(cycle - ((ready_cycle > prev_issue_cycle) ? ready_cycle : prev_issue_cycle));
       if (switch_time > max_switch) begin
         max_switch = switch_time;
@@ -752,6 +774,17 @@ module xcor_bench
           ));
       slot_resume[s] = -1;
     end
+
+    // Work position counted by the bench, taken back to its resume point
+    if (slot_resume_work[s] >= 0) begin
+      slot_work[s] = slot_resume_work[s];
+      slot_resume_work[s] = -1;
+      slot_resume_cycle[s] = cycle;
+      slot_resume_gap[s] = cycle - prev_issue_cycle;
+    end
+    slot_work[s]++;
+    pulse_issues[id]++;
+
     last_issue[id]   = cycle;
     prev_issue_cycle = cycle;
     prev_issue_phase = int'(dut.mac_phase);
@@ -762,16 +795,28 @@ module xcor_bench
     if (prev_issue_end) begin
       ended[id]++;
       slot_ended[s] = 1'b1;
+      check(slot_work[s] == mac_work(id), $sformatf(
+            "pulse %0d ended at work position %0d, expected %0d, after %0d preemptions",
+            id, slot_work[s], mac_work(id), slot_preempts[s]));
+      resume_count[id] = slot_preempts[s];
+      preempt_work[id] = slot_preempt_work[s];
+      resume_cycle[id] = slot_resume_cycle[s];
+      resume_gap[id]   = slot_resume_gap[s];
+      if (slot_preempts[s] > 0) begin
+        resume_work[id] = resume_point(id, slot_preempt_work[s]);
+      end
     end
   endfunction
 
-  function automatic bit slot_pulse_of(int id);
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      if (slot_pulse[s] == id && !slot_abort[s]) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
+  // MAC cycles of a pulse run without preemption
+  function automatic int mac_work(int id);
+    return (mode_of(id) == MODE_EXHAUSTIVE) ? WORK_EXH : LAG_GROUPS * G + P * G;
+  endfunction
+
+  // An exhaustive pulse resumes at the first lag group of the phase it was
+  // in, and a coarse-fine pulse at the start of its coarse pass.
+  function automatic int resume_point(int id, int work);
+    return (mode_of(id) == MODE_EXHAUSTIVE) ? (work / PHASE_WORK) * PHASE_WORK : 0;
   endfunction
 
   logic             issue_prev;
@@ -919,6 +964,8 @@ module xcor_bench
       dispatches[id]++;
     end
     first_issue[id] = -1;
+    pulse_issues[id] = 0;
+    resume_count[id] = 0;
     @(negedge clk);
     disp_valid    = 1'b0;
     abandon_valid = 1'b0;
@@ -963,6 +1010,54 @@ module xcor_bench
     dispatch(id, rt);
   endtask
 
+  // Preempt background pulse bg by real-time pulse rt_id, dispatched once bg
+  // has run at MAC cycles, so that the preemption lands between MAC counts lo
+  // and hi. The resumed pulse must run exactly the work left from its resume
+  // point, after no more than the switch time.
+  int resume_gap_max = 0;
+
+  task automatic preempt_resume(int bg, int rt_id, int at, int lo, int hi, string where);
+    int     done;
+    int     remaining;
+    int     turnaround;
+    longint resumed_span;
+
+    done = completions[bg];
+    dispatch(bg, 1'b0);
+    while (pulse_issues[bg] < at) tick();
+    dispatch(rt_id, 1'b1);
+    wait_done(bg, done + 1);
+
+    remaining = mac_work(bg) - resume_work[bg];
+    resumed_span = last_issue[bg] - resume_cycle[bg] + 1;
+    turnaround = 0;
+    if (mode_of(bg) == MODE_COARSE_FINE) begin
+      turnaround = int'(first_fine[bg] - last_coarse[bg]) - 1;
+    end
+    check(resume_count[bg] == 1 && preempt_work[bg] >= lo && preempt_work[bg] <= hi, $sformatf(
+          "%s: pulse %0d preempted %0d times, at MAC cycle %0d, not within %0d to %0d", where,
+          bg, resume_count[bg], preempt_work[bg], lo, hi));
+    check(last_issue[rt_id] - first_issue[rt_id] + 1 == mac_work(rt_id)
+          && last_issue[rt_id] < resume_cycle[bg], $sformatf(
+          "%s: real-time pulse %0d did not run whole between the preemption and the resume", where,
+          rt_id));
+    check(pulse_issues[bg] == preempt_work[bg] + remaining, $sformatf(
+          "%s: pulse %0d ran %0d MAC cycles, expected %0d before and %0d after the preemption",
+          where, bg, pulse_issues[bg], preempt_work[bg], remaining));
+    check(resumed_span == remaining + turnaround && turnaround < T_CF, $sformatf(
+          "%s: resumed pulse %0d took %0d cycles for %0d MAC cycles and a turnaround of %0d",
+          where, bg, resumed_span, remaining, turnaround));
+    check(resume_gap[bg] >= 1 && resume_gap[bg] <= SWITCH_MAX, $sformatf(
+          "%s: pulse %0d resumed %0d cycles after the real-time pulse", where, bg, resume_gap[bg]));
+    if (resume_gap[bg] > resume_gap_max) begin
+      resume_gap_max = int'(resume_gap[bg]);
+    end
+    $display("%s: %s: preempted at MAC cycle %0d, resumed at %0d, %0d recomputed, %s %0d",
+             NAME, where, preempt_work[bg], resume_work[bg], preempt_work[bg] - resume_work[bg],
+             "cycles from the real-time end to its own", last_issue[bg] - last_issue[rt_id]);
+    wait_quiet();
+  endtask
+
   task automatic do_reset(int n);
     rst_n <= @(posedge clk) 1'b0;
     tick(n);
@@ -977,6 +1072,7 @@ module xcor_bench
   int     random_abandons = 0;
   int     pick;
   int     idle_tmpl;
+  int     lead;
 
   initial begin
     rst_n         = 1'b0;
@@ -994,6 +1090,8 @@ module xcor_bench
       dropped[id]     = 0;
       gen_checked[id] = 1'b0;
       first_issue[id] = -1;
+      pulse_issues[id] = 0;
+      resume_count[id] = 0;
       last_issue[id]  = -1;
       last_coarse[id] = -1;
       first_fine[id]  = -1;
@@ -1118,6 +1216,25 @@ module xcor_bench
     $display("%s: %0d preemptions, switch at most %0d cycles (limit %0d)", NAME, preemptions,
              max_switch, SWITCH_MAX);
     check(preemptions >= 4, "too few preemptions seen");
+
+    // Resume point and lost work of a preempted pulse. The real-time pulse
+    // is dispatched about its switch time ahead of the intended boundary.
+    cache_mode(100, 4, 4, 0);
+    lead = 3 * G / 2 + 6;
+    preempt_resume(28, 34, 0, 1, PHASE_WORK - 1, "exhaustive, early");
+    preempt_resume(28, 34, (P / 2 + 1) * PHASE_WORK + 2 * G - lead, (P / 2 + 1) * PHASE_WORK + 1,
+                   (P / 2 + 2) * PHASE_WORK - 1, "exhaustive, mid-phase");
+    preempt_resume(28, 34, (P - 1) * PHASE_WORK + 2 * G - lead, (P - 1) * PHASE_WORK + 1,
+                   P * PHASE_WORK - 1, "exhaustive, last phase");
+    preempt_resume(29, 34, 0, 1, PHASE_WORK - 1, "coarse-fine, coarse pass");
+    preempt_resume(29, 34, PHASE_WORK - lead + G / 2, PHASE_WORK, PHASE_WORK,
+                   "coarse-fine, turnaround");
+    preempt_resume(29, 34, PHASE_WORK + (P / 2) * G - lead, PHASE_WORK + 1,
+                   PHASE_WORK + (P - 1) * G, "coarse-fine, fine pass");
+    preempt_resume(29, 34, PHASE_WORK + (P - 1) * G - lead, PHASE_WORK + (P - 2) * G,
+                   PHASE_WORK + (P - 1) * G, "coarse-fine, last phase");
+    $display("%s: resumed pulses started at most %0d cycles after the real-time pulse (limit %0d)",
+             NAME, resume_gap_max, SWITCH_MAX);
 
     // Abandon of a context with no slot, in the last MAC cycle of a pulse,
     // costs the next pulse no cycle

@@ -266,11 +266,19 @@ reason.
   work in only 723 cycles.
 - The debt limit of the specification, section 8.4, holds at nominal pulse
   work. Stall and recompute cycles are charged to the site and deepen it.
-- A probe at the top saw a background pulse that a real-time pulse preempted
-  about 290 cycles in end 512 cycles after the real-time pulse, as if rerun
-  from its start, where the specification, section 8.3, resumes it at the
-  first lag group of its phase. No test checks the cycles a preempted pulse
-  loses.
+- No top-level test checks the cycles a preempted pulse loses. The
+  correlator bench (`make test-unit-xcor`) checks that a preempted pulse
+  resumes at the first lag group of its phase, or at the start of its coarse
+  pass, one cycle after the real-time pulse, and then runs exactly the rest of
+  its work. An earlier probe at the top reported a pulse preempted about 290
+  cycles in that ended 512 cycles after the real-time pulse. The same probe
+  on a copy of the current RTL, over 325 preemptions in the default
+  isolation, site_abort_rt and bad_device runs, found every pulse resumed at
+  the first lag group of its phase with exactly the rest of its work. A pulse
+  ended 512 cycles after the real-time pulse only when it was preempted in
+  its first phase (24 MAC cycles in, about 530 cycles after its dispatch), and
+  later than the rest of its work only when a further real-time pulse ran
+  before its resume.
 - At the top level a context holds at most one line of its template per set,
   so no top-level test tells Selfish-LRU victims from plain LRU. The victim
   order is checked by the cache unit bench, its proofs and the model's
