@@ -643,6 +643,9 @@ backlogged sites drifted by up to 6,551 cycles against the run without the
 fault, because the abandon of a context with nothing in the correlator held
 the pulse switch for one cycle, and a later preemption then fell on another
 lag-group boundary and turned deficit round robin onto another site. The
-switch now waits only for an abandon that drops a slot, with a case in
-``make test-unit-xcor``, and every record of the backlogged sites then lands
-on its fault-free cycle.
+switch now waits for no abandon. It passes over the slots an abandon drops
+and takes the next live pulse in the same cycle, with cases in
+``make test-unit-xcor`` for an abandon of an idle context, of the running
+pulse in its last MAC cycle, and of an occupied next slot and a suspended slot
+in the last MAC cycle of another site's pulse, and every record of the
+backlogged sites then lands on its fault-free cycle.

@@ -175,7 +175,15 @@ coarse pass, in the turnaround and in the fine pass.
 An abandon drops every pulse of its context held in a slot, including a pulse
 dispatched in the same cycle. A pulse whose last group token has already left
 the correlator is not affected and still produces its result, which saw_ctx
-discards by its ticket when the job was aborted.
+discards by its ticket when the job was aborted. The correlator switches in
+the cycle of the abandon as it would without it. A dropped running pulse hands
+over to the next live pulse at once, as at its last MAC cycle, and a pulse
+boundary in that cycle passes over the next or suspended slot the abandon
+drops, so an abandon never delays the pulse of another context.
+``make test-unit-xcor`` abandons the running pulse in its last MAC cycle, and
+an occupied next slot and a suspended slot in the last MAC cycle of another
+site's pulse, and checks that the following pulse starts on the same cycle as
+in the run without the abandon.
 
 ``o_occ_valid`` is high from the first MAC cycle of a pulse to its last,
 including stall cycles and the switch cycles before its first MAC cycle.

@@ -291,7 +291,8 @@ M37   saw_tc     line removed by the change to per-site touch walks in
 The last full run, ``make mutants`` on the merged tree before the per-site
 touch walks of saw_tc, gave the results of the following table. Its saw_tc
 rows include M13, M33, M36 and M37, which have left the table since (section
-6.1). The runs made on the touch walks are given in section 6.5.
+6.1). The runs made on the touch walks are given in section 6.5, and those on
+the pulse switch change in section 6.6.
 
 ==========  ====  ======  ======  ======  ========
 Unit        Rows  Killed  Proven  Waived  Survived
@@ -473,3 +474,16 @@ files unchanged, in 767 s on one thread, with all 64 partitions proven.
 
 The other 11 rows (M04, M06, M10, M21, M25, M27, M29, M31, M34, M35 and M42),
 whose lines did not move, were not run on this tree.
+
+6.6 Runs on the Pulse Switch Change
+-----------------------------------
+
+The pulse switch of saw_xcor_seq no longer waits for an abandon that drops a
+slot, which moved M05 to line 396 and M06 to line 346 with their statements
+unchanged. Both were run with
+``make mutants MUTANT_FLAGS='--ids M05 M06 --jobs 1'`` while the switch passed
+over the dropped next and suspended slots only, before the dropped running
+pulse handed over in the same cycle, and both were killed by
+``test-unit-xcor``, in 285 s and 193 s on a shared machine. M06 thereby leaves
+the rows not run on this tree, which are now M04, M10, M21, M25, M27, M29, M31,
+M34, M35 and M42.

@@ -129,7 +129,8 @@ module saw_xcor_seq
   logic   [NUM_SLOTS-1:0] free_vec;
   slot_t                  free_slot;
   logic   [NUM_SLOTS-1:0] hit;
-  logic                   abandon_hit;
+  logic                   next_live;
+  logic                   suspended_live;
   logic                   disp_take;
 
   assign run_vec       = slot_bit(run_valid_r, run_slot_r);
@@ -194,10 +195,10 @@ module saw_xcor_seq
     end
   end
 
-  // Only an abandon that drops a slot holds the switch. One of another
-  // context, with nothing in the correlator, must not cost the running site a
-  // cycle at its pulse boundary.
-  assign abandon_hit = |hit;
+  // A dropped running pulse hands over at once, and the switch passes over the
+  // other slots an abandon drops, so the abandon costs other contexts no cycle.
+  assign next_live = next_valid_r && !hit[next_slot_r];
+  assign suspended_live = suspended_valid_r && !hit[suspended_slot_r];
 
   assign disp_take = i_disp_valid && o_disp_ready
       && !(i_abandon_valid && i_disp.ctx == i_abandon_ctx);
@@ -313,8 +314,8 @@ module saw_xcor_seq
   assign at_boundary = run_valid_r && !run_drop
       && (group_end ? !pulse_done : (block_r == '0 && !issue));
 
-  assign preempt = !abandon_hit && at_boundary && !run_rt && next_valid_r
-      && next_rt && i_slot_loaded[next_slot_r] && i_switch_ready;
+  assign preempt = at_boundary && !run_rt && next_live && next_rt && i_slot_loaded[next_slot_r]
+      && i_switch_ready;
 
   assign displace = preempt && suspended_valid_r;
 
@@ -322,9 +323,9 @@ module saw_xcor_seq
   // coarse-fine pulse restarts its coarse pass.
   assign resume_phase = run_exhaustive ? phase_nxt : '0;
 
-  assign need_select = !abandon_hit && (!run_valid_r || pulse_done);
-  assign select_next = next_valid_r && (next_rt || !suspended_valid_r);
-  assign select_suspended = !select_next && suspended_valid_r;
+  assign need_select = !run_valid_r || pulse_done || run_drop;
+  assign select_next = next_live && (next_rt || !suspended_live);
+  assign select_suspended = !select_next && suspended_live;
 
   assign switch_now = preempt || (need_select && (select_next || select_suspended));
   assign switch_from_next = preempt || select_next;

@@ -1016,6 +1016,12 @@ module xcor_bench
   // point, after no more than the switch time.
   int resume_gap_max = 0;
 
+  // The turnaround stretches the lead of a mark before the fine pass, so a
+  // preemption meant for the fine pass is not dispatched before it starts.
+  function automatic int fine_mark(int at);
+    return (at > PHASE_WORK) ? at : PHASE_WORK + 1;
+  endfunction
+
   task automatic preempt_resume(int bg, int rt_id, int at, int lo, int hi, string where);
     int     done;
     int     remaining;
@@ -1058,6 +1064,24 @@ module xcor_bench
     wait_quiet();
   endtask
 
+  // Waits for the last MAC cycle of pulse id, abandons the context of
+  // template t in it when asked, and tells whether the correlator switched
+  // pulses in that cycle and which cycle it was
+  task automatic at_last_mac(int id, bit drop, int t, output bit switched, output longint at);
+    @(negedge clk);
+    while (!(dut.u_seq.pulse_done && slot_pulse[dut.run_slot] == id)) @(negedge clk);
+    at = cycle;
+    if (drop) begin
+      abandon_valid = 1'b1;
+      abandon_ctx   = ctx_of_tmpl(t);
+    end
+    #1;
+    switched = frac_switch_valid;
+    @(negedge clk);
+    abandon_valid = 1'b0;
+    at_rise       = 1'b0;
+  endtask
+
   task automatic do_reset(int n);
     rst_n <= @(posedge clk) 1'b0;
     tick(n);
@@ -1073,6 +1097,9 @@ module xcor_bench
   int     pick;
   int     idle_tmpl;
   int     lead;
+  bit     switched   [2];
+  longint switch_gap [2];
+  longint last_mac;
 
   initial begin
     rst_n         = 1'b0;
@@ -1229,9 +1256,9 @@ module xcor_bench
     preempt_resume(29, 34, 0, 1, PHASE_WORK - 1, "coarse-fine, coarse pass");
     preempt_resume(29, 34, PHASE_WORK - lead + G / 2, PHASE_WORK, PHASE_WORK,
                    "coarse-fine, turnaround");
-    preempt_resume(29, 34, PHASE_WORK + (P / 2) * G - lead, PHASE_WORK + 1,
+    preempt_resume(29, 34, fine_mark(PHASE_WORK + (P / 2) * G - lead), PHASE_WORK + 1,
                    PHASE_WORK + (P - 1) * G, "coarse-fine, fine pass");
-    preempt_resume(29, 34, PHASE_WORK + (P - 1) * G - lead, PHASE_WORK + (P - 2) * G,
+    preempt_resume(29, 34, fine_mark(PHASE_WORK + (P - 1) * G - lead), PHASE_WORK + (P - 2) * G,
                    PHASE_WORK + (P - 1) * G, "coarse-fine, last phase");
     $display("%s: resumed pulses started at most %0d cycles after the real-time pulse (limit %0d)",
              NAME, resume_gap_max, SWITCH_MAX);
@@ -1256,6 +1283,92 @@ module xcor_bench
           "abandon of an idle context left %0d idle MAC cycles at a pulse boundary",
           first_issue[3] - last_issue[2] - 1));
     wait_quiet();
+
+    // Abandon of an occupied next slot in the last MAC cycle of another
+    // site's real-time pulse, against the same run without it: the suspended
+    // pulse resumes on the same cycle in both
+    for (int drop = 0; drop < 2; drop++) begin
+      pick = completions[30];
+      dispatch(30, 1'b0);
+      tick(WORK_EXH * 3 / 8);
+      dispatch(36, 1'b1);
+      while (first_issue[36] < 0) tick();
+      dispatch(31, 1'b0);
+      at_last_mac(36, drop[0], tmpl_of(31), switched[drop], last_mac);
+      wait_done(30, pick + 1);
+      switch_gap[drop] = resume_cycle[30] - last_issue[36];
+      wait_quiet();
+      if (drop == 1) begin
+        dispatch(31, 1'b0);
+        wait_quiet();
+      end
+    end
+    check(switched[0] && switched[1] && switch_gap[1] == switch_gap[0], $sformatf(
+          "abandon of the next slot: switch %0d, resume after %0d cycles, %0d without the abandon",
+          switched[1], switch_gap[1], switch_gap[0]));
+    $display("%s: abandon of the next slot at a pulse end: resume after %0d cycles, %0d without",
+             NAME, switch_gap[1], switch_gap[0]);
+
+    // Abandon of the suspended slot in the last MAC cycle of another site's
+    // real-time pulse, with a real-time pulse of a third site next: it
+    // starts on the same cycle as without the abandon
+    for (int drop = 0; drop < 2; drop++) begin
+      pick = completions[37];
+      dispatch(30, 1'b0);
+      tick(WORK_EXH * 3 / 8);
+      dispatch(36, 1'b1);
+      while (first_issue[36] < 0) tick();
+      dispatch(37, 1'b1);
+      at_last_mac(36, drop[0], tmpl_of(30), switched[drop], last_mac);
+      wait_done(37, pick + 1);
+      switch_gap[drop] = first_issue[37] - last_issue[36];
+      wait_quiet();
+      if (drop == 1) begin
+        dispatch(30, 1'b0);
+        wait_quiet();
+      end
+    end
+    check(switched[0] && switched[1] && switch_gap[1] == switch_gap[0], $sformatf(
+          "abandon of the suspended slot: switch %0d, next pulse after %0d cycles, %0d without",
+          switched[1], switch_gap[1], switch_gap[0]));
+    $display("%s: abandon of the suspended slot at a pulse end: next after %0d cycles, %s %0d",
+             NAME, switch_gap[1], "without", switch_gap[0]);
+
+    // The same with a background pulse next, which takes the switch that the
+    // suspended pulse would have had
+    dispatch(30, 1'b0);
+    tick(WORK_EXH * 3 / 8);
+    dispatch(36, 1'b1);
+    while (first_issue[36] < 0) tick();
+    dispatch(31, 1'b0);
+    at_last_mac(36, 1'b1, tmpl_of(30), switched[1], last_mac);
+    wait_quiet();
+    check(switched[1] && first_issue[31] - last_issue[36] <= SWITCH_MAX, $sformatf(
+          "abandon of the suspended slot, background pulse next: switch %0d, next pulse after %0d",
+          switched[1], first_issue[31] - last_issue[36]));
+    dispatch(30, 1'b0);
+    wait_quiet();
+
+    // Abandon of the running pulse in its last MAC cycle, against the same run
+    // without it: the next pulse, of another site, starts on the same cycle
+    for (int drop = 0; drop < 2; drop++) begin
+      pick = completions[31];
+      dispatch(30, 1'b0);
+      dispatch(31, 1'b0);
+      at_last_mac(30, drop[0], tmpl_of(30), switched[drop], last_mac);
+      wait_done(31, pick + 1);
+      switch_gap[drop] = first_issue[31] - last_mac;
+      wait_quiet();
+      if (drop == 1) begin
+        dispatch(30, 1'b0);
+        wait_quiet();
+      end
+    end
+    check(switched[0] && switched[1] && switch_gap[1] == switch_gap[0], $sformatf(
+          "abandon of the running pulse: switch %0d, next pulse after %0d cycles, %0d without",
+          switched[1], switch_gap[1], switch_gap[0]));
+    $display("%s: abandon of the running pulse at its end: next pulse after %0d cycles, %s %0d",
+             NAME, switch_gap[1], "without", switch_gap[0]);
 
     // Abandon of the running, next, suspended and arriving pulses
     cache_mode(90, 3, 10, 5);
