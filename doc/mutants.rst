@@ -481,9 +481,8 @@ whose lines did not move, were not run on this tree.
 The pulse switch of saw_xcor_seq no longer waits for an abandon that drops a
 slot, which moved M05 to line 396 and M06 to line 346 with their statements
 unchanged. Both were run with
-``make mutants MUTANT_FLAGS='--ids M05 M06 --jobs 1'`` while the switch passed
-over the dropped next and suspended slots only, before the dropped running
-pulse handed over in the same cycle, and both were killed by
-``test-unit-xcor``, in 285 s and 193 s on a shared machine. M06 thereby leaves
+``make mutants MUTANT_FLAGS='--ids M05 M06 --jobs 2'`` on the final RTL of the
+change, and both were killed by ``test-unit-xcor``, in 158 s and 127 s on a
+shared machine. M06 thereby leaves
 the rows not run on this tree, which are now M04, M10, M21, M25, M27, M29, M31,
 M34, M35 and M42.
