@@ -160,13 +160,30 @@ preempted pulse moves to the suspended slot, or is abandoned and rerun when
 that slot is taken. At a pulse boundary the correlator runs, in order of
 preference, a real-time pulse in the next slot, the suspended pulse, then any
 pulse in the next slot. A suspended exhaustive pulse resumes at the first lag
-group of the phase it was in, and a suspended coarse-fine pulse restarts its
-coarse pass. The cycles it recomputes are charged to its own context.
+group of the phase it was in, or of the next phase when it was preempted after
+the last group of a phase, and a suspended coarse-fine pulse restarts its
+coarse pass. The sequencer keeps the resume phase in the slot, and saw_frac
+prefetches that phase as the switch target while the real-time pulse runs, so
+the resumed pulse takes its first MAC cycle in the cycle after the last MAC
+cycle of the real-time pulse. An exhaustive pulse therefore recomputes at most
+three lag groups and a coarse-fine pulse what it had run, and then runs exactly
+the rest of its work. The cycles it recomputes are charged to its own context.
+``make test-unit-xcor`` checks this for exhaustive pulses preempted early, in
+mid-phase and in the last phase, and for coarse-fine pulses preempted in the
+coarse pass, in the turnaround and in the fine pass.
 
 An abandon drops every pulse of its context held in a slot, including a pulse
 dispatched in the same cycle. A pulse whose last group token has already left
 the correlator is not affected and still produces its result, which saw_ctx
-discards by its ticket when the job was aborted.
+discards by its ticket when the job was aborted. The correlator switches in
+the cycle of the abandon as it would without it. A dropped running pulse hands
+over to the next live pulse at once, as at its last MAC cycle, and a pulse
+boundary in that cycle passes over the next or suspended slot the abandon
+drops, so an abandon never delays the pulse of another context.
+``make test-unit-xcor`` abandons the running pulse in its last MAC cycle, and
+an occupied next slot and a suspended slot in the last MAC cycle of another
+site's pulse, and checks that the following pulse starts on the same cycle as
+in the run without the abandon.
 
 ``o_occ_valid`` is high from the first MAC cycle of a pulse to its last,
 including stall cycles and the switch cycles before its first MAC cycle.
