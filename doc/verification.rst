@@ -316,14 +316,17 @@ dispatch_bg_pulse     CTRL.ENABLE clear for 1,500   the pulse running at each st
                       across that commit
 rt_room_return        a three-pulse real-time job   with its second pulse in flight     real-time bounds
                       whose windows come one at a   and the occupancy plus its nominal
-                      time, its second pulse        work at or above Q, and with
-                      stalled on one slow line of   nothing in flight and the
-                      a new template, beside a      occupancy below Q, site 1 at most
-                      backlogged site, the third    one pulse, two switches and one
-                      window committed once while   phase later than in a run without
-                      the second pulse is in        the third window. RT_OVERRUN set
-                      flight and once after it      and every record exact in both
-                      has ended                     runs
+                      time, its warm copy evicted   work at or above Q, and with
+                      by eight contexts of sites 2  nothing in flight and the
+                      and 3 after its first pulse,  occupancy below Q, site 1 at most
+                      so that the second pulse      one pulse, two switches and one
+                      refills it with one slow      phase later than in a run without
+                      line, beside a backlogged     the third window. RT_OVERRUN set
+                      site, the third window        and every record exact in both
+                      committed once while the      runs, the occupancy after two
+                      second pulse is in flight     pulses bounded within Q - W_EXH
+                      and once after it has ended   and Q, each template's fills as
+                                                    the model predicts
 bad_device            site 3 ends every job by a    every record of sites 0 to 2 at     containment
                       poisoned touch or a watchdog  most one lag group later than in
                       expiry, a pair every 6,000    the same run without the fault,
@@ -389,29 +392,47 @@ have resident templates and one other real-time site each, so neither may
 be abandoned or demoted.
 
 rt_room_return gives the room rule of the specification, section 8.3, its
-two cases. The real-time job runs its first pulse on an idle correlator, and
-its second pulse waits on a line whose fill is 650 cycles slower than the
-others, so that pulse stalls for more than 650 cycles less one phase of
-prefetch. The job has no ready pulse while the second pulse runs, so it gives
-up the turn and wins it back when its third window commits. The run is made
-three times from a global reset, first without the third window. In that run
-and in the run with the third window after the second pulse has ended, the
+two cases. The acceptance touch of the real-time job installs its template,
+and its first pulse runs on an idle correlator. Eight contexts of sites 2
+and 3 then touch templates placed in the sets of that copy and run one pulse
+each, so under Selfish-LRU every line of the copy is evicted while its
+context stays warm (section 9.5). The second pulse refills the copy beside a
+backlogged site 1, and one line answers 650 cycles later than the others, so
+that pulse stalls for more than 650 cycles less one phase of prefetch. The
+job has no ready pulse while the second pulse runs, so it gives up the turn
+and wins it back when its third window commits. The model checks that the
+touches evict the whole copy, and in every run the fills of each template
+must be those it predicts: the real-time template twice, by the touch and
+by the second pulse, and every other template once. The run is made three
+times from a global reset, first without the third window. In that run and
+in the run with the third window after the second pulse has ended, the
 testbench sums the spacing of site 1's pulse records beyond W_EXH up to a
 mark before the third window. The sum holds the second pulse's occupancy and
 any recompute of site 1, and it must lie between Q - 2 x W_EXH and
-Q - W_EXH - 16, which puts the occupancy after two pulses between Q - W_EXH
-and Q.
+Q - W_EXH - 16.
 
-In the second run the third window commits about 1,170 cycles into the
+The same two runs bound the job's occupancy after two pulses and fail
+unless it lies between Q - W_EXH and Q. The first pulse takes at least
+W_EXH cycles and at most the cycles from the commit of its window to its
+record, and the commit is bracketed by two reads of CAP_COMMITTED. The
+second takes the cycles site 1 lost, give or take one phase and two
+switches (64 cycles).
+
+In the second run the third window commits about 1,150 cycles into the
 second pulse, and the record of the second pulse must follow the mark taken
-at the commit by 100 to 250 cycles, so the pulse is still on the correlator
-and the occupancy plus its nominal work of 512 cycles is at or above Q. The
-rule forbids the third pulse there, and the job is not demoted, because a
-pulse of it is in flight. Once the second pulse has ended the rule counts the
-occupancy alone, which is below Q, so the third pulse may then start as
-real-time, as in the third run, and the same limit for site 1 applies. That
-the third pulse is not dispatched beside the second one does not show in the
-records, and the scheduler bench checks it (``make test-unit-sched``).
+at the commit by 100 to 250 cycles, so the pulse is still on the correlator.
+Its record must also follow the commit of its window within 16 cycles of the
+first run, so that the two runs agree up to the third window. The occupancy
+at the third commit is then at least the lower bound of the first run, less
+the cycles from that commit to the record and the 16 cycles, and it must
+reach Q - W_EXH, so that the occupancy plus the nominal work of 512 cycles
+is at or above Q. The rule forbids the third pulse there, and the job is not
+demoted, because a pulse of it is in flight. Once the second pulse has ended
+the rule counts the occupancy alone, which is below Q, so the third pulse
+may then start as real-time, as in the third run, and the same limit for
+site 1 applies. That the third pulse is not dispatched beside the second one
+does not show in the records, and the scheduler bench checks it
+(``make test-unit-sched``).
 
 In the third run nothing is in flight when the third window commits and the
 occupancy alone is below Q, so the third pulse may start as real-time. It
@@ -419,6 +440,19 @@ cannot finish before Q, so the job is demoted and its record carries
 RT_OVERRUN. Site 1's records may then come at most one exhaustive pulse, a
 switch each way and one phase of its own preempted pulse (576 cycles) later
 than in the first run.
+
+Until the warm-before-run change the stall came from a template swap just
+before the second window, which left the new template's lines to the
+second pulse. The swap now makes the context cold, and the touch of the new
+template took the slow fill before the pulse could run, so the job stayed
+far below Q and the run failed. The eviction by other sites' contexts gives
+the stall to a warm context instead. In the measured runs the second pulse
+did not preempt site 1's running pulse but started when that pulse had
+ended, about 470 cycles after its window committed, which is listed in the
+known issues of the README, and the third window of the second run is placed
+for that start. A second
+pulse that starts earlier ends before the third window, and the check of
+its record against the commit then fails.
 
 cpl_stall holds AWREADY and WREADY of the ring master low for 10,000 cycles
 from about 2,500 cycles after the streams start, while every site runs ten
@@ -801,9 +835,9 @@ dispatch_bg_pulse     pass     223 checks, each running pulse written 550 to
                                1,065 cycles before the enable, the sweep
                                passing from a job ready in the stop to one
                                dispatched before it
-rt_room_return        fail     314 checks, 7 failed, the touch of the new
-                               template takes the stall that put the job near
-                               Q, so the room rule is not reached
+rt_room_return        pass     727 checks, occupancy after two pulses
+                               bounded to 1,754 to 1,959 cycles, and at least
+                               1,585 at the third commit of the second run
 cache_preempt         pass     244 checks, each of the 64 evicted lines of the
                                preempted copy refilled once, at most one fill
                                per set, real-time job 577 cycles against 2,624

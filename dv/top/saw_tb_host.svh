@@ -215,6 +215,43 @@ class saw_tb_host;
     end
   endtask
 
+  // Poll with a short gap and bracket the change: mark holds the cycle the
+  // last read that missed the value was started, mark + 1 the cycle the
+  // first read that saw it returned
+  task reg_poll_mark(int mark, logic [15:0] addr, word_t value, word_t mask,
+                     longint unsigned limit);
+    word_t data;
+    int resp;
+    longint unsigned first;
+    longint unsigned started;
+    bit missed;
+    first  = sys.cycle;
+    missed = 0;
+    forever begin
+      started = sys.cycle;
+      reg_read(addr, data, resp);
+      if (resp == 0 && (data & mask) == (value & mask)) break;
+      time_marks[mark] = started;
+      missed = 1;
+      if (sys.cycle - first > limit) begin
+        check_fail($sformatf(
+                   "poll of %h timed out at %h, expected %h under mask %h", addr, data, value, mask
+                   ));
+        return;
+      end
+      repeat (2) @(posedge sys.clk);
+    end
+    time_marks[mark+1] = sys.cycle;
+    if (!missed) begin
+      check_fail($sformatf("poll of %h saw %h at its first read, so the change is not bracketed",
+                           addr, value));
+      return;
+    end
+    check_pass();
+    $display("tb_top %s: %h reached %h between cycles %0d and %0d", test, addr, value,
+             time_marks[mark], time_marks[mark+1]);
+  endtask
+
   // State of every site, printed when records are missing
   task show_state();
     word_t value;
@@ -929,6 +966,107 @@ class saw_tb_host;
           count, least, most));
   endfunction
 
+  // Cycles of pulse records of one job, by index
+  function automatic longint pulse_posted(int site, word_t tag, int index);
+    foreach (board.record_log[i]) begin
+      if (board.record_log[i].site == site && board.record_log[i].tag == tag &&
+          board.record_log[i].word0[7:0] == REC_PULSE &&
+          int'(board.record_log[i].word6[31:16]) == index)
+        return longint'(board.record_log[i].posted);
+    end
+    return -1;
+  endfunction
+
+  // Spacing of a backlogged site's pulse records beyond one pulse of work,
+  // summed between two marks
+  function automatic longint taken_sum(int site, word_t mask, word_t value, int first_mark,
+                                       int last_mark, longint work);
+    longint previous;
+    longint total;
+    bit any;
+    any   = 0;
+    total = 0;
+    foreach (board.record_log[i]) begin
+      if (board.record_log[i].site != site || board.record_log[i].word0[7:0] != REC_PULSE ||
+          (board.record_log[i].tag & mask) != value ||
+          board.record_log[i].posted < time_marks[first_mark] ||
+          board.record_log[i].posted > time_marks[last_mark])
+        continue;
+      if (any && longint'(board.record_log[i].posted) - previous > work)
+        total += longint'(board.record_log[i].posted) - previous - work;
+      previous = longint'(board.record_log[i].posted);
+      any = 1;
+    end
+    return total;
+  endfunction
+
+  // Occupancy of a real-time job after its first two pulses, beside a
+  // backlogged site. The first pulse takes at least its work, and runs
+  // after the commit of its window (bracketed from marks) and before its
+  // record. The second takes from the backlogged site its occupancy, give
+  // or take a slack for recompute, switch and record delays. The bounds and
+  // the second record's cycle from the commit of its window are kept under
+  // the marks for room_at.
+  longint room_low[int];
+  longint room_second[int];
+
+  function automatic void room_occupancy(int site, word_t tag, int marks, int busy, word_t mask,
+                                         word_t value, int first_mark, int last_mark,
+                                         longint work, longint slack, longint least,
+                                         longint most);
+    longint first;
+    longint second;
+    longint loss;
+    longint upper;
+    longint lower;
+    first  = pulse_posted(site, tag, 0);
+    second = pulse_posted(site, tag, 1);
+    if (first < 0 || second < 0 || !time_marks.exists(marks) || !time_marks.exists(marks + 3)) begin
+      check_fail($sformatf("job %h of site %0d lacks its first two pulse records or commit marks %0d",
+                           tag, site, marks));
+      return;
+    end
+    loss  = taken_sum(busy, mask, value, first_mark, last_mark, work);
+    upper = (first - longint'(time_marks[marks])) + loss + slack;
+    lower = work + loss - slack;
+    room_low[marks] = lower;
+    room_second[marks] = second - longint'(time_marks[marks+3]);
+    $display("tb_top %s: job %h first pulse written %0d cycles after its commit, site %0d lost %0d cycles, occupancy after two pulses %0d to %0d, expected %0d to below %0d",
+             test, tag, first - longint'(time_marks[marks]), busy, loss, lower, upper, least, most);
+    check(loss > 0 && lower >= least && upper < most, $sformatf(
+          "job %h occupancy after two pulses bounded by %0d to %0d, not within %0d to below %0d",
+          tag, lower, upper, least, most));
+  endfunction
+
+  // Occupancy at the commit of the third window, bracketed from marks + 4,
+  // of a run that repeats the reference run up to that commit. Its second
+  // record must follow the commit of the second window as in the reference
+  // run, within a tolerance, and the occupancy is then at least the
+  // reference's lower bound less the cycles from the commit to the record.
+  function automatic void room_at(int site, word_t tag, int marks, int reference,
+                                  longint tolerance, longint least);
+    longint second;
+    longint lower;
+    second = pulse_posted(site, tag, 1);
+    if (second < 0 || !room_low.exists(reference) || !time_marks.exists(marks + 3) ||
+        !time_marks.exists(marks + 4)) begin
+      check_fail($sformatf("job %h of site %0d lacks its second record, marks %0d or reference %0d",
+                           tag, site, marks, reference));
+      return;
+    end
+    lower = room_low[reference] - (second - longint'(time_marks[marks+4])) - tolerance;
+    $display("tb_top %s: job %h second pulse written %0d cycles after its commit (%0d in the reference run) and %0d after the third commit, occupancy at that commit at least %0d, expected %0d",
+             test, tag, second - longint'(time_marks[marks+3]), room_second[reference],
+             second - longint'(time_marks[marks+4]), lower, least);
+    check(second - longint'(time_marks[marks+3]) - room_second[reference] <= tolerance &&
+          room_second[reference] - (second - longint'(time_marks[marks+3])) <= tolerance,
+          $sformatf("job %h second pulse written %0d cycles after its commit, %0d in the reference run",
+                    tag, second - longint'(time_marks[marks+3]), room_second[reference]));
+    check(lower >= least && second > longint'(time_marks[marks+5]), $sformatf(
+          "job %h occupancy at the third commit at least %0d with its second pulse written at %0d, expected at least %0d in flight",
+          tag, lower, second, least));
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Warm and cold contexts
   // ---------------------------------------------------------------------------
@@ -1341,6 +1479,27 @@ class saw_tb_host;
           logic [63:0] most;
           rc = $fscanf(fd, "%d %h %h %d %d %d %d %d", a, mask, value, b, c, d, e, most);
           taken_from(int'(a), mask[31:0], value[31:0], int'(b), int'(c), d, e, most);
+        end
+        "POLLMARK": begin
+          rc = $fscanf(fd, "%d %h %h %h %d", a, b, c, d, e);
+          reg_poll_mark(int'(a), b[15:0], c[31:0], d[31:0], e);
+        end
+        "ROOMOCC": begin
+          logic [63:0] mask;
+          logic [63:0] value;
+          logic [63:0] first_mark;
+          logic [63:0] last_mark;
+          logic [63:0] least;
+          logic [63:0] most;
+          rc = $fscanf(fd, "%d %h %d %d %h %h %d %d %d %d %d %d", a, b, c, d, mask, value,
+                       first_mark, last_mark, e, f, least, most);
+          room_occupancy(int'(a), b[31:0], int'(c), int'(d), mask[31:0], value[31:0],
+                         int'(first_mark), int'(last_mark), longint'(e), longint'(f),
+                         longint'(least), longint'(most));
+        end
+        "ROOMAT": begin
+          rc = $fscanf(fd, "%d %h %d %d %d %d", a, b, c, d, e, f);
+          room_at(int'(a), b[31:0], int'(c), int'(d), longint'(e), longint'(f));
         end
         "READYFROM": begin
           rc = $fscanf(fd, "%h %h %d %d %d", a, b, c, d, e);

@@ -243,21 +243,23 @@ FILLER_REGION = CORNER_REGION + 8 * SET_SPAN
 
 
 class Fillers:
-    """Eight contexts of sites 1 and 2 on templates in the sets of one copy.
+    """Eight contexts of other sites, by default all of sites 1 and 2, on
+    templates in the sets of one copy.
 
     Once the copy is the oldest line of each of its sets, their touches take
     the remaining ways and then evict it, so its context stays warm and its
     next pulse misses on every line.
     """
 
-    def __init__(self, sc, victim):
+    def __init__(self, sc, victim, contexts=FILLER_CONTEXTS):
         build = sc.build
-        self.contexts = FILLER_CONTEXTS
+        self.contexts = contexts
+        self.sites = sorted({site for site, _ in contexts})
         self.bases = [same_sets(sc, site, ctx, victim,
                                 FILLER_REGION + SET_SPAN * k)
                       for k, (site, ctx) in enumerate(self.contexts)]
         self.streams = {}
-        for site in (1, 2):
+        for site in self.sites:
             self.streams[site] = stream_for(
                 sc, site, g.pulse_centres(1, 30, first_beat=40),
                 g.SHAPES[site])
@@ -270,23 +272,25 @@ class Fillers:
         self.cfgs = []
         self.jobs = []
 
-    def setup(self, sc):
-        for site in (1, 2):
-            site_setup(sc, site, self.streams[site][2])
+    def setup(self, sc, ring_offset=0):
+        for site in self.sites:
+            sc.setup_site(site, self.streams[site][2], sc.build.win,
+                          sc.build.win // 2, dq_entries=8, cq_entries=16,
+                          ring_offset=ring_offset)
         self.cfgs = [configure(sc, site, ctx, base, span=3)
                      for (site, ctx), base in zip(self.contexts, self.bases)]
 
     def evict(self, sc):
         """Touch, then run, one pulse of each filler."""
         self.jobs = [sc.add_job(site, ctx, 1) for site, ctx in self.contexts]
-        for site in (1, 2):
+        for site in self.sites:
             sc.kick(site)
         for site, ctx in self.contexts:
             job_active(sc, site, ctx)
         for base in self.bases:
             fill_wait(sc, base, sc.build.tmpl_bytes // LINE_BYTES)
         sc.cmd("WAIT", 400)
-        g.start_streams(sc, [1, 2])
+        g.start_streams(sc, self.sites)
         for site, ctx in self.contexts:
             job_idle(sc, site, ctx)
 

@@ -16,7 +16,12 @@ BURST_GAP = 40
 STOP_MARK = 0
 GO_MARK = 1
 ROOM_MARK = 10
+COMMIT_MARKS = 30
 SLOW_LINE_EXTRA = 650
+ROOM_SPLIT = 800
+ROOM_FILLERS = ((2, 0), (2, 1), (2, 2), (2, 3), (3, 0), (3, 1), (3, 2),
+                (3, 3))
+ROOM_TOLERANCE = 16
 SWEEP_DELAYS = tuple(range(16, 68, 4))
 SWEEP_BEATS = 200
 SWEEP_MARK = 20
@@ -380,14 +385,17 @@ def test_rt_room_return(sc):
 
     Site 0 runs a three-pulse real-time job whose windows arrive one at a
     time, so it gives up the turn after each pulse. Its first pulse runs on
-    an idle correlator with a resident template. A template swap before its
-    second pulse makes that pulse stall on one slow line for more than
-    SLOW_LINE_EXTRA less one phase of prefetch, so that after two pulses the
-    occupancy lies between Q - W_EXH and Q, while site 1 stays backlogged.
-    The run is made three times from a global reset: without the third
-    window, with the third window committed while the second pulse is in
-    flight and the occupancy plus its nominal work is at or above Q, and
-    with the third window committed after the second pulse has ended.
+    an idle correlator with the template its acceptance touch installed.
+    Eight contexts of sites 2 and 3 then install their templates in the sets
+    of that copy, so the context stays warm with every line evicted. Its
+    second pulse refills them while site 1 stays backlogged, and one line
+    answers SLOW_LINE_EXTRA later than the others, so the pulse stalls for
+    more than that less one phase of prefetch and the occupancy after two
+    pulses lies between Q - W_EXH and Q. The run is made three times from a
+    global reset: without the third window, with the third window committed
+    while the second pulse is in flight and the occupancy plus its nominal
+    work is at or above Q, and with the third window committed after the
+    second pulse has ended.
 
     With the pulse in flight the room rule holds the third pulse back until
     the second has ended. The rule then counts the occupancy alone, which is
@@ -400,20 +408,23 @@ def test_rt_room_return(sc):
     build = sc.build
     rt_site, busy = 0, 1
     weights = (8, 232, 8, 8)
-    rt_beats = {IN_FLIGHT: (400, 3600, 4890), IDLE: (400, 3600, 7000)}
-    swap_cycle = 3400
-    room_cycle = 6400
+    split = ROOM_SPLIT
+    rt_beats = {IN_FLIGHT: (400, split + 3600, split + 5290),
+                IDLE: (400, split + 3600, split + 7000)}
+    room_wait = 2800
     commit_limit = 4000
     busy_start = 1500
-    clean_end = 4600
+    clean_end = split + 4600
     busy_end = 12000
     busy_spacing = 500
     preload = 6
-    base_old = SCHED_REGION
-    base_new = SCHED_REGION + 0x2000
+    base_rt = SCHED_REGION
     base_busy = SCHED_REGION + 0x1000
-    slow_line = base_new + 4 * build.win * 4
+    slow_line = base_rt + 4 * build.win * 4
     phase_cycles = build.w_exh // build.phases
+    slack = phase_cycles + 2 * sm.SWITCH_MAX
+    lines = build.tmpl_bytes // corner.LINE_BYTES
+    committed = sm.reg_site(rt_site, "CAP_COMMITTED")
 
     windows_rt = {}
     files_rt = {}
@@ -421,10 +432,15 @@ def test_rt_room_return(sc):
         centres = [beat * sm.LANES + 3 for beat in beats]
         stream, windows_rt[phase], threshold_rt = corner.stream_for(
             sc, rt_site, centres, g.SHAPES[rt_site])
-        files_rt[phase] = sc.stream_file(rt_site, stream, "_%d" % phase)
+        files_rt[phase] = (
+            sc.stream_file(rt_site, stream, "_%d_a" % phase, end_beat=split),
+            sc.stream_file(rt_site, stream, "_%d_b" % phase,
+                           first_beat=split))
         if phase == IDLE:
-            files_rt[CLEAN] = sc.stream_file(rt_site, stream, "_clean",
-                                             end_beat=clean_end)
+            files_rt[CLEAN] = (
+                files_rt[IDLE][0],
+                sc.stream_file(rt_site, stream, "_clean", first_beat=split,
+                               end_beat=clean_end))
             windows_rt[CLEAN] = windows_rt[IDLE][:2]
     busy_centres = g.pulse_centres(preload, BURST_GAP, first_beat=busy_start)
     beat = busy_start + preload * BURST_GAP + busy_spacing
@@ -435,15 +451,32 @@ def test_rt_room_return(sc):
         sc, busy, busy_centres, g.SHAPES[busy])
     sc.stream_file(busy, stream_busy)
     template_rt = g.template_for(build, 30, g.SHAPES[rt_site])
-    old_id = corner.add_template(sc, base_old, template_rt)
-    new_id = corner.add_template(sc, base_new, template_rt)
+    rt_id = corner.add_template(sc, base_rt, template_rt)
     template_busy = g.template_for(build, 28, g.SHAPES[busy])
     busy_id = corner.add_template(sc, base_busy, template_busy)
-    choices = [[(template_rt, old_id, 1)], [(template_rt, new_id, 2)],
-               [(template_rt, new_id, 2)]]
-    sc.cycles = 200000
+    fillers = corner.Fillers(sc, (rt_site, RT_CTX, base_rt), ROOM_FILLERS)
+    choices = [[(template_rt, rt_id, 1)]] * 3
+    sc.cycles = 300000
 
-    sc.note("one line of the second template answers late")
+    # Touches and the first pulse, the fillers, then the second and third
+    # pulses among site 1's pulses, which hit
+    lines_rt = corner.trace_of(sc, rt_site, RT_CTX, base_rt)
+    lines_busy = corner.trace_of(sc, busy, BACKGROUND_CTX, base_busy)
+    before = lines_rt + lines_busy + lines_rt + fillers.traces(sc)
+    cache = corner.new_cache(sc)
+    cache.run(before)
+    corner.evicted(sc, cache, rt_site, RT_CTX, base_rt)
+    fills = {}
+    for low in [base_rt, base_busy] + fillers.bases:
+        high = low + build.tmpl_bytes
+        two = corner.misses(sc, before + lines_busy + lines_rt, low, high)
+        three = corner.misses(sc, before + lines_busy + lines_rt +
+                              lines_busy + lines_rt, low, high)
+        assert two == three, "the third pulse would refill a line"
+        fills[low] = three
+    assert len(fills[base_rt]) == 2 * lines
+
+    sc.note("one line of the real-time template answers late")
     sc.cmd("SLOW", "%x" % slow_line, "%x" % (slow_line + corner.LINE_BYTES),
            SLOW_LINE_EXTRA)
     for phase in (CLEAN, IN_FLIGHT, IDLE):
@@ -458,7 +491,8 @@ def test_rt_room_return(sc):
                       cq_entries=16, ring_offset=ring)
         sc.setup_site(busy, threshold_busy, build.win, build.win // 2,
                       dq_entries=8, cq_entries=64, ring_offset=ring)
-        latched_rt = corner.configure(sc, rt_site, RT_CTX, base_old)
+        fillers.setup(sc, ring)
+        latched_rt = corner.configure(sc, rt_site, RT_CTX, base_rt)
         latched_busy = corner.configure(sc, busy, BACKGROUND_CTX, base_busy)
         rt_job = room_job(sc, phase, rt_site, RT_CTX, 3, rt=True)
         busy_job = room_job(sc, phase, busy, BACKGROUND_CTX,
@@ -466,23 +500,38 @@ def test_rt_room_return(sc):
         sc.kick(rt_site)
         sc.kick(busy)
         sc.cmd("FILLMARK")
-        touched(sc, rt_site, RT_CTX, base_old)
+        touched(sc, rt_site, RT_CTX, base_rt)
+        sc.cmd("WAIT", SLOW_LINE_EXTRA)
         corner.job_active(sc, busy, BACKGROUND_CTX)
+        corner.fill_wait(sc, base_busy, lines)
 
-        sc.note("streams start together, the swap comes before the second "
-                "real-time window")
-        for site in (rt_site, busy):
-            sc.write(sm.reg_site(site, "CAP_CTRL"), 1)
-        sc.cmd("SRC", rt_site, files_rt[phase], 0)
+        sc.note("the first real-time pulse on an idle correlator")
+        marks = COMMIT_MARKS + 10 * phase
+        sc.write(sm.reg_site(rt_site, "CAP_CTRL"), 1)
+        sc.cmd("SRC", rt_site, files_rt[phase][0], 0)
+        sc.cmd("POLLMARK", marks, "%x" % committed, 1, "%x" % g.MASK32,
+               commit_limit)
+        sc.poll(sm.reg_stat(rt_site, RT_CTX, "STAT_PULSES"), 1, g.MASK32,
+                commit_limit)
+
+        sc.note("sites 2 and 3 install eight templates in the sets of the "
+                "real-time copy, which evicts every line of the warm context")
+        fillers.evict(sc)
+        fillers.expect(sc)
+
+        sc.note("the rest of the real-time stream and site 1's stream start "
+                "together")
+        sc.write(sm.reg_site(busy, "CAP_CTRL"), 1)
+        sc.cmd("SRC", rt_site, files_rt[phase][1], 0)
         sc.cmd("SRC", busy, "stream%d.txt" % busy, 0)
         sc.cmd("TMARK", phase)
-        sc.cmd("WAIT", swap_cycle)
-        corner.swap(sc, rt_site, RT_CTX, base_new, 2, wait=False)
+        sc.cmd("POLLMARK", marks + 2, "%x" % committed, 2, "%x" % g.MASK32,
+               commit_limit)
         if phase == IN_FLIGHT:
-            sc.poll(sm.reg_site(rt_site, "CAP_COMMITTED"), 3, g.MASK32,
-                    commit_limit)
+            sc.cmd("POLLMARK", marks + 4, "%x" % committed, 3,
+                   "%x" % g.MASK32, commit_limit)
         else:
-            sc.cmd("WAIT", room_cycle - swap_cycle)
+            sc.cmd("WAIT", room_wait)
         sc.cmd("TMARK", ROOM_MARK + phase)
 
         busy_tag = ROOM_TAGS[phase] | busy << 16
@@ -492,7 +541,7 @@ def test_rt_room_return(sc):
                           len(windows_busy), latched_busy)
         if phase == IN_FLIGHT:
             sc.note("the third window committed with the second pulse in "
-                    "flight about 1,170 cycles in, so that the occupancy "
+                    "flight about 1,150 cycles in, so that the occupancy "
                     "plus 512 is at or above Q")
             sc.cmd("POSTAFTER", rt_site, "%x" % rt_job.tag, 1,
                    ROOM_MARK + phase, 100, 250)
@@ -513,6 +562,9 @@ def test_rt_room_return(sc):
                            latched_rt)
             sc.cmd("WAITTAG", "%x" % site_tests.PHASE_MASK,
                    "%x" % ROOM_TAGS[phase], sc.cycles)
+            expect_room_fills(sc, fills)
+            room_window(sc, rt_site, rt_job, marks, busy, busy_tag, phase,
+                        slack)
             sc.note("the same traffic again from a global reset")
             sc.cmd("RESET", 16)
             continue
@@ -522,14 +574,40 @@ def test_rt_room_return(sc):
                           rt=True, rt_overrun=True)
         sc.cmd("WAITTAG", "%x" % site_tests.PHASE_MASK,
                "%x" % ROOM_TAGS[phase], sc.cycles)
+        expect_room_fills(sc, fills)
+        if phase == IN_FLIGHT:
+            sc.note("the second pulse as in the run without the third "
+                    "window, and the occupancy at the third commit at "
+                    "least Q - W_EXH")
+            sc.cmd("ROOMAT", rt_site, "%x" % rt_job.tag, marks,
+                   COMMIT_MARKS + 10 * CLEAN, ROOM_TOLERANCE,
+                   sm.QUANTUM - build.w_exh)
+        else:
+            room_window(sc, rt_site, rt_job, marks, busy, busy_tag, phase,
+                        slack)
         limit = build.w_exh + 2 * sm.SWITCH_MAX + phase_cycles
         sc.cmd("DISTURB", busy, "%x" % SITE_TAG_MASK,
                "%x" % (ROOM_TAGS[CLEAN] | busy << 16), "%x" % busy_tag,
                CLEAN, phase, limit)
-        sc.check_idle([rt_site, busy])
+        sc.check_idle([rt_site, busy] + fillers.sites)
         sc.check_capture(rt_site, 3, 3)
         if phase == IN_FLIGHT:
             sc.cmd("RESET", 16)
+
+
+def room_window(sc, site, job, marks, busy, busy_tag, phase, slack):
+    """Occupancy of the job after two pulses between Q - W_EXH and Q."""
+    build = sc.build
+    sc.cmd("ROOMOCC", site, "%x" % job.tag, marks, busy,
+           "%x" % SITE_TAG_MASK, "%x" % busy_tag, phase, ROOM_MARK + phase,
+           build.w_exh, slack, sm.QUANTUM - build.w_exh, sm.QUANTUM)
+
+
+def expect_room_fills(sc, fills):
+    """Fills of the phase against the model, each template's lines as a
+    set, the real-time copy twice."""
+    for low, addrs in fills.items():
+        corner.expect_fills(sc, low, addrs)
 
 
 def expect_partial(sc, job, windows, choices, latched):
