@@ -167,8 +167,11 @@ one_port              port 0, seven pulses, four    every record field, job reco
 stats                 as one_port                   the statistics registers of every   statistics
                                                     context
 four_ports            every port, six pulses each,  every record field, ring wraps      end to end
-                      TVALID gaps, memory           under backpressure
-                      backpressure, interleaving
+                      TVALID gaps, memory           under backpressure, admitted
+                      backpressure, interleaving,   real-time templates filled by
+                      real-time jobs accepted once  their touch alone
+                      every other touch has been
+                      answered
 zero                  a threshold of zero on a      invalid results with zero fields,   corner case
                       zero stream, zero template    skipped zero phases
                       phases
@@ -176,8 +179,9 @@ edge                  pulses tuned to peak at -32   EDGE set and PASS clear at t
                       and +31 in both modes         edges, clear one lag inside
 errors                bad descriptors, SLVERR and   BAD_DESCRIPTOR, POISONED and        containment
                       DECERR touch fills, a         TIMEOUT records, the expiry timed
-                      watchdog with no pulses       from the last touch fill, ERR_CAUSE,
-                                                    FAULT, other sites unchanged
+                      watchdog with no pulses       from the last touch fill,
+                                                    ERR_CAUSE, FAULT, other sites
+                                                    unchanged
 reset                 global reset in mid-traffic,  quiet outputs in reset, the write,  reset rules
                       then a write, a read and a    read and beat in the first cycle
                       beat in the first cycle       served normally, samples counted
@@ -382,6 +386,17 @@ the cache tests compare the fills of each step, between marks in the script,
 as a set against the model's misses of that step. A fill carries no context,
 so the copies of one template are told apart by the step in which they are
 filled.
+
+The specification promises a real-time job that it is never demoted only
+while its template is resident (sections 8.3 and 9.5). In the large build
+the templates of four_ports outgrow the cache, and a touch that ended early
+lost lines to the touches after it, so four_ports now accepts its
+real-time jobs only once the touch of every other context has been
+answered, and then waits for their own touches. Their copies are then the
+youngest lines of their sets when the windows come. The run also checks
+that the template of each admitted real-time job is filled by its touch
+alone, as the model predicts for a resident template, which shows that a
+demotion did not come from a lost line.
 
 The specification says of CTRL.ENABLE only that the scheduler dispatches
 while it is set. The dispatch tests take a stop to end no pulse already
@@ -773,7 +788,7 @@ Run                   Result   Measured
 ====================  =======  ===================================================
 default/one_port      pass     80 checks
 default/stats         pass     400 checks
-default/four_ports    pass     236 checks, both real-time jobs without RT_OVERRUN
+default/four_ports    pass     255 checks, both real-time jobs without RT_OVERRUN
 default/zero          pass     83 checks
 default/registers     pass     336 checks
 default/site_reset    pass     159 checks, site 1 reset took 94 cycles
@@ -788,11 +803,14 @@ default/accuracy*     pass     2,016 pulses, worst error 3.05e-5 (2^-15.0), lag
 small/one_port        pass     83 checks, the seven-pulse real-time job admitted
 small/accuracy        pass     2,000 pulses, worst error 3.05e-5 (2^-15.0)
 mid/one_port          pass     82 checks, the six-pulse real-time job refused
-mid/four_ports        pass     114 checks
+mid/four_ports        pass     123 checks
 mid/accuracy*         pass     2,000 pulses, worst error 3.05e-5 (2^-15.0), lag
                                and phase exact
 large/one_port        pass     78 checks, the two-pulse real-time job refused
-large/four_ports      pass     432 checks
+large/four_ports      fail     458 checks, 1 failed: the admitted real-time
+                               job of site 2 carries RT_OVERRUN, although its
+                               128 template lines were filled by its touch
+                               alone
 large/site_reset      pass     157 checks
 large/accuracy*       pass     2,048 pulses, worst error 3.05e-5 (2^-15.0), lag
                                and phase exact

@@ -527,6 +527,7 @@ def test_four_ports(sc):
     sc.cmd("MEMCFG", 20, 150, 25, 1)
     global_setup(sc)
     all_windows = {}
+    real_time = []
     for site in ports:
         shape = SHAPES[site % len(SHAPES)]
         centres = pulse_centres(count, spacing, offset_beats=750 * site)
@@ -554,18 +555,31 @@ def test_four_ports(sc):
         sc.add_job(site, 1, count)
         if site == 1:
             sc.setup_context(site, 2, exh, sm.MODE_EXHAUSTIVE, 6)
-            sc.add_job(site, 2, 3, rt=True)
+            real_time.append((site, 2, 3))
         if site == 2:
             sc.setup_context(site, 2, cf, sm.MODE_COARSE_FINE, 1)
-            sc.add_job(site, 2, count, rt=True)
+            real_time.append((site, 2, count))
         if site == 3:
             sc.setup_context(site, 3, exh, sm.MODE_EXHAUSTIVE, 4)
             sc.add_job(site, 3, count, pulse_records=False)
         sc.kick(site)
     for site in ports:
         sc.wait_accepted(site)
-    sc.note("real-time templates resident before the first window")
-    sc.cmd("WAIT", 8000)
+
+    # The templates of eight ports outgrow the cache, so a touch that ended
+    # earlier may lose lines to the touches after it. The real-time jobs are
+    # accepted after every other touch has been answered, which leaves their
+    # copies the youngest lines of their sets when the windows come.
+    sc.note("every other template touched before the real-time jobs come")
+    fill_wait_all(sc, [state for state in sc.contexts.values()
+                       if state.jobs])
+    for site, ctx, pulses in real_time:
+        sc.add_job(site, ctx, pulses, rt=True)
+    for site in sorted({site for site, _, _ in real_time}):
+        sc.kick(site)
+        sc.wait_accepted(site)
+    sc.note("real-time templates touched last")
+    fill_wait_all(sc, [sc.context(site, ctx) for site, ctx, _ in real_time])
     # The templates of eight ports outgrow the cache, so fills set the pace
     sc.cycles += sc.work_cycles()
 
@@ -575,10 +589,46 @@ def test_four_ports(sc):
     for site in ports:
         sc.resolve(site, all_windows[site])
 
+    sc.note("admitted real-time templates filled by their touch alone")
+    for site, ctx, pulses in real_time:
+        state = sc.context(site, ctx)
+        if not sm.rt_admitted(build, pulses, state.mode):
+            continue
+        expected = resident_fills(build, site * build.ctx_per_site + ctx,
+                                  state.base, pulses)
+        sc.cmd("FILLEXP", "%x" % state.base,
+               "%x" % (state.base + build.tmpl_bytes), len(expected),
+               *["%x" % addr for addr in expected])
+
     sc.note("final state")
     for site in ports:
         sc.check_capture(site, count, count)
     sc.check_idle(ports)
+
+
+def resident_fills(build, ctx, base, pulses):
+    """Fills of a real-time context whose template stays resident: its
+    acceptance touch, then pulses that hit."""
+    cache = sm.WarmCache(build)
+    cache.write_base(ctx, base)
+    misses, outcome = cache.activate(ctx, rt=True)
+    assert outcome == "warm"
+    for _ in range(pulses):
+        misses += cache.run(ctx, cache.dispatch(ctx))
+    return misses
+
+
+def fill_wait_all(sc, states):
+    """Every line of each context's template filled once, then time for
+    the last installs. The limit allows each line a fill of its own at the
+    longest memory latency."""
+    lines = sc.build.tmpl_bytes // 64
+    limit = len(states) * lines * 160
+    for state in states:
+        sc.cmd("FILLWAIT", "%x" % state.base,
+               "%x" % (state.base + sc.build.tmpl_bytes), lines, limit)
+    sc.cmd("WAIT", 400)
+    sc.cycles += limit
 
 
 def test_zero(sc):

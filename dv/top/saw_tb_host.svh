@@ -415,31 +415,49 @@ class saw_tb_host;
 
   function automatic void fill_check(axi_addr_t low, axi_addr_t high, axi_addr_t lines[$]);
     axi_addr_t seen[$];
+    longint unsigned issued[$];
     string text;
+    bit matched;
     foreach (mt_read.ar_log[i]) begin
-      if (mt_read.ar_log[i] >= low && mt_read.ar_log[i] < high) seen.push_back(mt_read.ar_log[i]);
+      if (mt_read.ar_log[i] >= low && mt_read.ar_log[i] < high) begin
+        seen.push_back(mt_read.ar_log[i]);
+        issued.push_back(mt_read.ar_at[mt_read.ar_serial[i]]);
+      end
     end
     text = "";
     foreach (seen[i]) text = {text, $sformatf(" %0h", seen[i])};
     $display("tb_top %s: %0d fills of %h to %h:%s", test, seen.size(), low, high, text);
+
     // Misses may be issued out of access order, so compare the lines filled
-    seen.sort();
-    lines.sort();
-    if (seen.size() != lines.size()) begin
+    matched = (seen.size() == lines.size());
+    if (!matched) begin
       check_fail($sformatf(
                  "%0d fills of %h to %h, the model expects %0d", seen.size(), low, high, lines.size()
                  ));
-      return;
-    end
-    foreach (lines[i]) begin
-      if (seen[i] != lines[i]) begin
-        check_fail($sformatf(
-                   "line %0d filled of %h to %h is %h, the model expects %h", i, low, high, seen[i], lines[i]
-                   ));
-        return;
+    end else begin
+      axi_addr_t sorted[$];
+      sorted = seen;
+      sorted.sort();
+      lines.sort();
+      foreach (lines[i]) begin
+        if (sorted[i] != lines[i]) begin
+          check_fail($sformatf(
+                     "line %0d filled of %h to %h is %h, the model expects %h", i, low, high, sorted[i],
+                     lines[i]));
+          matched = 0;
+          break;
+        end
       end
     end
-    check_pass();
+    if (matched) begin
+      check_pass();
+      return;
+    end
+
+    // Issue cycles of the fills, to place the ones the model did not expect
+    text = "";
+    foreach (seen[i]) text = {text, $sformatf(" %0h@%0d", seen[i], issued[i])};
+    $display("tb_top %s: fills of %h to %h with their issue cycles:%s", test, low, high, text);
   endfunction
 
   // Fills of a group of lines, such as one context's lines of one set,

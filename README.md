@@ -210,13 +210,15 @@ reason.
 - `make test-top-large-four_ports` fails since the warm-before-run change.
   A coarse-then-fine real-time job of site 2 in the large build, admitted at
   exactly Q (32 + 6 x 336), is demoted with RT_OVERRUN where the test
-  expects none. Its touch ended about 8,100 cycles before its first window,
-  and in between another context's install evicted one of its lines under
-  Selfish-LRU, so its first pulse stalled about 129 cycles and its
-  occupancy reached Q. The specification's promise covers a resident
-  template only (sections 8.3 and 9.5), so the stimulus, which no longer
-  keeps the template resident, has to change. A touch at the first window
-  of a real-time job would close the gap in the design.
+  expects none. Its template was first evicted between its touch and its
+  first window by the touches of the other contexts, which outgrow the
+  cache. The test now accepts the real-time jobs only after every other
+  touch has been answered, and checks that the job's 128 template lines are
+  filled by its touch alone, which they are, and the job is still demoted.
+  The specification, section 8.3, never demotes a job admitted with a
+  resident template while at most one other site has real-time work, and
+  here no other site has any (site 1's request is refused in the large
+  build), so the RTL disagrees with it. The cause has not been traced.
 - An abandon that drops a slot of the correlator holds its pulse switch for
   one cycle, which a deficit round-robin turn can turn into a shift of whole
   pulses for other sites. The abandon of a context with nothing in the
