@@ -175,8 +175,11 @@ one_port              port 0, seven pulses, four    every record field, job reco
 stats                 as one_port                   the statistics registers of every   statistics
                                                     context
 four_ports            every port, six pulses each,  every record field, ring wraps      end to end
-                      TVALID gaps, memory           under backpressure
-                      backpressure, interleaving
+                      TVALID gaps, memory           under backpressure, admitted
+                      backpressure, interleaving,   real-time templates filled by
+                      real-time jobs accepted once  their touch alone
+                      every other touch has been
+                      answered
 zero                  a threshold of zero on a      invalid results with zero fields,   corner case
                       zero stream, zero template    skipped zero phases
                       phases
@@ -184,8 +187,9 @@ edge                  pulses tuned to peak at -32   EDGE set and PASS clear at t
                       and +31 in both modes         edges, clear one lag inside
 errors                bad descriptors, SLVERR and   BAD_DESCRIPTOR, POISONED and        containment
                       DECERR touch fills, a         TIMEOUT records, the expiry timed
-                      watchdog with no pulses       from the last touch fill, ERR_CAUSE,
-                                                    FAULT, other sites unchanged
+                      watchdog with no pulses       from the last touch fill,
+                                                    ERR_CAUSE, FAULT, other sites
+                                                    unchanged
 reset                 global reset in mid-traffic,  quiet outputs in reset, the write,  reset rules
                       then a write, a read and a    read and beat in the first cycle
                       beat in the first cycle       served normally, samples counted
@@ -326,14 +330,17 @@ dispatch_bg_pulse     CTRL.ENABLE clear for 1,500   the pulse running at each st
                       across that commit
 rt_room_return        a three-pulse real-time job   with its second pulse in flight     real-time bounds
                       whose windows come one at a   and the occupancy plus its nominal
-                      time, its second pulse        work at or above Q, and with
-                      stalled on one slow line of   nothing in flight and the
-                      a new template, beside a      occupancy below Q, site 1 at most
-                      backlogged site, the third    one pulse, two switches and one
-                      window committed once while   phase later than in a run without
-                      the second pulse is in        the third window. RT_OVERRUN set
-                      flight and once after it      and every record exact in both
-                      has ended                     runs
+                      time, its warm copy evicted   work at or above Q, and with
+                      by eight contexts of sites 2  nothing in flight and the
+                      and 3 after its first pulse,  occupancy below Q, site 1 at most
+                      so that the second pulse      one pulse, two switches and one
+                      refills it with one slow      phase later than in a run without
+                      line, beside a backlogged     the third window. RT_OVERRUN set
+                      site, the third window        and every record exact in both
+                      committed once while the      runs, the occupancy after two
+                      second pulse is in flight     pulses bounded within Q - W_EXH
+                      and once after it has ended   and Q, each template's fills as
+                                                    the model predicts
 bad_device            site 3 ends every job by a    every record of sites 0 to 2 at     containment
                       poisoned touch or a watchdog  most one lag group later than in
                       expiry, a pair every 6,000    the same run without the fault,
@@ -390,6 +397,17 @@ as a set against the model's misses of that step. A fill carries no context,
 so the copies of one template are told apart by the step in which they are
 filled.
 
+The specification promises a real-time job that it is never demoted only
+while its template is resident (sections 8.3 and 9.5). In the large build
+the templates of four_ports outgrow the cache, and a touch that ended early
+lost lines to the touches after it, so four_ports now accepts its
+real-time jobs only once the touch of every other context has been
+answered, and then waits for their own touches. Their copies are then the
+youngest lines of their sets when the windows come. The run also checks
+that the template of each admitted real-time job is filled by its touch
+alone, as the model predicts for a resident template, which shows that a
+demotion did not come from a lost line.
+
 The specification says of CTRL.ENABLE only that the scheduler dispatches
 while it is set. The dispatch tests take a stop to end no pulse already
 dispatched, so that a running pulse reaches its boundaries and ends, and
@@ -399,29 +417,47 @@ have resident templates and one other real-time site each, so neither may
 be abandoned or demoted.
 
 rt_room_return gives the room rule of the specification, section 8.3, its
-two cases. The real-time job runs its first pulse on an idle correlator, and
-its second pulse waits on a line whose fill is 650 cycles slower than the
-others, so that pulse stalls for more than 650 cycles less one phase of
-prefetch. The job has no ready pulse while the second pulse runs, so it gives
-up the turn and wins it back when its third window commits. The run is made
-three times from a global reset, first without the third window. In that run
-and in the run with the third window after the second pulse has ended, the
+two cases. The acceptance touch of the real-time job installs its template,
+and its first pulse runs on an idle correlator. Eight contexts of sites 2
+and 3 then touch templates placed in the sets of that copy and run one pulse
+each, so under Selfish-LRU every line of the copy is evicted while its
+context stays warm (section 9.5). The second pulse refills the copy beside a
+backlogged site 1, and one line answers 650 cycles later than the others, so
+that pulse stalls for more than 650 cycles less one phase of prefetch. The
+job has no ready pulse while the second pulse runs, so it gives up the turn
+and wins it back when its third window commits. The model checks that the
+touches evict the whole copy, and in every run the fills of each template
+must be those it predicts: the real-time template twice, by the touch and
+by the second pulse, and every other template once. The run is made three
+times from a global reset, first without the third window. In that run and
+in the run with the third window after the second pulse has ended, the
 testbench sums the spacing of site 1's pulse records beyond W_EXH up to a
 mark before the third window. The sum holds the second pulse's occupancy and
 any recompute of site 1, and it must lie between Q - 2 x W_EXH and
-Q - W_EXH - 16, which puts the occupancy after two pulses between Q - W_EXH
-and Q.
+Q - W_EXH - 16.
 
-In the second run the third window commits about 1,170 cycles into the
+The same two runs bound the job's occupancy after two pulses and fail
+unless it lies between Q - W_EXH and Q. The first pulse takes at least
+W_EXH cycles and at most the cycles from the commit of its window to its
+record, and the commit is bracketed by two reads of CAP_COMMITTED. The
+second takes the cycles site 1 lost, give or take one phase and two
+switches (64 cycles).
+
+In the second run the third window commits about 1,150 cycles into the
 second pulse, and the record of the second pulse must follow the mark taken
-at the commit by 100 to 250 cycles, so the pulse is still on the correlator
-and the occupancy plus its nominal work of 512 cycles is at or above Q. The
-rule forbids the third pulse there, and the job is not demoted, because a
-pulse of it is in flight. Once the second pulse has ended the rule counts the
-occupancy alone, which is below Q, so the third pulse may then start as
-real-time, as in the third run, and the same limit for site 1 applies. That
-the third pulse is not dispatched beside the second one does not show in the
-records, and the scheduler bench checks it (``make test-unit-sched``).
+at the commit by 100 to 250 cycles, so the pulse is still on the correlator.
+Its record must also follow the commit of its window within 16 cycles of the
+first run, so that the two runs agree up to the third window. The occupancy
+at the third commit is then at least the lower bound of the first run, less
+the cycles from that commit to the record and the 16 cycles, and it must
+reach Q - W_EXH, so that the occupancy plus the nominal work of 512 cycles
+is at or above Q. The rule forbids the third pulse there, and the job is not
+demoted, because a pulse of it is in flight. Once the second pulse has ended
+the rule counts the occupancy alone, which is below Q, so the third pulse
+may then start as real-time, as in the third run, and the same limit for
+site 1 applies. That the third pulse is not dispatched beside the second one
+does not show in the records, and the scheduler bench checks it
+(``make test-unit-sched``).
 
 In the third run nothing is in flight when the third window commits and the
 occupancy alone is below Q, so the third pulse may start as real-time. It
@@ -429,6 +465,19 @@ cannot finish before Q, so the job is demoted and its record carries
 RT_OVERRUN. Site 1's records may then come at most one exhaustive pulse, a
 switch each way and one phase of its own preempted pulse (576 cycles) later
 than in the first run.
+
+Until the warm-before-run change the stall came from a template swap just
+before the second window, which left the new template's lines to the
+second pulse. The swap now makes the context cold, and the touch of the new
+template took the slow fill before the pulse could run, so the job stayed
+far below Q and the run failed. The eviction by other sites' contexts gives
+the stall to a warm context instead. In the measured runs the second pulse
+did not preempt site 1's running pulse but started when that pulse had
+ended, about 470 cycles after its window committed, which is listed in the
+known issues of the README, and the third window of the second run is placed
+for that start. A second
+pulse that starts earlier ends before the third window, and the check of
+its record against the commit then fails.
 
 cpl_stall holds AWREADY and WREADY of the ring master low for 10,000 cycles
 from about 2,500 cycles after the streams start, while every site runs ten
@@ -807,7 +856,7 @@ Run                   Result   Measured
 ====================  =======  ===================================================
 default/one_port      pass     80 checks
 default/stats         pass     400 checks
-default/four_ports    pass     236 checks, both real-time jobs without RT_OVERRUN
+default/four_ports    pass     255 checks, both real-time jobs without RT_OVERRUN
 default/zero          pass     83 checks
 default/registers     pass     336 checks
 default/site_reset    pass     159 checks, site 1 reset took 94 cycles
@@ -822,11 +871,14 @@ default/accuracy*     pass     2,016 pulses, worst error 3.05e-5 (2^-15.0), lag
 small/one_port        pass     83 checks, the seven-pulse real-time job admitted
 small/accuracy        pass     2,000 pulses, worst error 3.05e-5 (2^-15.0)
 mid/one_port          pass     82 checks, the six-pulse real-time job refused
-mid/four_ports        pass     114 checks
+mid/four_ports        pass     123 checks
 mid/accuracy*         pass     2,000 pulses, worst error 3.05e-5 (2^-15.0), lag
                                and phase exact
 large/one_port        pass     78 checks, the two-pulse real-time job refused
-large/four_ports      pass     432 checks
+large/four_ports      fail     458 checks, 1 failed: the admitted real-time
+                               job of site 2 carries RT_OVERRUN, although its
+                               128 template lines were filled by its touch
+                               alone
 large/site_reset      pass     157 checks
 large/accuracy*       pass     2,048 pulses, worst error 3.05e-5 (2^-15.0), lag
                                and phase exact
@@ -869,9 +921,9 @@ dispatch_bg_pulse     pass     223 checks, each running pulse written 550 to
                                1,065 cycles before the enable, the sweep
                                passing from a job ready in the stop to one
                                dispatched before it
-rt_room_return        fail     314 checks, 7 failed, the touch of the new
-                               template takes the stall that put the job near
-                               Q, so the room rule is not reached
+rt_room_return        pass     727 checks, occupancy after two pulses
+                               bounded to 1,754 to 1,959 cycles, and at least
+                               1,585 at the third commit of the second run
 cache_preempt         pass     244 checks, each of the 64 evicted lines of the
                                preempted copy refilled once, at most one fill
                                per set, real-time job 577 cycles against 2,624

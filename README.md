@@ -201,25 +201,26 @@ are far past 40,000 cells.
 Each line names a missing feature, a failing test or a missed target, with its
 reason.
 
-- `make test-top-default-rt_room_return` fails since the warm-before-run
-  change. Its real-time job's second pulse used to stall inside the
-  correlator on a slow line of a template written just before, which put the
-  job's occupancy between Q - W_EXH and Q for the room rule of the
-  specification, section 8.3. The template write now makes the context cold,
-  the touch takes the slow fill before the pulse may run, and the job never
-  comes near Q, so the run no longer reaches the case it checks. It needs a
-  stall of a warm context whose line was evicted after its touch. The room
-  rule itself is still checked by `make test-unit-sched`.
+- A real-time pulse of a warm context whose template lines were evicted
+  does not preempt another site's running background pulse at its next
+  lag-group boundary, as the specification, section 8.3, requires. In
+  `make test-top-default-rt_room_return` the second real-time pulse becomes
+  ready about 40 cycles into a pulse of site 1 on a resident template, and
+  starts only when that pulse has ended, about 470 cycles after its window
+  committed. No check fails on the delay, and the test's third window is
+  placed for the late start. The cause has not been traced in the RTL.
 - `make test-top-large-four_ports` fails since the warm-before-run change.
   A coarse-then-fine real-time job of site 2 in the large build, admitted at
   exactly Q (32 + 6 x 336), is demoted with RT_OVERRUN where the test
-  expects none. Its touch ended about 8,100 cycles before its first window,
-  and in between another context's install evicted one of its lines under
-  Selfish-LRU, so its first pulse stalled about 129 cycles and its
-  occupancy reached Q. The specification's promise covers a resident
-  template only (sections 8.3 and 9.5), so the stimulus, which no longer
-  keeps the template resident, has to change. A touch at the first window
-  of a real-time job would close the gap in the design.
+  expects none. Its template was first evicted between its touch and its
+  first window by the touches of the other contexts, which outgrow the
+  cache. The test now accepts the real-time jobs only after every other
+  touch has been answered, and checks that the job's 128 template lines are
+  filled by its touch alone, which they are, and the job is still demoted.
+  The specification, section 8.3, never demotes a job admitted with a
+  resident template while at most one other site has real-time work, and
+  here no other site has any (site 1's request is refused in the large
+  build), so the RTL disagrees with it. The cause has not been traced.
 - No top-level run places the abandon of a running, next or suspended pulse
   of the correlator on the last MAC cycle of a pulse. The correlator bench
   does (`make test-unit-xcor`): the switch in that cycle passes over the
@@ -365,7 +366,8 @@ reason.
   a run of the same sample on a less loaded machine). That run reported 96
   steps passed and 4 failed. Later commits changed only tests and documents:
   errors and site_capture follow the amended specification and pass,
-  rt_room_return is a known failure, and large four_ports is listed above.
+  rt_room_return passes on new stimulus, and large four_ports is listed
+  above.
   The whole set, which CI ran before `make signoff` took it over, took 41
   minutes and 289 CPU minutes on eight cores, and `make signoff` has not
   been timed.
