@@ -11,7 +11,9 @@ rtl/units/saw_cap_detect.sv
 rtl/units/saw_ctx.sv
 rtl/units/saw_ctx_context.sv
 rtl/units/saw_ctx_intake.sv
+rtl/units/saw_ctx_maint.sv
 rtl/units/saw_ctx_recq.sv
+rtl/units/saw_ctx_record.sv
 rtl/units/saw_fault.sv
 rtl/units/saw_frac.sv
 rtl/units/saw_frac_route.sv

@@ -82,16 +82,6 @@ module saw_ctx
     input  logic   [  CTX_W-1:0] i_rewind_ctx
 );
 
-  localparam int unsigned RECQ_DEPTH = 12;
-  localparam int unsigned RECQ_CNT_W = $clog2(RECQ_DEPTH + 1);
-  localparam int unsigned OWED_W = $clog2(NUM_CTX * (CLAIM_DEPTH + 1) + RECQ_DEPTH + 1);
-
-  typedef logic [LCTX_FIELD_W-1:0] lctx_field_t;
-
-  function automatic lctx_field_t local_ctx(input logic [CTX_W-1:0] ctx);
-    return LCTX_FIELD_W'(ctx & CTX_W'(CTX_PER_SITE - 1));
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Context signals
   // ---------------------------------------------------------------------------
@@ -122,7 +112,6 @@ module saw_ctx
   logic        [    NUM_CTX-1:0] ctx_last;
   logic        [    NUM_CTX-1:0] ctx_need_credit;
   logic        [CLAIM_CNT_W-1:0] ctx_records_owed    [  NUM_CTX];
-  logic        [            1:0] ctx_records_need    [  NUM_CTX];
   logic        [    NUM_CTX-1:0] ctx_record_room;
   pulse_t                        ctx_pulse           [  NUM_CTX];
   job_t                          ctx_job             [  NUM_CTX];
@@ -146,7 +135,6 @@ module saw_ctx
   logic        [  NUM_SITES-1:0] site_enable;
   logic        [  NUM_SITES-1:0] offer_enable_r;
   logic        [  NUM_SITES-1:0] site_inval_req;
-  logic        [  NUM_SITES-1:0] site_inval_grant;
   logic        [  NUM_SITES-1:0] site_contexts_down;
   logic        [  NUM_SITES-1:0] site_quiet_r;
   logic        [  NUM_SITES-1:0] claim_overrun_r;
@@ -167,55 +155,25 @@ module saw_ctx
   // Result path
   // ---------------------------------------------------------------------------
   logic        [      CTX_W-1:0] res_ctx;
-  lctx_field_t                   res_lctx;
   logic        [     SITE_W-1:0] res_site;
   job_report_t                   res_report;
   logic        [   PCOUNT_W-1:0] res_pulses;
-  logic                          res_prec;
-  job_report_t                   res_report_done;
   ctx_state_e                    res_state;
   logic                          res_match;
   logic                          res_normal;
   logic                          res_discard;
   logic                          res_close;
-  logic                          res_pulse_rec;
   logic                          res_release;
+  lctx_field_t                   res_lctx;
+  job_report_t                   res_report_done;
+  rec_entry_t                    res_pulse_entry;
+  rec_entry_t                    res_job_entry;
 
-  // Records
-  logic                          recq_push0;
-  logic                          recq_push1;
-  rec_entry_t                    recq_data0;
-  rec_entry_t                    recq_data1;
-  logic        [ RECQ_CNT_W-1:0] recq_count;
-  logic        [     OWED_W-1:0] records_owed;
-  logic        [     OWED_W-1:0] records_held;
-  logic        [ RECQ_CNT_W-1:0] recq_free;
-  logic        [ RECQ_CNT_W-1:0] recq_free_r;
-  logic        [            1:0] pick_need_r;
-  logic                          side_push;
-  logic                          side_push_r;
-  logic                          side_want;
-  logic        [ RECQ_CNT_W-1:0] record_spend;
-  logic        [ RECQ_CNT_W-1:0] record_avail;
-  logic        [ RECQ_CNT_W-1:0] record_room;
-  logic                          side_room;
-  logic                          abort_rec_any;
-  logic        [    NUM_CTX-1:0] abort_rec_grant;
-  logic        [      CTX_W-1:0] abort_rec_ctx;
-  logic                          abort_rec_valid;
-  logic        [     SITE_W-1:0] bad_site;
-  logic                          bad_valid;
-  logic        [    NUM_CTX-1:0] abort_rec_onehot;
-  logic        [  NUM_SITES-1:0] bad_onehot;
-  logic        [    NUM_CTX-1:0] release_onehot;
-  logic                          bad_hold_valid_r;
-  rec_entry_t                    bad_hold_r;
-  logic                          bad_push;
-
-  // Releases, abandons and maintenance
+  // Releases, abandons and touches
   logic                          release_valid_r;
   seg_id_t                       release_seg_r;
   logic        [    NUM_CTX-1:0] release_grant_vec;
+  logic        [    NUM_CTX-1:0] release_onehot;
   logic        [      CTX_W-1:0] release_grant_ctx;
   logic                          release_grant_valid;
   logic        [    NUM_CTX-1:0] abandon_req_masked;
@@ -224,26 +182,9 @@ module saw_ctx
   logic                          abandon_grant_valid;
   logic                          abandon_valid_r;
   logic        [      CTX_W-1:0] abandon_ctx_r;
-  logic        [  NUM_SITES-1:0] touch_site_any;
-  logic        [  NUM_SITES-1:0] touch_site_grant;
-  logic        [     SITE_W-1:0] touch_site;
-  logic                          touch_site_valid;
-  logic        [     LCTX_W-1:0] touch_site_pick     [NUM_SITES];
-  logic        [    NUM_CTX-1:0] touch_grant_vec;
-  logic        [      CTX_W-1:0] touch_grant_ctx;
-  logic                          touch_take;
-  logic                          touch_load;
-  line_addr_t                    touch_base_r        [NUM_SITES];
-  logic                          touch_done_valid_r;
-  logic        [      CTX_W-1:0] touch_done_ctx_r;
-  gen_t                          touch_done_gen_r;
-  logic                          touch_done_full_r;
-  logic        [    NUM_CTX-1:0] inval_grant_vec;
-  logic        [      CTX_W-1:0] inval_grant_ctx;
-  logic                          inval_grant_valid;
-  logic                          maint_valid_r;
-  tc_maint_t                     maint_r;
-  logic                          maint_load;
+  line_addr_t                    touch_base          [NUM_SITES];
+  logic                          touch_full;
+  gen_t                          touch_gen;
   logic                          claim_valid_r;
   claim_t                        claim_r;
 
@@ -286,10 +227,10 @@ module saw_ctx
         .i_gen            (i_ctx_cfg[c].gen),
         .o_touch_req      (ctx_touch_req[c]),
         .i_touch_grant    (ctx_touch_grant[c]),
-        .i_touch_base     (touch_base_r[SITE]),
+        .i_touch_base     (touch_base[SITE]),
         .i_touch_done     (ctx_touch_done[c]),
-        .i_touch_full     (touch_done_full_r),
-        .i_touch_gen      (touch_done_gen_r),
+        .i_touch_full     (touch_full),
+        .i_touch_gen      (touch_gen),
         .o_touch_open     (ctx_touch_open[c]),
         .o_warm           (ctx_warm[c]),
         .o_ready          (ctx_ready[c]),
@@ -327,19 +268,12 @@ module saw_ctx
     assign ctx_retire[c] = (res_normal || res_discard) && (res_ctx == CTX_W'(c));
     assign ctx_release_grant[c] = release_grant_vec[c];
     assign ctx_abandon_grant[c] = abandon_grant_vec[c];
-    assign ctx_touch_grant[c] = touch_load && touch_grant_vec[c];
-    assign ctx_touch_done[c] = touch_done_valid_r && (touch_done_ctx_r == CTX_W'(c));
-    assign ctx_inval_grant[c] = inval_grant_vec[c] && maint_load && !(|site_inval_req);
-    assign ctx_record_grant[c] = abort_rec_grant[c];
 
     // The offer or the pick of this context must reach the correlator before
     // its abandon, or the abandon would miss the pulse.
     assign abandon_req_masked[c] = ctx_abandon_req[c] &&
         !(i_pick_valid && (i_pick_ctx == CTX_W'(c))) &&
         !(i_offer_valid && (i_offer_ctx == CTX_W'(c)));
-
-    assign ctx_records_need[c] = 2'(ctx_job[c].pulse_records) + 2'(ctx_last[c]);
-    assign ctx_record_room[c] = RECQ_CNT_W'(ctx_records_need[c]) <= record_room;
 
     assign o_sched_ready[c] = ctx_ready[c] && offer_enable_r[SITE] &&
                               (!ctx_need_credit[c] || credit_ok[SITE]) && ctx_record_room[c];
@@ -451,19 +385,19 @@ module saw_ctx
   // job release their claim and write nothing, and results of a site that is
   // going down are dropped with its claims.
   assign res_ctx = i_res.ctx;
-  assign res_lctx = local_ctx(i_res.ctx);
   assign res_site = ctx_site(i_res.ctx);
   assign res_report = ctx_job[res_ctx].report;
   assign res_pulses = ctx_job[res_ctx].pulses;
-  assign res_prec = ctx_job[res_ctx].pulse_records;
   assign res_state = ctx_state[res_ctx];
   assign res_match = i_res_valid && !site_down[res_site] && ctx_head_dispatched[res_ctx] &&
                      (ctx_head_ticket[res_ctx] == i_res.ticket);
   assign res_normal = res_match && ((res_state == CTX_RUN) || (res_state == CTX_REWIND));
   assign res_discard = res_match && (res_state == CTX_ABORT_DRAIN);
   assign res_close = res_normal && ((res_report.done + 1'b1) == res_pulses);
-  assign res_pulse_rec = res_normal && res_prec;
   assign res_release = res_normal || res_discard;
+
+  // Records of the result
+  assign res_lctx = local_ctx(i_res.ctx);
 
   always_comb begin
     res_report_done      = res_report;
@@ -477,118 +411,10 @@ module saw_ctx
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Records
-  // ---------------------------------------------------------------------------
-  saw_rr_arb #(
-      .N(NUM_CTX)
-  ) u_abort_rec_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (ctx_record_req),
-      .i_advance  (abort_rec_any),
-      .o_grant    (abort_rec_onehot),
-      .o_grant_idx(abort_rec_ctx),
-      .o_valid    (abort_rec_valid)
-  );
-
-  saw_rr_arb #(
-      .N(NUM_SITES)
-  ) u_bad_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (bad_req),
-      .i_advance  (|bad_grant),
-      .o_grant    (bad_onehot),
-      .o_grant_idx(bad_site),
-      .o_valid    (bad_valid)
-  );
-
-  // Queue reservations
-  // Every dispatched pulse holds queue entries for the records its result
-  // will push, so a result always finds room and a stalled drain holds off
-  // dispatch instead. The room is taken from last cycle's count and owed
-  // records, less what last cycle's dispatch and side record took, so it is
-  // never above the true room and no input reaches the dispatch view.
   always_comb begin
-    records_owed = '0;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      records_owed = records_owed + OWED_W'(ctx_records_owed[c]);
-    end
-    records_held = records_owed + OWED_W'(recq_count);
-    recq_free = '0;
-    if (records_held < OWED_W'(RECQ_DEPTH)) begin
-      recq_free = RECQ_CNT_W'(OWED_W'(RECQ_DEPTH) - records_held);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      recq_free_r <= RECQ_CNT_W'(RECQ_DEPTH);
-      pick_need_r <= '0;
-      side_push_r <= 1'b0;
-    end else begin
-      recq_free_r <= recq_free;
-      pick_need_r <= i_pick_valid ? ctx_records_need[i_pick_ctx] : 2'd0;
-      side_push_r <= side_push;
-    end
-  end
-
-  assign side_want = bad_hold_valid_r || abort_rec_valid;
-  assign record_spend = RECQ_CNT_W'(pick_need_r) + RECQ_CNT_W'(side_push_r);
-  assign record_avail = (recq_free_r > record_spend) ? recq_free_r - record_spend : '0;
-  assign record_room = (record_avail > RECQ_CNT_W'(side_want)) ?
-                       record_avail - RECQ_CNT_W'(side_want) : '0;
-
-  // Side records wait for a cycle without a result and for an entry not held
-  // by a dispatched pulse. A BAD_DESCRIPTOR record waits one cycle in a
-  // holding register so that its reservation reaches the ring writer first.
-  assign side_room = !res_normal && (record_avail != '0);
-  assign bad_push = side_room && bad_hold_valid_r;
-  assign abort_rec_any = side_room && !bad_hold_valid_r && abort_rec_valid;
-  assign side_push = bad_push || abort_rec_any;
-
-  always_comb begin
-    abort_rec_grant = '0;
-    bad_grant       = '0;
-    if (abort_rec_any) begin
-      abort_rec_grant = abort_rec_onehot;
-    end
-    if (!bad_hold_valid_r && bad_valid) begin
-      bad_grant = bad_onehot;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bad_hold_valid_r <= 1'b0;
-    end else if (|bad_grant) begin
-      bad_hold_valid_r <= 1'b1;
-    end else if (bad_push) begin
-      bad_hold_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    job_report_t bad_report;
-    bad_report            = desc_job[bad_site].report;
-    bad_report.rt         = 1'b0;
-    bad_report.rt_overrun = 1'b0;
-    if (|bad_grant) begin
-      bad_hold_r.job  <= 1'b1;
-      bad_hold_r.site <= bad_site;
-      bad_hold_r.data <= job_record(desc_lctx[bad_site], JOB_BAD_DESC, bad_report);
-    end
-  end
-
-  always_comb begin
-    rec_entry_t pulse_entry;
-    rec_entry_t job_entry;
-    rec_entry_t side_entry;
-
-    pulse_entry.job = 1'b0;
-    pulse_entry.site = res_site;
-    pulse_entry.data = pulse_record(
+    res_pulse_entry.job = 1'b0;
+    res_pulse_entry.site = res_site;
+    res_pulse_entry.data = pulse_record(
       res_lctx,
       res_report.tag,
       res_report.done,
@@ -605,48 +431,39 @@ module saw_ctx
       i_res.phase,
       i_res.seq[REC_SEQ_W-1:0]
     );
-    job_entry.job = 1'b1;
-    job_entry.site = res_site;
-    job_entry.data = job_record(res_lctx, JOB_OK, res_report_done);
-
-    side_entry = bad_hold_r;
-    if (!bad_hold_valid_r) begin
-      side_entry.job = 1'b1;
-      side_entry.site = ctx_site(abort_rec_ctx);
-      side_entry.data = job_record(local_ctx(abort_rec_ctx), ctx_record_status[abort_rec_ctx],
-                                   ctx_job[abort_rec_ctx].report);
-    end
-
-    recq_push0 = 1'b0;
-    recq_push1 = 1'b0;
-    recq_data0 = pulse_entry;
-    recq_data1 = job_entry;
-    if (res_pulse_rec) begin
-      recq_push0 = 1'b1;
-      recq_push1 = res_close;
-    end else if (res_close) begin
-      recq_push0 = 1'b1;
-      recq_data0 = job_entry;
-    end else if (abort_rec_any || bad_push) begin
-      recq_push0 = 1'b1;
-      recq_data0 = side_entry;
-    end
+    res_job_entry.job = 1'b1;
+    res_job_entry.site = res_site;
+    res_job_entry.data = job_record(res_lctx, JOB_OK, res_report_done);
   end
 
-  saw_ctx_recq #(
-      .DEPTH(RECQ_DEPTH)
-  ) u_recq (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_cycle(i_cycle),
-      .i_push0(recq_push0),
-      .i_data0(recq_data0),
-      .i_push1(recq_push1),
-      .i_data1(recq_data1),
-      .o_count(recq_count),
-      .o_valid(o_cpl_valid),
-      .i_ready(i_cpl_ready),
-      .o_cpl  (o_cpl)
+  // ---------------------------------------------------------------------------
+  // Records
+  // ---------------------------------------------------------------------------
+  saw_ctx_record u_record (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cycle        (i_cycle),
+      .i_res_ctx      (res_ctx),
+      .i_res_normal   (res_normal),
+      .i_res_close    (res_close),
+      .i_pulse_entry  (res_pulse_entry),
+      .i_job_entry    (res_job_entry),
+      .i_job          (ctx_job),
+      .i_last         (ctx_last),
+      .i_records_owed (ctx_records_owed),
+      .i_record_req   (ctx_record_req),
+      .i_record_status(ctx_record_status),
+      .o_record_grant (ctx_record_grant),
+      .o_record_room  (ctx_record_room),
+      .i_pick_valid   (i_pick_valid),
+      .i_pick_ctx     (i_pick_ctx),
+      .i_bad_req      (bad_req),
+      .o_bad_grant    (bad_grant),
+      .i_desc_lctx    (desc_lctx),
+      .i_desc_job     (desc_job),
+      .o_cpl_valid    (o_cpl_valid),
+      .i_cpl_ready    (i_cpl_ready),
+      .o_cpl          (o_cpl)
   );
 
   // ---------------------------------------------------------------------------
@@ -717,143 +534,30 @@ module saw_ctx
   // ---------------------------------------------------------------------------
   // Cache maintenance
   // ---------------------------------------------------------------------------
-  saw_rr_arb #(
-      .N(NUM_CTX)
-  ) u_inval_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (ctx_inval_req),
-      .i_advance  (|ctx_inval_grant),
-      .o_grant    (inval_grant_vec),
-      .o_grant_idx(inval_grant_ctx),
-      .o_valid    (inval_grant_valid)
+  saw_ctx_maint u_maint (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_ctx_cfg         (i_ctx_cfg),
+      .i_site_down       (site_down),
+      .i_site_inval_req  (site_inval_req),
+      .o_site_inval_grant(o_site_inval_grant),
+      .o_site_inval_done (o_site_inval_done),
+      .i_inval_req       (ctx_inval_req),
+      .o_inval_grant     (ctx_inval_grant),
+      .i_poison          (ctx_poison),
+      .i_touch_req       (ctx_touch_req),
+      .i_touch_open      (ctx_touch_open),
+      .o_touch_grant     (ctx_touch_grant),
+      .o_touch_base      (touch_base),
+      .o_touch_done      (ctx_touch_done),
+      .o_touch_full      (touch_full),
+      .o_touch_gen       (touch_gen),
+      .o_maint_valid     (o_maint_valid),
+      .i_maint_ready     (i_maint_ready),
+      .o_maint           (o_maint),
+      .i_touch_done_valid(i_touch_done_valid),
+      .i_touch_done      (i_touch_done)
   );
-
-  // Touches
-  // Each site has at most one touch open, from its grant to its done report,
-  // and its contexts take turns. Sites take turns for the channel. A winner
-  // whose site goes down or whose context is poisoned in the cycle is held
-  // back, so a touch never overtakes the invalidate that follows.
-  for (genvar s = 0; s < NUM_SITES; s++) begin : g_touch_site
-    localparam int unsigned FIRST = s * CTX_PER_SITE;
-
-    logic [CTX_PER_SITE-1:0] site_req;
-    logic [CTX_PER_SITE-1:0] site_grant;
-    logic                    site_valid;
-
-    assign site_req = ctx_touch_req[FIRST+:CTX_PER_SITE] &
-                      {CTX_PER_SITE{!(|ctx_touch_open[FIRST+:CTX_PER_SITE])}};
-
-    saw_rr_arb #(
-        .N(CTX_PER_SITE)
-    ) u_touch_ctx_arb (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_req      (site_req),
-        .i_advance  (touch_load && touch_site_grant[s]),
-        .o_grant    (site_grant),
-        .o_grant_idx(touch_site_pick[s]),
-        .o_valid    (site_valid)
-    );
-
-    assign touch_site_any[s] = site_valid;
-    assign touch_grant_vec[FIRST+:CTX_PER_SITE] = site_grant & {CTX_PER_SITE{touch_site_grant[s]}};
-
-    always_ff @(posedge i_clk) begin
-      if (touch_load && touch_site_grant[s]) begin
-        touch_base_r[s] <= i_ctx_cfg[touch_grant_ctx].tmpl_base;
-      end
-    end
-  end
-
-  saw_rr_arb #(
-      .N(NUM_SITES)
-  ) u_touch_site_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (touch_site_any),
-      .i_advance  (touch_load),
-      .o_grant    (touch_site_grant),
-      .o_grant_idx(touch_site),
-      .o_valid    (touch_site_valid)
-  );
-
-  assign touch_grant_ctx = CTX_W'(int'(touch_site) * CTX_PER_SITE) +
-                           CTX_W'(touch_site_pick[touch_site]);
-  assign touch_take = touch_site_valid && !site_down[touch_site] && !ctx_poison[touch_grant_ctx];
-  assign touch_load = touch_take && maint_load && !(|site_inval_req) && !(|ctx_inval_req);
-
-  // Done reports enter through a register
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      touch_done_valid_r <= 1'b0;
-    end else begin
-      touch_done_valid_r <= i_touch_done_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    touch_done_ctx_r  <= i_touch_done.ctx;
-    touch_done_gen_r  <= i_touch_done.gen;
-    touch_done_full_r <= i_touch_done.full;
-  end
-
-  assign maint_load = !maint_valid_r || i_maint_ready;
-
-  always_comb begin
-    site_inval_grant = '0;
-    for (int s = NUM_SITES - 1; s >= 0; s--) begin
-      if (site_inval_req[s]) begin
-        site_inval_grant    = '0;
-        site_inval_grant[s] = maint_load;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      maint_valid_r <= 1'b0;
-    end else if (maint_load) begin
-      maint_valid_r <= (|site_inval_req) || inval_grant_valid || touch_take;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (maint_load) begin
-      maint_r.base <= '0;
-      maint_r.gen  <= '0;
-      if (|site_inval_req) begin
-        maint_r.op <= TCM_INVAL_SITE;
-        for (int s = NUM_SITES - 1; s >= 0; s--) begin
-          if (site_inval_req[s]) begin
-            maint_r.site <= SITE_W'(s);
-            maint_r.ctx  <= CTX_W'(s * CTX_PER_SITE);
-          end
-        end
-      end else if (inval_grant_valid) begin
-        maint_r.op   <= TCM_INVAL_CTX;
-        maint_r.ctx  <= inval_grant_ctx;
-        maint_r.site <= ctx_site(inval_grant_ctx);
-      end else begin
-        maint_r.op   <= TCM_TOUCH;
-        maint_r.ctx  <= touch_grant_ctx;
-        maint_r.site <= ctx_site(touch_grant_ctx);
-        maint_r.base <= i_ctx_cfg[touch_grant_ctx].tmpl_base;
-        maint_r.gen  <= i_ctx_cfg[touch_grant_ctx].gen;
-      end
-    end
-  end
-
-  assign o_maint_valid = maint_valid_r;
-  assign o_maint       = maint_r;
-
-  always_comb begin
-    for (int s = 0; s < NUM_SITES; s++) begin
-      o_site_inval_grant[s] = site_inval_grant[s];
-      o_site_inval_done[s]  = maint_valid_r && i_maint_ready && (maint_r.op == TCM_INVAL_SITE) &&
-                              (maint_r.site == SITE_W'(s));
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Error causes
@@ -895,34 +599,11 @@ module saw_ctx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    res_match |-> i_res.seg == ctx_head_seg[res_ctx]);
 
-  a_record_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   res_normal |-> recq_count + RECQ_CNT_W'(recq_push0) + RECQ_CNT_W'(recq_push1)
-                   <= RECQ_CNT_W'(RECQ_DEPTH));
-
-  a_record_reserve :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) records_held <= OWED_W'(RECQ_DEPTH));
-
-  a_record_estimate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) record_avail <= recq_free);
-
   if (NUM_SITES < (1 << SITE_W)) begin : g_commit_range
     a_commit_site_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      i_commit_valid |-> i_commit.site < SITE_W'(NUM_SITES));
   end
-
-  a_cpl_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_cpl_valid && !i_cpl_ready |=> o_cpl_valid && $stable(
-      o_cpl
-  ));
-
-  a_maint_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_maint_valid && !i_maint_ready |=> o_maint_valid && $stable(
-      o_maint
-  ));
 
   a_pick_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -933,10 +614,6 @@ module saw_ctx
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick_valid && ctx_site(
         i_pick_ctx
     ) == SITE_W'(s) |-> !i_site_rst[s]);
-
-    a_inval_site_requested :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     o_site_inval_grant[s] |-> i_site_inval_req[s] && i_site_down[s]);
   end
 
   // Containment: only a site's own abort takes down its contexts, drops its
@@ -966,21 +643,6 @@ module saw_ctx
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sched_ready[c] |-> ctx_warm[c]);
   end
 
-  for (genvar s = 0; s < NUM_SITES; s++) begin : g_touch_check
-    a_one_touch_per_site :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        ctx_touch_open[s*CTX_PER_SITE+:CTX_PER_SITE]
-    ));
-  end
-
-  a_touch_done_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   touch_done_valid_r |-> ctx_touch_open[touch_done_ctx_r]);
-
-
-  a_inval_site_only_down :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_maint_valid && (o_maint.op == TCM_INVAL_SITE) |-> site_down[o_maint.site]);
 `endif
 
 endmodule

@@ -23,6 +23,8 @@ package saw_ctx_pkg;
   localparam int unsigned RT_MAX_CF = (QUANTUM - RT_SLACK) / PULSE_WORK_CF;
   localparam int unsigned LCTX_FIELD_W = DESC_CTX_W;
 
+  typedef logic [LCTX_FIELD_W-1:0] lctx_field_t;
+
   // ---------------------------------------------------------------------------
   // Descriptor fields
   // ---------------------------------------------------------------------------
@@ -134,6 +136,10 @@ package saw_ctx_pkg;
   localparam int unsigned REC_READY_CYCLE_LSB = 128;
   localparam int unsigned REC_DONE_CYCLE_LSB = 160;
   localparam int unsigned REC_OVERRUNS_LSB = 192;
+
+  function automatic lctx_field_t local_ctx(input logic [CTX_W-1:0] ctx);
+    return LCTX_FIELD_W'(ctx & CTX_W'(CTX_PER_SITE - 1));
+  endfunction
 
   function automatic logic [15:0] sat_inc16(input logic [15:0] value);
     return (value == 16'hFFFF) ? value : value + 16'd1;

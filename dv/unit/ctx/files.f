@@ -9,6 +9,8 @@ rtl/units/saw_ctx_pkg.sv
 rtl/units/saw_ctx_context.sv
 rtl/units/saw_fault.sv
 rtl/units/saw_ctx_recq.sv
+rtl/units/saw_ctx_record.sv
 rtl/units/saw_ctx_intake.sv
+rtl/units/saw_ctx_maint.sv
 rtl/units/saw_ctx.sv
 dv/unit/ctx/tb_ctx.sv
