@@ -26,6 +26,31 @@ saw_regs   1          AXI4-Lite register file, global and per-site windows
 saw_fault  1          per-site error intake, abort and reset sequencers
 =========  =========  ==========================================================
 
+The job table and the template cache are built from submodules, each in its
+own file, so that no module passes about 600 lines of logic. Their
+submodules are listed in the following table. The parent keeps the glue
+between them (for saw_ctx the context decodes, result matching, claim
+answer, releases, abandons and error causes, for saw_tc the install pair,
+the miss register shares and the site status).
+
+===============  ==============  ==========  ===============================================
+Submodule        Parent          Instances   Function
+===============  ==============  ==========  ===============================================
+saw_ctx_context  saw_ctx         NUM_CTX     job slot, claim FIFO, warm state, watchdog
+saw_ctx_intake   saw_ctx         NUM_SITES   descriptor check, admission, ring reservations
+saw_ctx_record   saw_ctx         1           side record arbiters, record queue reservations
+saw_ctx_recq     saw_ctx_record  1           completion record queue with cycle stamp
+saw_ctx_maint    saw_ctx         1           invalidate and touch arbiters, maintenance
+                                             channel to saw_tc, touch done register
+saw_tc_issue     saw_tc          1           read buffer, cancelled reads, replay and fetch
+                                             pick, operation priority of the issue stage
+saw_tc_order     saw_tc          TC_STREAMS  per-stream queue of deferred reads
+saw_tc_lookup    saw_tc          1           tag, decision and data pipeline
+saw_tc_repl      saw_tc_lookup   1           Selfish-LRU ages, owners and valid bits
+saw_tc_mshr      saw_tc          1           miss registers and AXI4 fill master
+saw_tc_maint     saw_tc          1           invalidates, per-site touch walks, purges
+===============  ==============  ==========  ===============================================
+
 2. Handshake Conventions
 ========================
 

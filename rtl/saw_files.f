@@ -34,6 +34,7 @@ rtl/units/saw_sched.sv
 rtl/units/saw_seg.sv
 rtl/units/saw_stat.sv
 rtl/units/saw_tc.sv
+rtl/units/saw_tc_issue.sv
 rtl/units/saw_tc_lookup.sv
 rtl/units/saw_tc_maint.sv
 rtl/units/saw_tc_mshr.sv

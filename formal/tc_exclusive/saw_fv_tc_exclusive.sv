@@ -207,7 +207,7 @@ module saw_fv_tc_exclusive
   endfunction
 
   always_comb begin
-    range_ok = slot_ok(u_tc.u_replay_arb.last_r);
+    range_ok = slot_ok(u_tc.u_issue.u_replay_arb.last_r);
     for (int m = 0; m < TC_MSHRS; m++) begin
       range_ok = range_ok && slot_ok(u_tc.u_mshr.stream_r[m]);
     end
@@ -215,10 +215,10 @@ module saw_fv_tc_exclusive
         (!has_stream(u_tc.u_lookup.s1_r.kind) || slot_ok(u_tc.u_lookup.s1_r.stream));
     range_ok = range_ok &&
         (!has_stream(u_tc.u_lookup.s2_r.kind) || slot_ok(u_tc.u_lookup.s2_r.stream));
-    range_ok = range_ok &&
-        (!u_tc.u_skid.out_valid_r || slot_ok(u_tc.u_skid.out_data_r[$bits(tc_req_t)-1-:2]));
-    range_ok = range_ok &&
-        (!u_tc.u_skid.skid_valid_r || slot_ok(u_tc.u_skid.skid_data_r[$bits(tc_req_t)-1-:2]));
+    range_ok = range_ok && (!u_tc.u_issue.u_skid.out_valid_r ||
+                            slot_ok(u_tc.u_issue.u_skid.out_data_r[$bits(tc_req_t)-1-:2]));
+    range_ok = range_ok && (!u_tc.u_issue.u_skid.skid_valid_r ||
+                            slot_ok(u_tc.u_issue.u_skid.skid_data_r[$bits(tc_req_t)-1-:2]));
   end
 
   // Every line address held in the cache lies in the modelled sets, and
@@ -248,10 +248,10 @@ module saw_fv_tc_exclusive
         (!needs_lookup(u_tc.u_lookup.s1_r.kind) || line_ok(line_addr_t'(u_tc.u_lookup.s1_r.line)));
     addr_ok = addr_ok &&
         (!needs_lookup(u_tc.u_lookup.s2_r.kind) || line_ok(line_addr_t'(u_tc.u_lookup.s2_r.line)));
-    addr_ok = addr_ok && (!u_tc.u_skid.out_valid_r ||
-                          line_ok(line_addr_t'(u_tc.u_skid.out_data_r[$bits(beat_addr_t)-1:1])));
-    addr_ok = addr_ok && (!u_tc.u_skid.skid_valid_r ||
-                          line_ok(line_addr_t'(u_tc.u_skid.skid_data_r[$bits(beat_addr_t)-1:1])));
+    addr_ok = addr_ok && (!u_tc.u_issue.u_skid.out_valid_r || line_ok(
+                          line_addr_t'(u_tc.u_issue.u_skid.out_data_r[$bits(beat_addr_t)-1:1])));
+    addr_ok = addr_ok && (!u_tc.u_issue.u_skid.skid_valid_r || line_ok(
+                          line_addr_t'(u_tc.u_issue.u_skid.skid_data_r[$bits(beat_addr_t)-1:1])));
     for (int t = 0; t < NUM_SITES; t++) begin
       addr_ok = addr_ok && base_ok(u_tc.u_maint.walk_base_r[t]) &&
           (u_tc.u_maint.walk_next_r[t] <= TOUCH_CNT_W'(TMPL_LINES)) &&

@@ -153,17 +153,19 @@ module saw_fv_tc_exclusive_small
       for (int m = 0; m < TC_MSHRS; m++) begin
         code_ok = code_ok && (u_tc.u_mshr.state_r[m] <= MSHR_RESOLVE);
       end
-      range_ok = (32'(u_tc.u_replay_arb.last_r) < TC_STREAMS) &&
+      range_ok = (32'(u_tc.u_issue.u_replay_arb.last_r) < TC_STREAMS) &&
           (32'(u_tc.u_lookup.s1_r.stream) < TC_STREAMS) &&
           (32'(u_tc.u_lookup.s2_r.stream) < TC_STREAMS) &&
           (32'(u_tc.u_lookup.s3_r.stream) < TC_STREAMS);
       for (int m = 0; m < TC_MSHRS; m++) begin
         range_ok = range_ok && (32'(u_tc.u_mshr.stream_r[m]) < TC_STREAMS);
       end
-      range_ok = range_ok && (!u_tc.u_skid.out_valid_r ||
-                              (32'(u_tc.u_skid.out_data_r[$bits(tc_req_t)-1-:2]) < TC_STREAMS));
-      range_ok = range_ok && (!u_tc.u_skid.skid_valid_r ||
-                              (32'(u_tc.u_skid.skid_data_r[$bits(tc_req_t)-1-:2]) < TC_STREAMS));
+      range_ok = range_ok && (!u_tc.u_issue.u_skid.out_valid_r ||
+                              (32'(u_tc.u_issue.u_skid.out_data_r[$bits(tc_req_t)-1-:2]) <
+          TC_STREAMS));
+      range_ok = range_ok && (!u_tc.u_issue.u_skid.skid_valid_r ||
+                              (32'(u_tc.u_issue.u_skid.skid_data_r[$bits(tc_req_t)-1-:2]) <
+          TC_STREAMS));
     end
 
     // Install pair and bubble against their miss register

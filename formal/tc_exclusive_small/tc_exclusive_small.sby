@@ -18,8 +18,8 @@ cover: smtbmc yices
 prove8: !sed -E -e 's/(TC_SETS +=) 128;/\1 8;/' -e 's/(TC_SET_W +=) 7;/\1 3;/' -e 's/(AXI_ADDR_W +=) 40;/\1 11;/' saw_pkg.sv > saw_pkg_small.sv
 ~prove8: !test $(grep -Ec '(TC_WAYS += 4|TC_WAY_W += 2|TC_SETS += 4|TC_SET_W += 2|AXI_ADDR_W += 10);' saw_pkg_small.sv) -eq 5
 prove8: !test $(grep -Ec '(TC_WAYS += 8|TC_WAY_W += 3|TC_SETS += 8|TC_SET_W += 3|AXI_ADDR_W += 11);' saw_pkg_small.sv) -eq 5
-cover: read_slang --no-implicit-memories --blackboxed-module saw_ram_sp -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=32 -D SAW_NUM_PHASES=4 saw_pkg_small.sv saw_tc_pkg.sv saw_ram_sp.sv saw_fifo.sv saw_skid.sv saw_rr_arb.sv saw_tc_order.sv saw_tc_repl.sv saw_tc_lookup.sv saw_tc_mshr.sv saw_tc_maint.sv saw_tc.sv saw_fv_tc_exclusive_small.sv --top saw_fv_tc_exclusive_small
-~cover: read_slang --no-implicit-memories --blackboxed-module saw_ram_sp -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=32 -D SAW_NUM_PHASES=4 -G INVARIANTS=1 saw_pkg_small.sv saw_tc_pkg.sv saw_ram_sp.sv saw_fifo.sv saw_skid.sv saw_rr_arb.sv saw_tc_order.sv saw_tc_repl.sv saw_tc_lookup.sv saw_tc_mshr.sv saw_tc_maint.sv saw_tc.sv saw_fv_tc_exclusive_small.sv --top saw_fv_tc_exclusive_small
+cover: read_slang --no-implicit-memories --blackboxed-module saw_ram_sp -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=32 -D SAW_NUM_PHASES=4 saw_pkg_small.sv saw_tc_pkg.sv saw_ram_sp.sv saw_fifo.sv saw_skid.sv saw_rr_arb.sv saw_tc_order.sv saw_tc_repl.sv saw_tc_issue.sv saw_tc_lookup.sv saw_tc_mshr.sv saw_tc_maint.sv saw_tc.sv saw_fv_tc_exclusive_small.sv --top saw_fv_tc_exclusive_small
+~cover: read_slang --no-implicit-memories --blackboxed-module saw_ram_sp -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=32 -D SAW_NUM_PHASES=4 -G INVARIANTS=1 saw_pkg_small.sv saw_tc_pkg.sv saw_ram_sp.sv saw_fifo.sv saw_skid.sv saw_rr_arb.sv saw_tc_order.sv saw_tc_repl.sv saw_tc_issue.sv saw_tc_lookup.sv saw_tc_mshr.sv saw_tc_maint.sv saw_tc.sv saw_fv_tc_exclusive_small.sv --top saw_fv_tc_exclusive_small
 hierarchy -top saw_fv_tc_exclusive_small
 cutpoint -blackbox
 prep -flatten -top saw_fv_tc_exclusive_small
@@ -35,6 +35,7 @@ rtl/common/saw_skid.sv
 rtl/common/saw_rr_arb.sv
 rtl/units/saw_tc_order.sv
 rtl/units/saw_tc_repl.sv
+rtl/units/saw_tc_issue.sv
 rtl/units/saw_tc_lookup.sv
 rtl/units/saw_tc_mshr.sv
 rtl/units/saw_tc_maint.sv

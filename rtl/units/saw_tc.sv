@@ -46,212 +46,118 @@ module saw_tc
     input  logic                            i_rlast
 );
 
-  typedef enum logic [1:0] {
-    INSTALL_IDLE   = 2'd0,
-    INSTALL_UPPER  = 2'd1,
-    INSTALL_BUBBLE = 2'd2
-  } install_phase_e;
-
-  // Input buffer
-  logic                                                   run_r;
-  logic                                                   skid_ready;
-  logic                                                   req_valid;
-  tc_req_t                                                req;
-  logic                                                   req_credit;
-  logic                                                   read_ok;
-  logic                                                   read_issue;
-  logic                                                   read_take;
-  logic                                                   rd_accept;
-  logic                                                   stale_take;
-  logic           [             SLOTS-1:0][          1:0] held_r;
-  logic           [             SLOTS-1:0][          1:0] stale_r;
-
   // Issue stage
-  tc_op_t                                                 op;
-  install_phase_e                                         install_phase_r;
-  line_addr_t                                             install_line_r;
-  ctx_id_t                                                install_ctx_r;
-  mshr_idx_t                                              install_mshr_r;
-  logic                                                   prefer_maint_r;
-  logic                                                   pick_probe;
-  logic                                                   pick_touch;
+  tc_op_t                                         op;
+  install_phase_e                                 install_phase_r;
+  line_addr_t                                     install_line_r;
+  ctx_id_t                                        install_ctx_r;
+  mshr_idx_t                                      install_mshr_r;
 
   // Order queues
-  logic           [        TC_STREAMS-1:0]                order_empty;
-  logic           [        TC_STREAMS-1:0][ORDER_IDX_W:0] order_count;
-  logic           [        TC_STREAMS-1:0]                order_epoch;
-  logic           [        TC_STREAMS-1:0]                issue_valid;
-  logic           [        TC_STREAMS-1:0]                issue_epoch;
-  logic           [        TC_STREAMS-1:0]                replay_valid;
-  logic           [        TC_STREAMS-1:0]                issue_error;
-  ctx_id_t                                                issue_ctx        [TC_STREAMS];
-  beat_addr_t                                             issue_addr       [TC_STREAMS];
-  order_idx_t                                             issue_entry      [TC_STREAMS];
-  logic           [        TC_STREAMS-1:0]                issue_take;
-  logic           [        TC_STREAMS-1:0]                replay_grant;
-  logic           [$clog2(TC_STREAMS)-1:0]                replay_idx;
-  logic                                                   replay_any;
-  logic           [        TC_STREAMS-1:0]                fetch_valid;
-  ctx_id_t                                                fetch_ctx        [TC_STREAMS];
-  beat_addr_t                                             fetch_addr       [TC_STREAMS];
-  order_idx_t                                             fetch_slot_entry [TC_STREAMS];
-  logic           [        TC_STREAMS-1:0]                fetch_ok;
-  logic           [        TC_STREAMS-1:0]                fetch_take;
-  logic                                                   fetch_any;
-  stream_id_t                                             fetch_pick;
-  logic           [        TC_STREAMS-1:0][          1:0] read_flight;
+  logic           [TC_STREAMS-1:0]                order_empty;
+  logic           [TC_STREAMS-1:0][ORDER_IDX_W:0] order_count;
+  logic           [TC_STREAMS-1:0]                order_epoch;
+  logic           [TC_STREAMS-1:0]                issue_valid;
+  logic           [TC_STREAMS-1:0]                issue_epoch;
+  logic           [TC_STREAMS-1:0]                issue_error;
+  ctx_id_t                                        issue_ctx        [TC_STREAMS];
+  beat_addr_t                                     issue_addr       [TC_STREAMS];
+  order_idx_t                                     issue_entry      [TC_STREAMS];
+  logic           [TC_STREAMS-1:0]                issue_take;
+  logic           [TC_STREAMS-1:0]                fetch_valid;
+  ctx_id_t                                        fetch_ctx        [TC_STREAMS];
+  beat_addr_t                                     fetch_addr       [TC_STREAMS];
+  order_idx_t                                     fetch_slot_entry [TC_STREAMS];
+  logic           [TC_STREAMS-1:0]                fetch_take;
+  logic           [TC_STREAMS-1:0][          1:0] read_flight;
 
   // Decision stage
-  logic                                                   push;
-  logic                                                   push_epoch;
-  stream_id_t                                             push_stream;
-  ctx_id_t                                                push_ctx;
-  beat_addr_t                                             push_addr;
-  entry_state_e                                           push_state;
-  mshr_idx_t                                              push_mshr;
-  logic                                                   rewind;
-  stream_id_t                                             rewind_stream;
-  order_idx_t                                             rewind_entry;
-  entry_state_e                                           rewind_state;
-  mshr_idx_t                                              rewind_mshr;
-  logic                                                   pop;
-  stream_id_t                                             pop_stream;
-  order_idx_t                                             pop_entry;
-  logic                                                   fetch;
-  stream_id_t                                             fetch_stream;
-  order_idx_t                                             fetch_entry;
-  entry_state_e                                           fetch_state;
-  mshr_idx_t                                              fetch_mshr;
-  logic                                                   resolve;
-  mshr_idx_t                                              resolve_mshr;
-  logic                                                   resolve_error;
+  logic                                           push;
+  logic                                           push_epoch;
+  stream_id_t                                     push_stream;
+  ctx_id_t                                        push_ctx;
+  beat_addr_t                                     push_addr;
+  entry_state_e                                   push_state;
+  mshr_idx_t                                      push_mshr;
+  logic                                           rewind;
+  stream_id_t                                     rewind_stream;
+  order_idx_t                                     rewind_entry;
+  entry_state_e                                   rewind_state;
+  mshr_idx_t                                      rewind_mshr;
+  logic                                           pop;
+  stream_id_t                                     pop_stream;
+  order_idx_t                                     pop_entry;
+  logic                                           fetch;
+  stream_id_t                                     fetch_stream;
+  order_idx_t                                     fetch_entry;
+  entry_state_e                                   fetch_state;
+  mshr_idx_t                                      fetch_mshr;
+  logic                                           resolve;
+  mshr_idx_t                                      resolve_mshr;
+  logic                                           resolve_error;
 
   // Miss registers
-  line_addr_t                                             match_line;
-  ctx_id_t                                                match_ctx;
-  logic                                                   match_valid;
-  mshr_idx_t                                              match_idx;
-  logic                                                   free_valid;
-  mshr_idx_t                                              free_idx;
-  logic                                                   alloc;
-  logic                                                   alloc_read;
-  logic           [        MSHR_CNT_W-1:0]                prefetch_held;
-  logic           [        MSHR_CNT_W-1:0]                touch_held;
-  logic           [        MSHR_CNT_W-1:0]                free_count;
-  logic           [        MSHR_CNT_W-1:0]                shared_held;
-  logic                                                   reads_waiting;
-  logic                                                   touch_room;
-  logic           [        TC_STREAMS-1:0]                alloc_hold;
-  logic                                                   run_held;
-  logic                                                   run_waits;
-  logic                                                   merge;
-  mshr_idx_t                                              merge_idx;
-  logic                                                   resolve_valid;
-  mshr_idx_t                                              resolve_idx;
-  line_addr_t                                             resolve_line;
-  ctx_id_t                                                resolve_ctx;
-  logic                                                   resolve_take;
-  logic                                                   retire;
-  mshr_idx_t                                              retire_idx;
-  ctx_mask_t                                              retire_bits;
-  logic                                                   retire_drop;
-  logic                                                   retire_err;
-  logic           [         LINE_BITS-1:0]                retire_data;
-  ctx_mask_t                                              bits_any;
+  line_addr_t                                     match_line;
+  ctx_id_t                                        match_ctx;
+  logic                                           match_valid;
+  mshr_idx_t                                      match_idx;
+  logic                                           free_valid;
+  mshr_idx_t                                      free_idx;
+  logic                                           alloc;
+  logic                                           alloc_read;
+  logic           [MSHR_CNT_W-1:0]                prefetch_held;
+  logic           [MSHR_CNT_W-1:0]                touch_held;
+  logic           [MSHR_CNT_W-1:0]                free_count;
+  logic           [MSHR_CNT_W-1:0]                shared_held;
+  logic                                           reads_waiting;
+  logic                                           touch_room;
+  logic           [TC_STREAMS-1:0]                alloc_hold;
+  logic                                           run_held;
+  logic                                           run_waits;
+  logic                                           merge;
+  mshr_idx_t                                      merge_idx;
+  logic                                           resolve_valid;
+  mshr_idx_t                                      resolve_idx;
+  line_addr_t                                     resolve_line;
+  ctx_id_t                                        resolve_ctx;
+  logic                                           resolve_take;
+  logic                                           retire;
+  mshr_idx_t                                      retire_idx;
+  ctx_mask_t                                      retire_bits;
+  logic                                           retire_drop;
+  logic                                           retire_err;
+  logic           [ LINE_BITS-1:0]                retire_data;
+  ctx_mask_t                                      bits_any;
 
   // Maintenance
-  logic                                                   flash;
-  logic                                                   flash_site_mode;
-  ctx_id_t                                                flash_ctx;
-  site_id_t                                               flash_site;
-  ctx_mask_t                                              flash_mask;
-  logic                                                   mark;
-  line_addr_t                                             mark_base;
-  ctx_id_t                                                mark_ctx;
-  logic                                                   maint_op_valid;
-  tc_op_t                                                 maint_op;
-  logic                                                   maint_take;
-  logic                                                   touch_seen;
-  ctx_id_t                                                touch_ctx;
-  logic                                                   touch_epoch;
-  logic                                                   touch_again;
-  logic                                                   touch_fresh_ok;
-  ctx_mask_t                                              touch_kill;
-  logic           [          TC_MSHRS-1:0]                drop;
-  logic                                                   touch_retry;
-  line_addr_t                                             touch_retry_line;
-  logic                                                   touch_mshr;
-  mshr_idx_t                                              touch_mshr_idx;
-  logic                                                   probe_seen;
+  logic                                           flash;
+  logic                                           flash_site_mode;
+  ctx_id_t                                        flash_ctx;
+  site_id_t                                       flash_site;
+  ctx_mask_t                                      flash_mask;
+  logic                                           mark;
+  line_addr_t                                     mark_base;
+  ctx_id_t                                        mark_ctx;
+  logic                                           maint_op_valid;
+  tc_op_t                                         maint_op;
+  logic                                           maint_take;
+  logic                                           touch_seen;
+  ctx_id_t                                        touch_ctx;
+  logic                                           touch_epoch;
+  logic                                           touch_again;
+  logic                                           touch_fresh_ok;
+  ctx_mask_t                                      touch_kill;
+  logic           [  TC_MSHRS-1:0]                drop;
+  logic                                           touch_retry;
+  line_addr_t                                     touch_retry_line;
+  logic                                           touch_mshr;
+  mshr_idx_t                                      touch_mshr_idx;
+  logic                                           probe_seen;
 
   // Site status
-  logic           [         NUM_SITES-1:0]                site_used;
-  logic           [         NUM_SITES-1:0]                site_bits;
-  logic           [         NUM_SITES-1:0]                site_clean_r;
-
-  // ---------------------------------------------------------------------------
-  // Read request buffer
-  // ---------------------------------------------------------------------------
-  // Requests are refused during reset and in the cycle after it, when run_r
-  // has not yet risen.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      run_r <= 1'b0;
-    end else begin
-      run_r <= 1'b1;
-    end
-  end
-
-  saw_skid #(
-      .WIDTH($bits(tc_req_t))
-  ) u_skid (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_rd_valid && run_r),
-      .o_ready(skid_ready),
-      .i_data (i_rd),
-      .o_valid(req_valid),
-      .i_ready(read_take),
-      .o_data (req)
-  );
-
-  assign o_rd_ready = skid_ready && run_r;
-
-  // A read may leave the buffer only when its stream queue has room for it
-  // and for every read of that stream still ahead of the decision stage.
-  assign req_credit = order_count[req.slot] +
-      (ORDER_IDX_W + 1)'(read_flight[req.slot]) < (ORDER_IDX_W + 1)'(ORDER_DEPTH);
-  assign read_ok = req_valid && req_credit && !stale_take && !i_cancel[req.slot];
-
-  // ---------------------------------------------------------------------------
-  // Cancelled reads in the input buffer
-  // ---------------------------------------------------------------------------
-  // A cancel of a slot writes off every read of that slot held in the buffer
-  // or offered at the port, because the presenter issues no read of a
-  // released slot before the cancel arrives. They leave the buffer first and
-  // are dropped without a lookup.
-  assign rd_accept = i_rd_valid && o_rd_ready;
-  assign stale_take = req_valid && (stale_r[req.slot] != '0) && !i_cancel[req.slot];
-  assign read_take = read_issue || stale_take;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      held_r  <= '0;
-      stale_r <= '0;
-    end else begin
-      for (int k = 0; k < SLOTS; k++) begin
-        logic [1:0] held_nxt;
-        held_nxt = held_r[k] + 2'(rd_accept && (i_rd.slot == slot_t'(k))) -
-            2'(read_take && (req.slot == slot_t'(k)));
-        held_r[k] <= held_nxt;
-        if (i_cancel[k]) begin
-          stale_r[k] <= held_nxt + 2'(i_rd_valid && !o_rd_ready && (i_rd.slot == slot_t'(k)));
-        end else if (stale_take && (req.slot == slot_t'(k))) begin
-          stale_r[k] <= stale_r[k] - 1'b1;
-        end
-      end
-    end
-  end
+  logic           [ NUM_SITES-1:0]                site_used;
+  logic           [ NUM_SITES-1:0]                site_bits;
+  logic           [ NUM_SITES-1:0]                site_clean_r;
 
   // ---------------------------------------------------------------------------
   // Order queues
@@ -300,107 +206,57 @@ module saw_tc
     );
   end
 
-  assign replay_valid = issue_valid & ~i_cancel;
-
-  saw_rr_arb #(
-      .N(TC_STREAMS)
-  ) u_replay_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (replay_valid),
-      .i_advance  (|issue_take),
-      .o_grant    (replay_grant),
-      .o_grant_idx(replay_idx),
-      .o_valid    (replay_any)
+  // ---------------------------------------------------------------------------
+  // Read buffer and issue stage
+  // ---------------------------------------------------------------------------
+  saw_tc_issue u_issue (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_rd_valid     (i_rd_valid),
+      .o_rd_ready     (o_rd_ready),
+      .i_rd           (i_rd),
+      .i_cancel       (i_cancel),
+      .i_order_count  (order_count),
+      .i_read_flight  (read_flight),
+      .i_install_phase(install_phase_r),
+      .i_install_line (install_line_r),
+      .i_install_ctx  (install_ctx_r),
+      .i_install_mshr (install_mshr_r),
+      .i_resolve_valid(resolve_valid),
+      .i_resolve_idx  (resolve_idx),
+      .i_resolve_line (resolve_line),
+      .i_resolve_ctx  (resolve_ctx),
+      .o_resolve_take (resolve_take),
+      .i_issue_valid  (issue_valid),
+      .i_issue_error  (issue_error),
+      .i_issue_ctx    (issue_ctx),
+      .i_issue_addr   (issue_addr),
+      .i_issue_entry  (issue_entry),
+      .i_order_epoch  (order_epoch),
+      .i_issue_epoch  (issue_epoch),
+      .o_issue_take   (issue_take),
+      .i_fetch_valid  (fetch_valid),
+      .i_fetch_ctx    (fetch_ctx),
+      .i_fetch_addr   (fetch_addr),
+      .i_fetch_entry  (fetch_slot_entry),
+      .o_fetch_take   (fetch_take),
+      .i_alloc_hold   (alloc_hold),
+      .i_free_valid   (free_valid),
+      .i_run_valid    (i_run_valid),
+      .i_run_slot     (i_run_slot),
+      .i_maint_valid  (maint_op_valid),
+      .i_maint_op     (maint_op),
+      .o_maint_take   (maint_take),
+      .o_op           (op)
   );
 
-  // A fetch is offered only while a register is free to its stream, so a
-  // held prefetch does not fill the pipeline with lookups that must fail.
-  // The running slot goes first.
-  always_comb begin
-    fetch_ok   = fetch_valid & ~i_cancel & ~alloc_hold & {TC_STREAMS{free_valid}};
-    fetch_any  = |fetch_ok;
-    fetch_pick = '0;
-    for (int k = TC_STREAMS - 1; k >= 0; k--) begin
-      if (fetch_ok[k]) begin
-        fetch_pick = stream_id_t'(k);
-      end
-    end
-    if (i_run_valid && fetch_ok[i_run_slot]) begin
-      fetch_pick = stream_id_t'(i_run_slot);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Issue stage
-  // ---------------------------------------------------------------------------
-  // Priority: the install pair and its empty slot, a completed fill, queued
-  // replays, register fetches, then new reads and purge probes in turn, and
-  // touch lines only in a cycle that offers neither.
-  assign pick_probe = maint_op_valid && (maint_op.kind == OP_PROBE) && (!read_ok || prefer_maint_r);
-  assign pick_touch = maint_op_valid && (maint_op.kind == OP_TOUCH) && !read_ok;
-
-  always_comb begin
-    op           = '0;
-    op.kind      = OP_NONE;
-    resolve_take = 1'b0;
-    issue_take   = '0;
-    fetch_take   = '0;
-    read_issue   = 1'b0;
-    maint_take   = 1'b0;
-
-    if (install_phase_r == INSTALL_UPPER) begin
-      op.kind = OP_INSTALL_HI;
-      op.line = tc_line_t'(install_line_r);
-      op.ctx  = install_ctx_r;
-      op.mshr = install_mshr_r;
-    end else if (install_phase_r == INSTALL_BUBBLE) begin
-      op.kind = OP_NONE;
-    end else if (resolve_valid) begin
-      op.kind      = OP_INSTALL;
-      op.line      = tc_line_t'(resolve_line);
-      op.ctx       = resolve_ctx;
-      op.mshr      = resolve_idx;
-      resolve_take = 1'b1;
-    end else if (replay_any) begin
-      op.kind   = issue_error[replay_idx] ? OP_ERROR : OP_REPLAY;
-      op.stream = stream_id_t'(replay_idx);
-      op.ctx    = issue_ctx[replay_idx];
-      op.line   = tc_line_t'(issue_addr[replay_idx][$bits(beat_addr_t)-1:1]);
-      op.half   = issue_addr[replay_idx][0];
-      op.entry  = issue_entry[replay_idx];
-      op.epoch  = order_epoch[replay_idx];
-      op.pulse_epoch = issue_epoch[replay_idx];
-      issue_take = replay_grant;
-    end else if (fetch_any) begin
-      op.kind                = OP_FETCH;
-      op.stream              = fetch_pick;
-      op.ctx                 = fetch_ctx[fetch_pick];
-      op.line                = tc_line_t'(fetch_addr[fetch_pick][$bits(beat_addr_t)-1:1]);
-      op.half                = fetch_addr[fetch_pick][0];
-      op.entry               = fetch_slot_entry[fetch_pick];
-      fetch_take[fetch_pick] = 1'b1;
-    end else if (pick_probe || pick_touch) begin
-      op         = maint_op;
-      maint_take = 1'b1;
-    end else if (read_ok) begin
-      op.kind   = OP_READ;
-      op.stream = stream_id_t'(req.slot);
-      op.ctx    = req.ctx;
-      op.line   = tc_line_t'(req.addr[$bits(beat_addr_t)-1:1]);
-      op.half   = req.addr[0];
-      op.pulse_epoch = req.epoch;
-      read_issue = 1'b1;
-    end
-  end
-
+  // Install pair
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       install_phase_r <= INSTALL_IDLE;
       install_line_r  <= '0;
       install_ctx_r   <= '0;
       install_mshr_r  <= '0;
-      prefer_maint_r  <= 1'b0;
     end else begin
       case (install_phase_r)
         INSTALL_IDLE:   install_phase_r <= resolve_take ? INSTALL_UPPER : INSTALL_IDLE;
@@ -412,11 +268,6 @@ module saw_tc
         install_line_r <= resolve_line;
         install_ctx_r  <= resolve_ctx;
         install_mshr_r <= resolve_idx;
-      end
-      if (read_issue) begin
-        prefer_maint_r <= 1'b1;
-      end else if (pick_probe) begin
-        prefer_maint_r <= 1'b0;
       end
     end
   end
@@ -692,7 +543,7 @@ module saw_tc
         for (int e = 0; e < 2; e++) begin
           int unsigned owed;
           owed = owed_r[k][e];
-          if (rd_accept && (i_rd.slot == slot_t'(k)) && (i_rd.epoch == 1'(e))) begin
+          if (i_rd_valid && o_rd_ready && (i_rd.slot == slot_t'(k)) && (i_rd.epoch == 1'(e))) begin
             owed++;
           end
           if (o_rsp_valid && (o_rsp.slot == slot_t'(k)) && (o_rsp.epoch == 1'(e)) &&
@@ -708,10 +559,6 @@ module saw_tc
 
   a_rsp_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid |-> rsp_written || rsp_owed);
-
-  a_req_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rd_valid |-> i_rd.slot < slot_t'(TC_STREAMS));
 
   a_prefetch_share :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -744,11 +591,6 @@ module saw_tc
   a_run_shares :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_run_valid && !idle_taken_r |-> touch_held <= MSHR_CNT_W'(TOUCH_MSHRS));
-
-  a_rd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid && !o_rd_ready |=> $stable(
-      i_rd
-  ) && i_rd_valid);
 
   a_maint_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

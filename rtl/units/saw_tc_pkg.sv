@@ -74,6 +74,13 @@ package saw_tc_pkg;
     logic       pulse_epoch;
   } tc_op_t;
 
+  // Install pair of a completed fill
+  typedef enum logic [1:0] {
+    INSTALL_IDLE   = 2'd0,
+    INSTALL_UPPER  = 2'd1,
+    INSTALL_BUBBLE = 2'd2
+  } install_phase_e;
+
   // ---------------------------------------------------------------------------
   // Order queue entries and miss registers
   // ---------------------------------------------------------------------------

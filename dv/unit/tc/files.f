@@ -15,6 +15,7 @@ rtl/units/saw_tc_repl.sv
 rtl/units/saw_tc_mshr.sv
 rtl/units/saw_tc_order.sv
 rtl/units/saw_tc_maint.sv
+rtl/units/saw_tc_issue.sv
 rtl/units/saw_tc_lookup.sv
 rtl/units/saw_tc.sv
 +incdir+dv/unit/tc

@@ -253,7 +253,7 @@ module tb_tc_props
   endfunction
 
   always_comb begin
-    range_ok = slot_ok(saw_tc.u_replay_arb.last_r);
+    range_ok = slot_ok(saw_tc.u_issue.u_replay_arb.last_r);
     for (int m = 0; m < TC_MSHRS; m++) begin
       range_ok = range_ok && slot_ok(saw_tc.u_mshr.stream_r[m]);
     end
@@ -261,10 +261,10 @@ module tb_tc_props
                             slot_ok(saw_tc.u_lookup.s1_r.stream));
     range_ok = range_ok && (!has_stream(saw_tc.u_lookup.s2_r.kind) ||
                             slot_ok(saw_tc.u_lookup.s2_r.stream));
-    range_ok = range_ok && (!saw_tc.u_skid.out_valid_r ||
-                            slot_ok(saw_tc.u_skid.out_data_r[$bits(tc_req_t)-1-:2]));
-    range_ok = range_ok && (!saw_tc.u_skid.skid_valid_r ||
-                            slot_ok(saw_tc.u_skid.skid_data_r[$bits(tc_req_t)-1-:2]));
+    range_ok = range_ok && (!saw_tc.u_issue.u_skid.out_valid_r ||
+                            slot_ok(saw_tc.u_issue.u_skid.out_data_r[$bits(tc_req_t)-1-:2]));
+    range_ok = range_ok && (!saw_tc.u_issue.u_skid.skid_valid_r ||
+                            slot_ok(saw_tc.u_issue.u_skid.skid_data_r[$bits(tc_req_t)-1-:2]));
   end
 
   // ---------------------------------------------------------------------------

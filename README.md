@@ -251,8 +251,11 @@ reason.
   preemption runs were given new stimulus and a check for that reason, and
   `preempt_repeat` checks the mid-fill preemption of its first real-time
   pulse only.
-- saw_ctx (about 730 lines of logic) and saw_tc (615) are past the house
-  limit of about 600 lines for one module.
+- saw_top (699 lines that are neither blank nor comment), saw_sched (682)
+  and saw_seg (644) are past the house limit of about 600 lines of logic for
+  one module when their assertions are counted. Without them only saw_top
+  (686) is past it, and it is nearly all declarations and port connections
+  of the units.
 - The segment proofs are unbounded only at 8 segments
   (`make formal-seg_refs.prove8`). The same induction at 16 segments did not
   finish in 30 minutes, and the full 256 segments are proved to a depth of 7
