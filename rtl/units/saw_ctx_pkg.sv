@@ -23,8 +23,6 @@ package saw_ctx_pkg;
   localparam int unsigned RT_MAX_CF = (QUANTUM - RT_SLACK) / PULSE_WORK_CF;
   localparam int unsigned LCTX_FIELD_W = DESC_CTX_W;
 
-  typedef logic [LCTX_FIELD_W-1:0] lctx_field_t;
-
   // ---------------------------------------------------------------------------
   // Descriptor fields
   // ---------------------------------------------------------------------------
@@ -54,6 +52,9 @@ package saw_ctx_pkg;
     CTX_DOWN_DRAIN    = 3'd5,
     CTX_DOWN          = 3'd6
   } ctx_state_e;
+
+  // Local context field of descriptors and records
+  typedef logic [LCTX_FIELD_W-1:0] lctx_field_t;
 
   // Job fields that go into its record
   typedef struct packed {
