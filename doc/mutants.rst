@@ -473,3 +473,27 @@ files unchanged, in 767 s on one thread, with all 64 partitions proven.
 
 The other 11 rows (M04, M06, M10, M21, M25, M27, M29, M31, M34, M35 and M42),
 whose lines did not move, were not run on this tree.
+
+6.6 Runs on the Split of saw_ctx and saw_tc
+-------------------------------------------
+
+``saw_ctx`` and ``saw_tc`` were split into submodules without a change of
+behaviour (microarchitecture document, section 1). Three rows moved with
+their statements, and their old and new text is unchanged. They were run
+with ``make mutants MUTANT_FLAGS="--ids M20 M44 --jobs 2 --threads 1
+--timeout 3600"`` and ``make mutants MUTANT_FLAGS="--ids M38 --jobs 1
+--threads 2 --timeout 3600"`` on a shared machine at a load of about 30,
+so the times are not comparable with section 6.4. The results are given in
+the following table.
+
+====  =========================  ====  ==========  ========
+Row   File                       Line  Result      Time
+====  =========================  ====  ==========  ========
+M20   saw_ctx.sv                 361   killed      405 s
+M38   saw_tc.sv                  270   killed      856 s
+M44   saw_ctx_record.sv          221   killed      393 s
+====  =========================  ====  ==========  ========
+
+Both baselines passed first. The other rows of the two units lie in files
+that the split left alone, or in ``saw_ctx_pkg.sv`` on a line that did not
+move (M21), and were not run on this tree.
