@@ -53,6 +53,9 @@ package saw_ctx_pkg;
     CTX_DOWN          = 3'd6
   } ctx_state_e;
 
+  // Local context field of descriptors and records
+  typedef logic [LCTX_FIELD_W-1:0] lctx_field_t;
+
   // Job fields that go into its record
   typedef struct packed {
     logic                rt;
@@ -134,6 +137,10 @@ package saw_ctx_pkg;
   localparam int unsigned REC_READY_CYCLE_LSB = 128;
   localparam int unsigned REC_DONE_CYCLE_LSB = 160;
   localparam int unsigned REC_OVERRUNS_LSB = 192;
+
+  function automatic lctx_field_t local_ctx(input logic [CTX_W-1:0] ctx);
+    return LCTX_FIELD_W'(ctx & CTX_W'(CTX_PER_SITE - 1));
+  endfunction
 
   function automatic logic [15:0] sat_inc16(input logic [15:0] value);
     return (value == 16'hFFFF) ? value : value + 16'd1;
