@@ -766,8 +766,8 @@ default/isolation     pass     1,474 checks, 120 real-time jobs, worst 468 cycle
                                over own work against 2,112, none abandoned
 default/rt_sites      pass     693 checks, worst 1,592, 2,616 and 3,128 cycles
                                over own work with k of 1, 2 and 3
-default/fair*         pass     shares within 1.64 % over 250,000 cycles, and
-                               within 0.06 % over 10^6 cycles in the four
+default/fair*         pass     shares within 0.24 % over 250,000 cycles, and
+                               within FAIRLONG over 10^6 cycles in the
                                fair*_long runs
 preempt_*             pass     180 to 194 checks each, a refill of the preempted
                                copy open 114 to 136 cycles before the real-time
@@ -831,7 +831,9 @@ context-skewed set index.
 
 The mid and large rows were measured run by run (``make -f dv/top/top.mk
 build/test``), and the accuracy figures of the parted builds come from
-build/accuracy_total.
+build/accuracy_total. The throughput, throughput_shared, accuracy and
+fairness rows were measured again on the warm-before-run RTL, run by run with
+``make test-top-<build>-<test>``.
 
 8.1 CI Time
 -----------
@@ -885,27 +887,50 @@ large/isolation            pass    1,443 checks, 120 real-time jobs, worst 83   
                                    cycles over own work against 2,112
 large/rt_sites             pass    634 checks, worst 1,169, 2,244 and 3,325        39 s
                                    cycles over own work with k of 1, 2 and 3
-large/fair_equal           pass    810 checks, worst share error 0.00 %            56 s
-large/fair_skewed          pass    755 checks, worst share error 0.00 %            54 s
-mid/fair_equal             pass    1,388 checks, worst share error 0.31 %          35 s
-mid/fair_skewed            pass    1,351 checks, worst share error 0.35 %          41 s
-default/fair4_skewed_long  pass    3,804 checks, worst share error 0.00 % over     127 s
-                                   1,015,786 cycles
+large/fair_equal           pass    803 checks, worst share error 0.00 %            103 s
+large/fair_skewed          pass    755 checks, worst share error 0.24 %            107 s
+mid/fair_equal             pass    1,378 checks, worst share error 0.31 %          83 s
+mid/fair_skewed            pass    1,350 checks, worst share error 0.42 %          95 s
+default/fair4_skewed_long  fail    4,094 checks passed and 67 failed, worst share  454 s
+                                   error 0.00 % over 1,015,838 cycles, one window
+                                   of site 0 context 3 skipped (section 8.3)
 default/isolation          pass    1,470 checks, 120 real-time jobs, worst 467     52 s
                                    cycles over own work against 2,112
 default/isolation_shared   pass    1,475 checks, worst 467 cycles over own work    38 s
 default/rt_sites           pass    693 checks, worst 1,592, 2,616 and 3,128        25 s
                                    cycles over own work with k of 1, 2 and 3
-default/fair3_equal        pass    1,320 checks, worst share error 0.00 %          30 s
-default/fair3_skewed       pass    1,306 checks, worst share error 0.24 %          36 s
-default/fair4_equal        pass    1,370 checks, worst share error 0.00 %          41 s
-default/fair4_skewed       pass    1,358 checks, worst share error 1.64 %          36 s
+default/fair3_equal        pass    1,310 checks, worst share error 0.00 %          86 s
+default/fair3_skewed       pass    1,298 checks, worst share error 0.24 %          87 s
+default/fair4_equal        pass    1,353 checks, worst share error 0.00 %          123 s
+default/fair4_skewed       pass    1,341 checks, worst share error 0.09 %          112 s
 =========================  ======  ==============================================  ========
 
-Together these runs take about 11 CPU minutes. CPU time on the shared
-machine varies with its load, and a second run of large/isolation took 96 s
-instead of 69 s. The limits of the large rt_sites run are 2,112, 4,160 and
-6,208 cycles, as in the default build.
+The fairness rows were measured again on the warm-before-run RTL with
+``make test-top-<build>-<test>``, two runs at once on four cores that other
+work shared at a load average of 20 to 37. Their CPU times are therefore
+about 2.5 times those of the isolation and rt_sites rows, which were not
+measured again here. The wall times of the 250,000-cycle runs were 339 to
+764 s in the default build, 392 and 553 s in the mid build and 447 and 517 s
+in the large build, and default/fair4_skewed_long took 28 minutes 44 seconds.
+CPU time on the shared machine varies with its load, and a second run of
+large/isolation took 96 s instead of 69 s. The limits of the large rt_sites
+run are 2,112, 4,160 and 6,208 cycles, as in the default build.
+
+8.3 Skipped Window in the Long Share Run
+----------------------------------------
+
+In default/fair4_skewed_long the four contexts of site 0 become ready in
+turn, because each is touched before it may run and a site has one touch
+walk. Context 3 writes its first record after 13 records of context 0, and
+context 2 after 11. The site's pulses are then shared equally among its
+contexts, so the late contexts stay behind. The windows of the run arrive
+about 1.5 % faster than the share serves them, and about 900,000 cycles in
+the 16-entry claim FIFO of context 3 is full and one window is skipped
+(CTX_OVERRUN reads 1). The records of that context from SEQ 0xE7 on are then
+one window later than the model expects, and its job ends one pulse short
+with JOB_ACTIVE still set. The shares are not affected. The stimulus assumes
+that every context starts at once, and the 250,000-cycle runs end before the
+backlog fills the FIFO.
 
 9. Coverage
 ===========

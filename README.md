@@ -69,10 +69,10 @@ each and its last known result.
 
 | Check | Make target | Last known result |
 |-------|-------------|-------------------|
-| share error over 10^6 cycles, flooding port, skewed weights | `make test-top-default-fair4_skewed_long` | 0.00 % |
+| share error over 10^6 cycles, flooding port, skewed weights | `make test-top-default-fair4_skewed_long` | 0.00 % over 1,015,838 cycles, but the run fails on one skipped window (known issues) |
 | rho error over 2,000 pulses, mid and large builds | `make -f dv/top/top.mk long`, then `make test-top-mid-accuracy_total` and `make test-top-large-accuracy_total` | 3.05e-5, lag and phase exact, in both |
 | real-time latency, large build | `make test-top-large-isolation`, `make test-top-large-rt_sites` | 83 cycles worst, and 1,169, 2,244 and 3,325 with k of 1, 2 and 3 |
-| share error with a flooding port, mid and large builds, 250,000 cycles | `make test-top-mid-fair_equal`, `make test-top-mid-fair_skewed`, `make test-top-large-fair_equal`, `make test-top-large-fair_skewed` | 0.35 % (mid) and 0.00 % (large) worst |
+| share error with a flooding port, mid and large builds, 250,000 cycles | `make test-top-mid-fair_equal`, `make test-top-mid-fair_skewed`, `make test-top-large-fair_equal`, `make test-top-large-fair_skewed` | 0.42 % (mid) and 0.24 % (large) worst |
 | share error over 10^6 cycles, the other `fair*_long` runs | `make -f dv/top/top.mk extra` | 0.06 % worst in the default build, the mid and large runs not recorded |
 | single 2,000-pulse accuracy runs of the mid, default and large builds | `make -f dv/top/top.mk extra` | not recorded |
 | proofs of the CI set that took two CPU minutes or more | `make formal` | listed in the next table |
@@ -133,7 +133,10 @@ The builds are listed below. Each file list sets the build parameters.
 
 ## Measured results
 
-Each figure below names the make target that measured it.
+Each figure below names the make target that measured it. The accuracy,
+throughput and top-level share figures were measured again on the
+warm-before-run RTL, except those of the `fair*_long` runs of the extra set
+that the last row of those names as not run again.
 
 | Figure | Target | Measured | Make target |
 |--------|--------|----------|-------------|
@@ -150,10 +153,10 @@ Each figure below names the make target that measured it.
 | the same, with every job of one site ending by watchdog or poisoned touch, three sites backlogged, one with real-time jobs | one lag group, 2 % shares, L_RT | every record on its fault-free cycle, real-time jobs at most 75 cycles over their own work | `make test-top-default-bad_device` |
 | real-time latency of an idle warm context after another site's swap with a full cache | L_RT | 2,105, 3,127 and 571 cycles against 3,648 and 2,624 | `make test-top-default-warm_rt_idle` |
 | cold context of another site during a site reset, job issue to ready | 19,456 (touch bound of the specification, section 9.5) | 5,816 | `make test-top-default-warm_site_reset` |
-| share error at the top, 10^6 cycles, flooding port, skewed weights | 2 % | 0.00 % | `make test-top-default-fair4_skewed_long` |
+| share error at the top, 10^6 cycles, flooding port, skewed weights | 2 % | 0.00 %, in a run that fails on one skipped window (known issues) | `make test-top-default-fair4_skewed_long` |
 | share error at the top, 10^6 cycles, the other default `fair*_long` runs | 2 % | 0.06 % worst | `make -f dv/top/top.mk default/fair3_equal_long` and the others of `extra` |
-| share error at the top, 250,000 cycles, default build, in CI | 2 % | 1.64 % worst | `make test-top-default-fair4_skewed` |
-| share error at the top with a flooding port, mid and large builds | 2 % | 0.35 % and 0.00 % worst | `make test-top-mid-fair_skewed`, `make test-top-large-fair_equal` and the two other runs |
+| share error at the top, 250,000 cycles, default build, in CI | 2 % | 0.24 % worst (fair3_skewed), 0.09 % in fair4_skewed, 0.00 % in the equal runs | `make test-top-default-fair4_skewed`, `make test-top-default-fair3_skewed`, `make test-top-default-fair3_equal`, `make test-top-default-fair4_equal` |
+| share error at the top with a flooding port, mid and large builds | 2 % | 0.42 % and 0.24 % worst | `make test-top-mid-fair_skewed`, `make test-top-large-fair_skewed` and the two `fair_equal` runs |
 | share error in the scheduler, 10^6 cycles, equal and skewed weights | 2 % | 0.14 % and 0.10 % | `make test-unit-sched` |
 | correlator busy on back-to-back pulses, warm cache | 85 % | 99.9 % | `make test-top-default-throughput` |
 | correlator busy, all four contexts of every site on the site's one template, warm cache | 85 % | 99.9 %, no fill in the burst | `make test-top-default-throughput_shared` |
@@ -218,6 +221,17 @@ reason.
   template only (sections 8.3 and 9.5), so the stimulus, which no longer
   keeps the template resident, has to change. A touch at the first window
   of a real-time job would close the gap in the design.
+- `make test-top-default-fair4_skewed_long` fails since the warm-before-run
+  change, although its shares are within 0.00 % of the weights. About
+  900,000 cycles in, context 3 of site 0 finds its 16-entry claim FIFO full
+  and skips one window (CTX_OVERRUN reads 1), so its records from SEQ 0xE7 on
+  are one window late and its job ends one pulse short. The four contexts of
+  the site are touched one after another before they may run, and context 3
+  starts 12 pulses behind context 0. The site's pulses are then shared
+  equally among its contexts, so that backlog stays, and the windows, which
+  arrive about 1.5 % faster than the share serves them, fill the FIFO before
+  the run ends. The stimulus assumes that every context starts at once and
+  has to allow for the touches (test plan, section 8.3).
 - An abandon that drops a slot of the correlator holds its pulse switch for
   one cycle, which a deficit round-robin turn can turn into a shift of whole
   pulses for other sites. The abandon of a context with nothing in the
