@@ -767,8 +767,9 @@ default/isolation     pass     1,474 checks, 120 real-time jobs, worst 468 cycle
 default/rt_sites      pass     693 checks, worst 1,592, 2,616 and 3,128 cycles
                                over own work with k of 1, 2 and 3
 default/fair*         pass     shares within 0.24 % over 250,000 cycles, and
-                               within FAIRLONG over 10^6 cycles in the
-                               fair*_long runs
+                               within 0.00 % over 10^6 cycles in
+                               fair3_equal_long, fair4_skewed_long apart
+                               (section 8.2)
 preempt_*             pass     180 to 194 checks each, a refill of the preempted
                                copy open 114 to 136 cycles before the real-time
                                job is ready and 172 to 213 cycles after
@@ -907,12 +908,18 @@ default/fair4_skewed       pass    1,341 checks, worst share error 0.09 %       
 
 The fairness rows were measured again on the warm-before-run RTL with
 ``make test-top-<build>-<test>``, two runs at once on four cores that other
-work shared at a load average of 20 to 37. Their CPU times are therefore
-about 2.5 times those of the isolation and rt_sites rows, which were not
-measured again here. The wall times of the 250,000-cycle runs were 339 to
+work shared at a load average of 17 to 37. Their CPU times are therefore
+two to three times those measured before the change, and the isolation and
+rt_sites rows were not measured again here. The wall times of the 250,000-cycle runs were 339 to
 764 s in the default build, 392 and 553 s in the mid build and 447 and 517 s
-in the large build, and default/fair4_skewed_long took 28 minutes 44 seconds.
-CPU time on the shared machine varies with its load, and a second run of
+in the large build. Over 10^6 cycles, default/fair4_skewed_long took 28
+minutes 44 seconds (454 s of CPU time), default/fair3_equal_long passed with
+3,752 checks and a worst share error of 0.00 % over 1,001,463 cycles in 20
+minutes 9 seconds (415 s), and mid/fair_skewed_long failed after 28 minutes 4 seconds (562 s) with
+4,220 checks passed and 716 failed. In that run the flooding port received
+85 pulses against 82.2 ideal over 1,011,815 cycles, a share error of 3.23 %,
+and contexts 2 and 3 of site 0 skipped windows as in section 8.3. The other runs of the extra set were
+not run again on the warm-before-run RTL. CPU time on the shared machine varies with its load, and a second run of
 large/isolation took 96 s instead of 69 s. The limits of the large rt_sites
 run are 2,112, 4,160 and 6,208 cycles, as in the default build.
 

@@ -73,7 +73,7 @@ each and its last known result.
 | rho error over 2,000 pulses, mid and large builds | `make -f dv/top/top.mk long`, then `make test-top-mid-accuracy_total` and `make test-top-large-accuracy_total` | 3.05e-5, lag and phase exact, in both |
 | real-time latency, large build | `make test-top-large-isolation`, `make test-top-large-rt_sites` | 83 cycles worst, and 1,169, 2,244 and 3,325 with k of 1, 2 and 3 |
 | share error with a flooding port, mid and large builds, 250,000 cycles | `make test-top-mid-fair_equal`, `make test-top-mid-fair_skewed`, `make test-top-large-fair_equal`, `make test-top-large-fair_skewed` | 0.42 % (mid) and 0.24 % (large) worst |
-| share error over 10^6 cycles, the other `fair*_long` runs | `make -f dv/top/top.mk extra` | 0.06 % worst in the default build, the mid and large runs not recorded |
+| share error over 10^6 cycles, the other `fair*_long` runs | `make -f dv/top/top.mk extra` | 0.00 % in default/fair3_equal_long and 3.23 % in mid/fair_skewed_long (a failure, see known issues) on the current RTL, 0.06 % worst in the other default runs before the warm-before-run change, the large runs not recorded |
 | single 2,000-pulse accuracy runs of the mid, default and large builds | `make -f dv/top/top.mk extra` | not recorded |
 | proofs of the CI set that took two CPU minutes or more | `make formal` | listed in the next table |
 | slow proofs | `make formal-slow` | steady3, steady4, borrow2 and borrow2_induct pass, tc_exclusive.prove undecided and tc_exclusive.pdr stopped (known issues) |
@@ -135,8 +135,8 @@ The builds are listed below. Each file list sets the build parameters.
 
 Each figure below names the make target that measured it. The accuracy,
 throughput and top-level share figures were measured again on the
-warm-before-run RTL, except those of the `fair*_long` runs of the extra set
-that the last row of those names as not run again.
+warm-before-run RTL, except those of the default fair3_skewed_long and
+fair4_equal_long runs.
 
 | Figure | Target | Measured | Make target |
 |--------|--------|----------|-------------|
@@ -154,7 +154,7 @@ that the last row of those names as not run again.
 | real-time latency of an idle warm context after another site's swap with a full cache | L_RT | 2,105, 3,127 and 571 cycles against 3,648 and 2,624 | `make test-top-default-warm_rt_idle` |
 | cold context of another site during a site reset, job issue to ready | 19,456 (touch bound of the specification, section 9.5) | 5,816 | `make test-top-default-warm_site_reset` |
 | share error at the top, 10^6 cycles, flooding port, skewed weights | 2 % | 0.00 %, in a run that fails on one skipped window (known issues) | `make test-top-default-fair4_skewed_long` |
-| share error at the top, 10^6 cycles, the other default `fair*_long` runs | 2 % | 0.06 % worst | `make -f dv/top/top.mk default/fair3_equal_long` and the others of `extra` |
+| share error at the top, 10^6 cycles, the other default `fair*_long` runs | 2 % | 0.00 % in fair3_equal_long over 1,001,463 cycles, and 0.06 % worst before the warm-before-run change in fair3_skewed_long and fair4_equal_long, which were not run again | `make test-top-default-fair3_equal_long`, and `make -f dv/top/top.mk extra` for the others |
 | share error at the top, 250,000 cycles, default build, in CI | 2 % | 0.24 % worst (fair3_skewed), 0.09 % in fair4_skewed, 0.00 % in the equal runs | `make test-top-default-fair4_skewed`, `make test-top-default-fair3_skewed`, `make test-top-default-fair3_equal`, `make test-top-default-fair4_equal` |
 | share error at the top with a flooding port, mid and large builds | 2 % | 0.42 % and 0.24 % worst | `make test-top-mid-fair_skewed`, `make test-top-large-fair_skewed` and the two `fair_equal` runs |
 | share error in the scheduler, 10^6 cycles, equal and skewed weights | 2 % | 0.14 % and 0.10 % | `make test-unit-sched` |
@@ -232,6 +232,14 @@ reason.
   arrive about 1.5 % faster than the share serves them, fill the FIFO before
   the run ends. The stimulus assumes that every context starts at once and
   has to allow for the touches (test plan, section 8.3).
+- `make test-top-mid-fair_skewed_long` fails. Over 1,011,815 cycles the
+  flooding port (weight 8) received 85 pulses against 82.2 ideal, a share
+  error of 3.23 % against the limit of 2 %, while site 0 (weight 248) was
+  within 0.10 %. Contexts 2 and 3 of site 0 also skipped windows and ended
+  their jobs short, as far as their records show, as in the default long
+  share run above. Whether the
+  extra pulses of the flooding port follow from the late start of those
+  contexts has not been found. No earlier result of this run was recorded.
 - An abandon that drops a slot of the correlator holds its pulse switch for
   one cycle, which a deficit round-robin turn can turn into a shift of whole
   pulses for other sites. The abandon of a context with nothing in the
