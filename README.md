@@ -237,9 +237,9 @@ reason.
   error of 3.23 % against the limit of 2 %, while site 0 (weight 248) was
   within 0.10 %. Contexts 2 and 3 of site 0 also skipped windows and ended
   their jobs short, as far as their records show, as in the default long
-  share run above. Whether the
-  extra pulses of the flooding port follow from the late start of those
-  contexts has not been found. No earlier result of this run was recorded.
+  share run above. Whether the extra pulses of the flooding port follow from
+  the late start of those contexts has not been found. No earlier result of
+  this run was recorded.
 - An abandon that drops a slot of the correlator holds its pulse switch for
   one cycle, which a deficit round-robin turn can turn into a shift of whole
   pulses for other sites. The abandon of a context with nothing in the
