@@ -48,7 +48,9 @@ FORMAL_CI   := seg_refs.bmc \
                rr_arb.n16 \
                rr_arb.n32
 
-FORMAL_SLOW := sched_wait.steady3 \
+FORMAL_SLOW := sched_wait.sites2_alone \
+               sched_wait.sites2_drops \
+               sched_wait.steady3 \
                sched_wait.steady4 \
                sched_wait.borrow2 \
                sched_wait.borrow2_induct \

@@ -9,7 +9,10 @@ module saw_fv_sched_wait
     parameter bit          STEADY     = 1'b0,
     parameter bit          EXH_ONLY   = 1'b0,
     parameter bit          BORROW     = 1'b0,
-    parameter bit          INDUCT     = 1'b0
+    parameter bit          INDUCT     = 1'b0,
+    parameter bit          LONE_DROP  = 1'b1,
+    parameter int unsigned LOW_MIN    = 2,
+    parameter bit          DROP_SLACK = 1'b0
 ) (
     input logic                      i_clk,
     input logic                      i_rst_n,
@@ -29,6 +32,7 @@ module saw_fv_sched_wait
   typedef logic [CTX_W-1:0] ctx_t;
   typedef logic [WORK_W-1:0] work_t;
   typedef logic [WAIT_W-1:0] wait_t;
+  typedef logic [$clog2(LOW_MIN + 1)-1:0] low_t;
 
   // ---------------------------------------------------------------------------
   // Reset at the start
@@ -147,30 +151,57 @@ module saw_fv_sched_wait
   // ---------------------------------------------------------------------------
   // Job table
   // ---------------------------------------------------------------------------
-  // A context stops being ready on its own only in the cycle after its pick.
-  // Otherwise it drops together with every context of its site, as it does
-  // when the site loses its ring room or its enable. Without this, ready
-  // flags that move between contexts of one site every cycle would make
-  // every registered pick stale.
+  // A ready flag drops on its own in the cycle after its pick, together with
+  // every context of its site (ring room, enable), or alone at any other
+  // time, when a template swap or a poisoned fill makes the context cold or
+  // a watchdog aborts its job. A context that drops alone stays not ready
+  // for LOW_MIN cycles, the cycle of the drop included, because a touch of
+  // its template or the drain of the abort comes first. With no such
+  // minimum, two contexts of a site that rose and dropped in turn every
+  // cycle would make every registered pick stale. With LONE_DROP clear, a
+  // flag never drops alone, and the whole site drops with it instead.
   logic [NUM_CTX-1:0] ready_r;
   logic [NUM_CTX-1:0] picked_r;
+  logic [NUM_CTX-1:0] lone_drop;
+  low_t               low_r     [NUM_CTX];
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      lone_drop[c] = 1'b0;
+      if (ready_r[c] && !picked_r[c] && !i_ready[c]) begin
+        for (int k = 0; k < NUM_CTX; k++) begin
+          if ((k != c) && (ctx_site(ctx_t'(k)) == ctx_site(ctx_t'(c))) && i_ready[k]) begin
+            lone_drop[c] = 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     ready_r <= i_ready;
     for (int c = 0; c < NUM_CTX; c++) begin
       picked_r[c] <= pick_valid && (pick_ctx == ctx_t'(c));
+      if (!i_rst_n) begin
+        low_r[c] <= '0;
+      end else if (lone_drop[c]) begin
+        low_r[c] <= low_t'(1);
+      end else if ((low_r[c] != '0) && (32'(low_r[c]) < LOW_MIN)) begin
+        low_r[c] <= low_r[c] + 1'b1;
+      end else begin
+        low_r[c] <= '0;
+      end
     end
   end
 
   always_comb begin
     if (started_r) begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (ready_r[c] && !picked_r[c] && !i_ready[c]) begin
-          for (int k = 0; k < NUM_CTX; k++) begin
-            if (ctx_site(ctx_t'(k)) == ctx_site(ctx_t'(c))) begin
-              assume (!i_ready[k]);
-            end
-          end
+        if ((low_r[c] != '0) && (32'(low_r[c]) < LOW_MIN)) begin
+          assume (!i_ready[c]);
+        end
+        if (!LONE_DROP) begin
+          assume (!lone_drop[c]);
         end
       end
     end
@@ -362,12 +393,35 @@ module saw_fv_sched_wait
     end
   end
 
+  // Ready flags that dropped alone during the wait
+  wait_t drops_r;
+  wait_t drops_now;
+
+  always_comb begin
+    drops_now = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      drops_now = drops_now + wait_t'(lone_drop[c]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !backlogged || served) begin
+      drops_r <= '0;
+    end else if (drops_r <= wait_r) begin
+      drops_r <= drops_r + drops_now;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
   always_comb begin
     if (i_rst_n && started_r) begin
-      a_wait_bound : assert (wait_r <= wait_bound);
+      if (DROP_SLACK) begin
+        a_wait_bound_drops : assert (wait_r <= wait_bound + drops_r);
+      end else begin
+        a_wait_bound : assert (wait_r <= wait_bound);
+      end
     end
   end
 

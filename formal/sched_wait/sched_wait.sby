@@ -1,5 +1,7 @@
 [tasks]
 sites2
+sites2_alone
+sites2_drops
 steady2
 steady3
 steady4
@@ -9,6 +11,10 @@ borrow2_induct
 [options]
 sites2: mode prove
 sites2: depth 90
+sites2_alone: mode prove
+sites2_alone: depth 90
+sites2_drops: mode prove
+sites2_drops: depth 90
 steady2: mode prove
 steady2: depth 90
 steady3: mode prove
@@ -22,6 +28,8 @@ borrow2_induct: depth 56
 
 [engines]
 sites2: smtbmc yices
+sites2_alone: smtbmc yices
+sites2_drops: smtbmc yices
 steady2: smtbmc yices
 steady3: smtbmc yices
 steady4: smtbmc yices
@@ -29,9 +37,11 @@ borrow2: abc bmc3
 borrow2_induct: smtbmc yices
 
 [script]
-sites2: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=16 -D SAW_NUM_PHASES=4 -G WEIGHT_MAX=6 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
-steady2: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=16 -D SAW_NUM_PHASES=4 -G WEIGHT_MAX=6 -G STEADY=1 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
-steady3: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=3 -D SAW_NUM_CTX=6 -D SAW_WIN_LEN=16 -D SAW_NUM_PHASES=2 -G WEIGHT_MAX=3 -G STEADY=1 -G EXH_ONLY=1 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
+sites2: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=16 -D SAW_NUM_PHASES=4 -G WEIGHT_MAX=6 -G LONE_DROP=0 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
+sites2_alone: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=16 -D SAW_NUM_PHASES=4 -G WEIGHT_MAX=6 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
+sites2_drops: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=16 -D SAW_NUM_PHASES=4 -G WEIGHT_MAX=6 -G DROP_SLACK=1 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
+steady2: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=16 -D SAW_NUM_PHASES=4 -G WEIGHT_MAX=6 -G STEADY=1 -G LONE_DROP=0 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
+steady3: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=3 -D SAW_NUM_CTX=6 -D SAW_WIN_LEN=16 -D SAW_NUM_PHASES=2 -G WEIGHT_MAX=3 -G STEADY=1 -G EXH_ONLY=1 -G LONE_DROP=0 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
 steady4: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=4 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=16 -D SAW_NUM_PHASES=2 -G WEIGHT_MAX=2 -G STEADY=1 -G EXH_ONLY=1 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
 borrow2: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=2 -D SAW_WIN_LEN=8 -D SAW_NUM_PHASES=2 -D SAW_QUANTUM=16 -G WEIGHT_MAX=2 -G EXH_ONLY=1 -G BORROW=1 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
 borrow2_induct: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=2 -D SAW_WIN_LEN=8 -D SAW_NUM_PHASES=2 -D SAW_QUANTUM=16 -G WEIGHT_MAX=2 -G EXH_ONLY=1 -G BORROW=1 -G INDUCT=1 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait

@@ -7,7 +7,8 @@ module saw_sched_wait_sva
 #(
     parameter int unsigned DEFICIT_W = 20,
     parameter int unsigned PENDING_W = 16,
-    parameter int unsigned RT_CNT_W  = $clog2(QUANTUM + 1)
+    parameter int unsigned RT_CNT_W  = $clog2(QUANTUM + 1),
+    parameter int unsigned LOW_MIN   = 2
 ) (
     input logic                        i_clk,
     input logic                        i_rst_n,
@@ -64,12 +65,12 @@ module saw_sched_wait_sva
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
-  // The formal harness assumes these of saw_ctx. A ready flag drops on its
-  // own only in the cycle after its pick, a rewound context is not ready
+  // The formal harness assumes these of saw_ctx. A ready flag that drops
+  // alone, without its pick and while another context of its site stays
+  // ready, stays low for LOW_MIN cycles, a rewound context is not ready
   // until its abandon, and a job ends only once its pulses have left the
-  // correlator. The harness also drops the whole site when a rewound
-  // context drops, keeps the context idle in the cycle of its abandon and
-  // lets it become ready right after. The testbench brings the context back
+  // correlator. The harness keeps a rewound context idle in the cycle of its
+  // abandon and lets it become ready right after. The testbench brings the context back
   // for the abandon cycle and drops it again while the correlator drains, so
   // those cycles are not checked.
   logic        [NUM_CTX-1:0] ready_r;
@@ -78,7 +79,9 @@ module saw_sched_wait_sva
   logic        [NUM_CTX-1:0] rewound_r;
   logic        [NUM_CTX-1:0] named_r;
   logic        [NUM_CTX-1:0] abandoned_r;
+  logic        [NUM_CTX-1:0] lone_drop;
   logic        [NUM_CTX-1:0] ready_drop_bad;
+  int unsigned               low_r             [NUM_CTX];
   logic        [NUM_CTX-1:0] rewound_ready_bad;
   int unsigned               in_corr_r         [NUM_CTX];
 
@@ -92,6 +95,7 @@ module saw_sched_wait_sva
       abandoned_r  <= '0;
       for (int c = 0; c < NUM_CTX; c++) begin
         in_corr_r[c] <= 0;
+        low_r[c]     <= 0;
       end
     end else begin
       ready_r <= i_ready;
@@ -122,20 +126,28 @@ module saw_sched_wait_sva
           count = 0;
         end
         in_corr_r[c] <= count;
+        if (lone_drop[c]) begin
+          low_r[c] <= 1;
+        end else if ((low_r[c] != 0) && (low_r[c] < LOW_MIN)) begin
+          low_r[c] <= low_r[c] + 1;
+        end else begin
+          low_r[c] <= 0;
+        end
       end
     end
   end
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      ready_drop_bad[c] = 1'b0;
+      lone_drop[c] = 1'b0;
       if (ready_r[c] && !picked_r[c] && !rewound_r[c] && !abandoned_r[c] && !i_ready[c]) begin
         for (int k = 0; k < NUM_CTX; k++) begin
-          if ((ctx_site(ctx_t'(k)) == ctx_site(ctx_t'(c))) && i_ready[k]) begin
-            ready_drop_bad[c] = 1'b1;
+          if ((k != c) && (ctx_site(ctx_t'(k)) == ctx_site(ctx_t'(c))) && i_ready[k]) begin
+            lone_drop[c] = 1'b1;
           end
         end
       end
+      ready_drop_bad[c] = (low_r[c] != 0) && (low_r[c] < LOW_MIN) && i_ready[c];
       rewound_ready_bad[c] = rewound_r[c] && i_ready[c]
                              && !(i_abandon_valid && (i_abandon_ctx == ctx_t'(c)));
     end
@@ -145,8 +157,8 @@ module saw_sched_wait_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_drop_bad == '0)
   else
     $error(
-        "ready dropped alone: was %b now %b picked %b rewound %b",
-        ready_r,
+        "ready rose within %0d cycles of dropping alone: now %b picked %b rewound %b",
+        LOW_MIN,
         i_ready,
         picked_r,
         rewound_r

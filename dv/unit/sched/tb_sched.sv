@@ -1375,8 +1375,8 @@ module tb_sched;
   // stall bound. Then job A goes cold once its first pulse runs, while job B
   // of a third site becomes ready. B runs within Q, and A, which holds nothing
   // while cold, is neither abandoned nor demoted and finishes as real-time.
-  // No other context of A's site is ready when A goes cold, because the wait
-  // bound checks assume that a ready flag never drops alone in its site.
+  // No other context of A's site is ready here. The case with one is
+  // test_drop_alone_rt.
   task automatic test_rt_cold();
     const int PULSES = 3;
     int sent;
@@ -1461,6 +1461,190 @@ module tb_sched;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Ready flag dropped alone within a backlogged site
+  // ---------------------------------------------------------------------------
+  // A template swap or a poisoned fill makes one context cold while the
+  // other contexts of its site stay ready. Every site is backlogged on all
+  // its contexts, and in half of the load cycles the probe makes the
+  // registered pick cold, so that the pick goes stale, for 2 to 301 cycles.
+  // One context of the site always stays warm, so the site stays backlogged
+  // and its shares and the order of the sites follow the reference round
+  // robin. The wait checker bound to the scheduler checks T_wait throughout.
+  int drop_until[NUM_CTX];
+
+  task automatic cold_expire();
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (cold[c] && cycle >= drop_until[c]) cold[c] = 0;
+    end
+  endtask
+
+  function automatic int warm_beside(input int c);
+    int first;
+    int n;
+    first = (c / CTX_PER_SITE) * CTX_PER_SITE;
+    n = 0;
+    for (int k = first; k < first + CTX_PER_SITE; k++) begin
+      if (k != c && ready[k] && !cold[k]) n++;
+    end
+    return n;
+  endfunction
+
+  task automatic test_drop_alone_shares();
+    const int WINDOW = 250000;
+    int w[NUM_SITES];
+    int seq[$];
+    int bound;
+    int drops;
+    int drops_in_seq;
+    int worst[NUM_SITES];
+    int c;
+    real ideal;
+    real share;
+    if (CTX_PER_SITE < 2) return;
+    reset_all();
+    void'($urandom(7));
+    for (int s = 0; s < NUM_SITES; s++) begin
+      w[s] = 64;
+      weight[s] = 8'(w[s]);
+      worst[s] = 0;
+      for (int k = 0; k < CTX_PER_SITE; k++) backlog(s * CTX_PER_SITE + k);
+    end
+    for (int k = 0; k < NUM_CTX; k++) drop_until[k] = 0;
+    drops = 0;
+    drops_in_seq = 0;
+    for (int i = 0; i < WARMUP + WINDOW; i++) begin
+      if (i == WARMUP) measuring = 1;
+      cold_expire();
+
+      // The registered background pick goes cold in its load cycle
+      if (dut.pick_valid_r && dut.can_load && !dut.pick_cur_r && !dut.pick_rt_r) begin
+        c = int'(dut.pick_ctx_r);
+        if (ready[c] && !cold[c] && warm_beside(c) > 0 && $urandom_range(1, 0) == 1) begin
+          cold[c] = 1;
+          drop_until[c] = cycle + 2 + $urandom_range(299, 0);
+          drops++;
+          if (log_site.size() < SEQ_CHECK) drops_in_seq++;
+        end
+      end
+      run(1);
+      for (int s = 0; s < NUM_SITES; s++) begin
+        if (int'(dut.u_wait_sva.site_wait_r[s]) > worst[s]) begin
+          worst[s] = int'(dut.u_wait_sva.site_wait_r[s]);
+        end
+      end
+    end
+    measuring = 0;
+    for (int k = 0; k < NUM_CTX; k++) cold[k] = 0;
+
+    $display(
+        "tb_sched: dropped alone: %0d picks made cold, %0d of them in the first %0d dispatches",
+        drops, drops_in_seq, SEQ_CHECK);
+    check(drops_in_seq >= SEQ_CHECK / 4, "picks made cold in the checked dispatch order");
+    for (int s = 0; s < NUM_SITES; s++) begin
+      bound = 0;
+      for (int t = 0; t < NUM_SITES; t++) begin
+        if (t != s) bound += CREDIT_UNIT * w[t] + PULSE_WORK_EXH;
+      end
+      ideal = real'(WINDOW) * real'(w[s]) / real'(NUM_SITES * 64);
+      share = real'(occ_site[s]);
+      $display(
+          "tb_sched: dropped alone: site %0d: %0d cycles, ideal %0.0f, error %0.2f %%, longest wait %0d of %0d",
+          s, occ_site[s], ideal, 100.0 * (share - ideal) / ideal, worst[s], bound);
+      check(share >= 0.98 * ideal && share <= 1.02 * ideal, $sformatf(
+            "share of site %0d with picks made cold", s));
+      check(worst[s] <= bound, $sformatf("wait of site %0d with picks made cold", s));
+    end
+    drr_sequence(w, SEQ_CHECK, seq);
+    for (int i = 0; i < SEQ_CHECK; i++) begin
+      check(log_site[i] == seq[i], $sformatf(
+            "dropped alone: dispatch %0d went to site %0d, expected %0d", i, log_site[i], seq[i]));
+    end
+    foreach (log_rt[i]) check(log_rt[i] == 0, "background pulse dispatched as real-time");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Real-time job that goes cold while it holds the real-time turn
+  // ---------------------------------------------------------------------------
+  // Job A of site 1 holds the real-time turn with its first pulse in flight
+  // when its template is swapped, while context B of the same site stays
+  // backlogged with background work. With at_load set, A goes cold in the
+  // load cycle of its second pulse, so the registered pick of the turn goes
+  // stale. A cold job holds no turn and dispatches nothing, its pulse in
+  // flight runs to its end, and B goes on in the turns of site 1. Once warm,
+  // A takes the turn back, starts its next pulse within one lag-group
+  // boundary and a switch, and ends as real-time, because nothing waits
+  // behind it and its occupancy stays under Q.
+  task automatic test_drop_alone_rt(input bit at_load);
+    const int PULSES = 3;
+    const int COLD = 6000;
+    int a;
+    int b;
+    int sent;
+    int b_before;
+    int held;
+    int strobes;
+    int t_warm;
+    int wait_next;
+    if (NUM_SITES < 2 || CTX_PER_SITE < 2) return;
+    reset_all();
+    a = 1 * CTX_PER_SITE + 1;
+    b = 1 * CTX_PER_SITE;
+    for (int s = 0; s < NUM_SITES; s++) backlog(s * CTX_PER_SITE);
+    run(2000);
+    add_job(a, PULSES, 1, 0, 0);
+    avail[a] = PULSES;
+    if (at_load) begin
+      for (int i = 0; i < 5000; i++) begin
+        if (dut.pick_valid_r && dut.pick_cur_r && int'(dut.pick_ctx_r) == a && dut.can_load) break;
+        run(1);
+      end
+      check(dut.pick_valid_r && dut.pick_cur_r && int'(dut.pick_ctx_r) == a && dut.can_load,
+            "second pulse of the turn about to load");
+    end else begin
+      wait (rt_dispatch_count[a] == 1);
+      to_falling_edge();
+    end
+    check(rt_dispatch_count[a] == 1 && dut.cur_valid_r && int'(dut.cur_ctx_r) == a,
+          "real-time turn held with one pulse dispatched");
+    check(ready[b], "background context of the same site ready");
+    cold[a] = 1;
+    sent = rt_dispatch_count[a] + bg_dispatch_count[a];
+    b_before = bg_dispatch_count[b];
+    held = 0;
+    strobes = 0;
+    for (int i = 0; i < COLD; i++) begin
+      run(1);
+      if (i >= 2 && dut.cur_valid_r && int'(dut.cur_ctx_r) == a) held++;
+      if ((rewind_valid && int'(rewind_ctx) == a) || (demote_valid && int'(demote_ctx) == a)) begin
+        strobes++;
+      end
+    end
+    check(held == 0, "cold job kept the real-time turn");
+    check(strobes == 0, "cold job abandoned or demoted with nothing waiting");
+    check(rt_dispatch_count[a] + bg_dispatch_count[a] == sent,
+          "pulse of a cold context dispatched");
+    check(done_count[a] == 1, "pulse in flight when the job went cold finished");
+    check(bg_dispatch_count[b] > b_before, "other context of the site served while one was cold");
+    cold[a] = 0;
+    t_warm  = cycle;
+    for (int i = 0; i < 10 && done_count[a] != PULSES; i++) run(1000);
+    wait_next = start_log[a][1] - t_warm;
+    if (at_load) begin
+      $display(
+          "tb_sched: real-time turn dropped alone in the load cycle: next pulse %0d cycles after warm",
+          wait_next);
+    end else begin
+      $display(
+          "tb_sched: real-time turn dropped alone with a pulse in flight: next pulse %0d cycles after warm",
+          wait_next);
+    end
+    check(start_log[a].size() == PULSES && wait_next <= 64, "next pulse started once warm");
+    check(t_demote[a] < 0 && n_rewind[a] == 0, "job that went cold kept real-time");
+    check(done_count[a] == PULSES && rt_dispatch_count[a] == PULSES,
+          "job that went cold ran every pulse as real-time");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -1497,6 +1681,9 @@ module tb_sched;
     test_rt_room_return(880);
     test_rt_room_return(960);
     test_rt_cold();
+    test_drop_alone_shares();
+    test_drop_alone_rt(0);
+    test_drop_alone_rt(1);
     test_enable_and_reset();
 
     $display("tb_sched: %0d passed, 0 failed", passed);
