@@ -31,8 +31,12 @@ seg_refs.bmc                saw_seg    no free while referenced,    256 segments
                                        no leak
 seg_refs.prove8             saw_seg    as above                     8 segments, 2 sites    smtbmc    unbounded     pass
                                                                                            yices     k-induction
-sched_wait.sites2           saw_sched  backlogged-site wait bound   2 sites, 32-cycle      smtbmc    unbounded     pass
-                                                                    pulses                 yices     k-induction
+sched_wait.sites2           saw_sched  backlogged-site wait bound,  2 sites, 32-cycle      smtbmc    unbounded     pass
+                                       no flag dropped alone        pulses                 yices     k-induction
+sched_wait.sites2_alone     saw_sched  wait bound, flags dropped    as sites2              smtbmc    unbounded     fail
+                                       alone                                               yices     k-induction
+sched_wait.sites2_drops     saw_sched  wait bound plus one cycle    as sites2              smtbmc    unbounded     pass
+                                       per flag dropped alone                              yices     k-induction
 sched_wait.steady2          saw_sched  wait bound, site backlogged  2 sites, 32-cycle      smtbmc    unbounded     pass
                                        from reset                   pulses                 yices     k-induction
 sched_wait.steady3          saw_sched  as above                     3 sites, 16-cycle      smtbmc    unbounded     pass
@@ -116,6 +120,25 @@ passed alone in 590 s of CPU time with ``FORMAL_TIMEOUT=7200``. The CPU time
 of a run that is stopped or times out counts only the processes that had
 finished.
 
+The scheduler harness gained the ``LONE_DROP``, ``LOW_MIN`` and
+``DROP_SLACK`` parameters after the rows of ``sched_wait`` marked with an
+asterisk were run. With ``LONE_DROP`` clear, as in sites2, steady2 and
+steady3, or with one context per site, as in steady4, borrow2 and
+borrow2_induct, no flag can drop alone, the added logic only holds its reset
+value and the harness constrains the reachable states as before, so only
+borrow2 and borrow2_induct were started again. ``sites2_alone`` ran before its task was named,
+on the harness with lone drops allowed and no other change. It failed its
+induction step on ``a_wait_bound`` (section 4.5) and then passed its 2,400 s
+wall-time limit in the base case at step 83. ``sites2_drops`` passed its
+first run's induction step and then passed the same limit in the base case
+at step 76. Its own target with ``FORMAL_TIMEOUT=7200`` then passed in 1,066
+s of CPU time and 3,545 s of wall time, so on a loaded machine it needs the
+longer limit, as ``sites2`` did. On the new harness ``borrow2`` was stopped
+at frame 67 of 80 without a failure, and ``borrow2_induct`` passed its
+induction step and had checked 40 of its 56 base-case steps without a
+failure when it was stopped after 1,541 s of wall time. Their rows give the
+last complete runs.
+
 ==========================  =====  ===============  ===========  =========  =======  ===========
 Proof                       Set    Engine           Kind         Depth      Result   CPU time
 ==========================  =====  ===============  ===========  =========  =======  ===========
@@ -135,6 +158,8 @@ tc_lru.prove                CI     smtbmc yices     k-induction  unbounded  pass
 tc_preempt.lemma            CI     smtbmc bitwuzla  k-induction  unbounded  pass     205 s
 tc_exclusive.bmc            CI     abc bmc3         bounded      16         pass     779 s
 tc_exclusive.cover          CI     smtbmc yices     cover        16         pass     237 s
+sched_wait.sites2_alone     slow   smtbmc yices     k-induction  -          fail     stopped
+sched_wait.sites2_drops     slow   smtbmc yices     k-induction  unbounded  pass     1,066 s
 sched_wait.steady3          slow   smtbmc yices     k-induction  unbounded  pass     525 s \*
 sched_wait.steady4          slow   smtbmc yices     k-induction  unbounded  pass     348 s \*
 sched_wait.borrow2          slow   abc bmc3         bounded      80         pass     565 s \*
@@ -270,14 +295,24 @@ next slot and one running pulse. A pulse occupies the correlator for exactly
 its nominal work and starts in the cycle after the previous one ends, so
 stalls, switch cycles and preemption are left out. Every context may become
 ready in any cycle, and every pulse may be exhaustive or coarse-then-fine. A
-ready context stops being ready on its own only in the cycle after its pick,
-or together with every context of its site. The pick is registered one cycle
-ahead of the load (microarchitecture, section 3.4.1), and ready flags that
-moved between the contexts of a site in every cycle would keep it stale
-forever. One site, chosen freely during reset, is watched. It waits while one
-of its contexts is ready and none of its pulses occupies the correlator, and
-``a_wait_bound`` states that the wait never exceeds T_wait of the
-specification, section 8.4.
+ready context stops being ready on its own in the cycle after its pick, or
+together with every context of its site (ring room, enable). With
+``LONE_DROP`` set, it may also stop alone in any other cycle while another
+context of its site stays ready, as it does when a TMPL_BASE write or a
+poisoned fill makes it cold or a watchdog aborts its job, and it then stays
+not ready for ``LOW_MIN`` cycles, 2 in every task, the cycle of the drop
+included. A cold context becomes ready again only after a touch of its whole
+template (specification, section 9.5), and an aborted job only after its
+drain, so the real minimum is longer. The pick is registered one cycle ahead
+of the load (microarchitecture, section 3.4.1), and ready flags that moved
+between the contexts of a site in every cycle would keep it stale forever.
+With ``LONE_DROP`` clear, a flag never drops alone, which was the only
+environment of the harness before the warm-before-run change. One site,
+chosen freely during reset, is watched. It waits while one of its contexts
+is ready and none of its pulses occupies the correlator, and ``a_wait_bound``
+states that the wait never exceeds T_wait of the specification, section 8.4.
+With ``DROP_SLACK`` set, ``a_wait_bound_drops`` replaces it and allows one
+more cycle for every ready flag that dropped alone during the wait.
 
 With ``BORROW`` set, every job that starts on a site other than the watched one
 may be real-time, with any number of pulses. A job ends only after one of its
@@ -308,7 +343,10 @@ borrow2        2      2         16     8         exhaustive   1 to 2   at most
 
 The steady proofs keep the watched site backlogged from reset on. The others
 let it become backlogged at any time, in particular after another site has run
-alone.
+alone. sites2, steady2 and steady3 keep ``LONE_DROP`` clear, and sites2_alone
+and sites2_drops set it on the build of sites2, without and with
+``DROP_SLACK``. steady4, borrow2 and borrow2_induct have one context per site,
+where no flag can drop alone, so ``LONE_DROP`` makes no difference to them.
 
 4.2 Invariants
 --------------
@@ -461,8 +499,80 @@ tasks were removed once the induction closed.
 In the unit testbench ``a_watch_floor`` is checked for every site that has had
 no real-time job since reset, with the cycles charged beyond the pending work
 added, and the held-work and flight checks run only until the first rewind,
-abandon or stall. In ``make test-unit-sched`` that leaves 723 cycles in which
+abandon or stall. In ``make test-unit-sched`` that leaves 729 cycles in which
 they are checked with real-time work present.
+
+4.5 Ready Flags Dropped Alone
+-----------------------------
+
+When a ready flag drops alone, the site keeps its deficit round-robin turn
+while another of its contexts is ready, and its deficit and credit flag do
+not change. A real-time turn held by the context is given up in the next
+cycle, its real-time wait is cleared unless a pulse it dispatched before
+still waits for its first MAC cycle, and the occupancy of its job grows only
+while pulses it dispatched before occupy the correlator (specification,
+sections 8.1 and 8.3). The one effect on the other contexts comes from the
+registered pick. When the dropped context is the pick in its load cycle,
+nothing loads in that cycle and the fresh selection loads in the next.
+
+With ``LONE_DROP`` set, the induction step of ``sites2_alone`` fails on
+``a_wait_bound`` at its depth of 90. The run then passed its 2,400 s
+wall-time limit in the base case at step 83 without a failure. The same
+violation is reached from reset in 109 cycles. A directed simulation of the
+harness in Verilator, which is not kept in the project, drove the inputs of
+the following trace with every assumption of the harness checked as an
+assertion. Site 0 is watched, with weight 4, and site 1 has weight 5,
+so T_wait is 8 x 5 + 32 = 72 cycles. The trace is given in the following
+table.
+
+=========  ==================================================================
+Cycle      Event
+=========  ==================================================================
+6 to 40    a pulse of context 2 (site 1) is loaded and runs, and site 1 has no
+           other ready context
+34         site 0 becomes ready, the turn moves to it and it receives its
+           credit
+35         site 0 is not ready for one cycle, so its deficit is clamped to
+           zero and its credit flag drops
+36         site 0 is ready again and its wait begins, with the turn still
+           settling
+37         the turn moves to site 1, whose positive deficit is set to one
+           credit (40) while its pulse has 4 cycles left
+39         site 1 has no ready context during the settle cycles
+40         context 2 is ready and the pick registers it
+41         context 2 drops alone (its template is swapped) while context 3
+           becomes ready, so the registered pick is stale and nothing loads
+42         context 3 loads, and its pulse runs from cycle 45 to 76
+77 to 108  a second pulse of context 3 runs, because the projected deficit
+           of site 1 was still positive, and the pulse of site 0 waits in
+           the next slot
+109        site 0 starts after a wait of 73 cycles
+=========  ==================================================================
+
+Without the drop in cycle 41, context 2 loads in that cycle and site 0 starts
+after exactly 72 cycles, which ``sites2`` proves to be the largest wait when
+no flag drops alone. The bound has no cycle of slack there, and a stale pick
+of another site costs one. saw_sched behaves as the microarchitecture
+document, section 3.4.1, describes it, so this is a gap of the specification
+and not a fault of the unit. T_wait of section 8.4 does not count the cycle
+that a ready flag dropped alone can cost. With one cycle allowed for every flag
+that dropped alone during the wait, whether or not its pick went stale,
+``sites2_drops`` proves ``a_wait_bound_drops`` on the same build by
+k-induction of depth 90.
+Until the specification decides, ``a_wait_bound`` of ``sites2_alone`` stays
+in the slow set as a known failure.
+
+The scheduler bench covers the same case in the default build. In half of
+the load cycles of a run of 270,000 cycles with every context of the four
+sites backlogged, it makes the registered background pick cold for 2 to 301
+cycles, and checks the shares against the weights, the order of the first
+200 dispatches against the reference round robin and the wait of every site
+against T_wait. A second case makes a real-time job cold while it holds the
+real-time turn, once with its first pulse in flight and once in the load
+cycle of its second pulse, while another context of its site stays
+backlogged. The harness does not model the abort that follows a poisoned
+fill or a watchdog expiry, whose abandon is not preceded by a rewind, nor a
+flag that drops for ring or record room and returns in the next cycle.
 
 5. Template Cache
 =================

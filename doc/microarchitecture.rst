@@ -276,7 +276,8 @@ their values, because that cycle fits in the Q - 64 margin, which covers the
 abandon, the dispatch, the 9 cycles to the first MAC and the switch. The
 registered rewind strobe adds one cycle to every abandon, which both margins
 absorb. A context whose ready flag drops without a pick while another context
-of its site stays ready delays its site by one cycle.
+of its site stays ready delays its site by one cycle, and with it every site
+that waits for the correlator (formal verification document, section 4.5).
 
 3.5 Correlator to Reference Presenter and Cache
 -----------------------------------------------

@@ -76,7 +76,7 @@ each and its last known result.
 | share error over 10^6 cycles, the other `fair*_long` runs | `make -f dv/top/top.mk extra` | 0.06 % worst in the default build, the mid and large runs not recorded |
 | single 2,000-pulse accuracy runs of the mid, default and large builds | `make -f dv/top/top.mk extra` | not recorded |
 | proofs of the CI set that took two CPU minutes or more | `make formal` | listed in the next table |
-| slow proofs | `make formal-slow` | steady3, steady4, borrow2 and borrow2_induct pass, tc_exclusive.prove undecided and tc_exclusive.pdr stopped (known issues) |
+| slow proofs | `make formal-slow` | sites2_alone fails (known issue) and sites2_drops passes; steady3, steady4, borrow2 and borrow2_induct passed before the harness took lone drops, which steady3 leaves out and the one-context builds of the others cannot have; tc_exclusive.prove undecided and tc_exclusive.pdr stopped (known issues) |
 | the other 25 mutant rows | `make mutants` | 43 of 43 rows killed or proven equivalent before the warm-before-run change; on the current RTL 28 of the 39 rows were run by their ids, all killed or proven equivalent, and 11 rows whose lines did not move were not run |
 | coverage of every unit over the whole set | `make coverage` or `make signoff` | 99.1 % line (saw_norm) and 99.2 % branch (saw_tc) worst, every cover item hit |
 
@@ -155,6 +155,7 @@ Each figure below names the make target that measured it.
 | share error at the top, 250,000 cycles, default build, in CI | 2 % | 1.64 % worst | `make test-top-default-fair4_skewed` |
 | share error at the top with a flooding port, mid and large builds | 2 % | 0.35 % and 0.00 % worst | `make test-top-mid-fair_skewed`, `make test-top-large-fair_equal` and the two other runs |
 | share error in the scheduler, 10^6 cycles, equal and skewed weights | 2 % | 0.14 % and 0.10 % | `make test-unit-sched` |
+| share error in the scheduler, 250,000 cycles, equal weights, registered picks made cold alone | 2 % | 0.17 % worst | `make test-unit-sched` |
 | correlator busy on back-to-back pulses, warm cache | 85 % | 99.9 % | `make test-top-default-throughput` |
 | correlator busy, all four contexts of every site on the site's one template, warm cache | 85 % | 99.9 %, no fill in the burst | `make test-top-default-throughput_shared` |
 | dropped windows, four ports at 150,000 pulses/s | 0 | 0 | `make test-top-default-throughput` |
@@ -237,9 +238,21 @@ reason.
   run of saw_sched, and saw_tc was not synthesized again after its touch
   walks. The synthesis of saw_tc_lookup alone had not finished after 1 hour
   45 minutes on a loaded machine and was stopped.
-- The scheduler proof and bench assume that a context's ready flag never
-  drops alone while another context of its site stays ready. A template
-  swap or a poisoned fill now makes it do so, and that case is not proved.
+- A ready flag that drops alone while another context of its site stays
+  ready (a TMPL_BASE write, a poisoned fill or a watchdog expiry) can make
+  the registered pick of saw_sched stale and cost one cycle of dispatch,
+  which T_wait of the specification, section 8.4, does not count. The wait
+  then exceeds T_wait by one cycle (73 against 72,
+  `make formal-sched_wait.sites2_alone`, formal verification document,
+  section 4.5). The specification has to allow one cycle for every such
+  drop during the wait, or the scheduler has to pick around the dropped
+  context. The bound with that cycle added is proved on the two-site build
+  only (`make formal-sched_wait.sites2_drops`), and the steady proofs of
+  three and four sites still run without lone drops. No harness models the
+  abandon of a job aborted by a poisoned fill or a watchdog, nor a flag that
+  drops for ring or record room and returns in the next cycle. The
+  scheduler bench (`make test-unit-sched`) drops flags alone in the default
+  build, in mid-turn and during a real-time turn.
 - T_FILL of the touch bound (specification, section 9.5) is computed from
   the top-level memory model, not measured, and the bound leaves out cycles
   taken by correlator reads, which have precedence over touch lines. Touches
@@ -263,7 +276,7 @@ reason.
   proof takes about 15 CPU minutes and runs in `make formal-slow`, outside
   CI, with the other proofs of the slow set (doc/formal.rst gives their last
   results). The borrowing checks bound into the scheduler bench see real-time
-  work in only 723 cycles.
+  work in only 729 cycles.
 - The debt limit of the specification, section 8.4, holds at nominal pulse
   work. Stall and recompute cycles are charged to the site and deepen it.
 - A probe at the top saw a background pulse that a real-time pulse preempted
