@@ -125,9 +125,10 @@ The scheduler harness gained the ``LONE_DROP``, ``LOW_MIN`` and
 asterisk were run. With ``LONE_DROP`` clear, as in sites2, steady2 and
 steady3, or with one context per site, as in steady4, borrow2 and
 borrow2_induct, no flag can drop alone, the added logic only holds its reset
-value and the harness constrains the reachable states as before, so only
-borrow2 and borrow2_induct were started again. ``sites2_alone`` ran before its task was named,
-on the harness with lone drops allowed and no other change. It failed its
+value and the harness constrains the reachable states as before. Of those
+proofs only borrow2 and borrow2_induct were started again, and neither
+finished. ``sites2_alone`` ran before its task was named, on the harness
+with lone drops allowed and no other change. It failed its
 induction step on ``a_wait_bound`` (section 4.5) and then passed its 2,400 s
 wall-time limit in the base case at step 83. ``sites2_drops`` passed its
 first run's induction step and then passed the same limit in the base case
