@@ -595,10 +595,14 @@ which for k of 0 or 1 is within the required N x W_pulse + 2,048 + 64.
 
 A backlogged site s waits for the correlator no longer than
 
-   T_wait(s) = sum over t != s of (8 x WEIGHT_t + W_EXH) + B x (2Q + W_EXH)
+   T_wait(s) = sum over t != s of (8 x WEIGHT_t + W_EXH) + B x (2Q + W_EXH) + R
 
 where B is the number of other sites that may borrow through real-time
-preemption. The bound applies when 8 x WEIGHT_s is at least W_EXH, because a
+preemption, and R is the number of times during the wait that a ready
+context became not ready while another context of its site stayed ready (a
+TMPL_BASE write, a poisoned fill or a watchdog expiry). Each such drop can
+cost the scheduler one cycle, because a pick already registered for that
+context loads nothing in its load cycle. The bound applies when 8 x WEIGHT_s is at least W_EXH, because a
 site with a smaller credit needs several visits to run one pulse. The debt of
 a site stays within 2Q plus one pulse while its pulses run at their nominal
 work. Stall and recompute cycles are charged as well and deepen the debt by
