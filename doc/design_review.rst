@@ -649,3 +649,14 @@ and takes the next live pulse in the same cycle, with cases in
 pulse in its last MAC cycle, and of an occupied next slot and a suspended slot
 in the last MAC cycle of another site's pulse, and every record of the
 backlogged sites then lands on its fault-free cycle.
+
+A later proof of the wait bound with ready flags that drop alone found one
+more fault of the change's specification. On the two-site scheduler build,
+the registered pick of another site's context went stale when that context
+turned cold in its load cycle (a TMPL_BASE write), nothing loaded in that
+cycle, and the waiting site started after 73 cycles against a T_wait of 72.
+The bound had no cycle of slack. The specification, section 8.4, now adds
+one cycle to T_wait for every ready flag that drops alone during the wait,
+which ``make formal-sched_wait.sites2_drops`` proves on that build and
+``make test-unit-sched`` checks in the default build with lone drops in
+mid-turn and during a real-time turn.
