@@ -472,4 +472,64 @@ unchanged, in 348 s on one thread, and M16 with its partition and reduction
 files unchanged, in 767 s on one thread, with all 64 partitions proven.
 
 The other 11 rows (M04, M06, M10, M21, M25, M27, M29, M31, M34, M35 and M42),
-whose lines did not move, were not run on this tree.
+whose lines did not move, were not run on this tree. They were run later,
+after the change to the abandon hit of the correlator sequencer (section 6.6).
+
+6.6 Runs After the Sequencer Change
+-----------------------------------
+
+The correlator sequencer was changed after the runs of section 6.5, so that
+only an abandon that drops a slot holds the correlator switch. Before the
+runs, each of the 11 rows not yet run was checked against the RTL, and each
+still held its old text on its line, so no row moved and none left the
+table. The 11 rows were run with the following command::
+
+   taskset -c 0-3 make mutants JOBS=2 \
+     MUTANT_FLAGS="--jobs 2 --threads 2 --ids M04 M06 M10 M21 M25 M27 M29 M31 M34 M35 M42"
+
+Nine were killed. M34 and M35 reached the wall-clock limit of 900 s while
+the cache bench was still being compiled, on a machine shared with other
+work and without a compiler cache. A time-out is not a kill, so both were
+run again with ``--timeout 3000`` added, and both were killed, in 839 s and
+879 s. M05, M22 and M23 run on the correlator bench, which holds the changed
+sequencer, and they had last been run before the change (section 6.5). They
+were run again with ``--timeout 3000`` and ``--keep``, M05 together with
+M04, M06 and M10 and then M22 and M23, so that the bench logs of the killed
+copies could be read. The first failing check of each row was taken from
+the bench log of its copy. The results are given in the following table.
+
+====  =========================  ====  ==========  =====================================
+Row   File                       Line  Result      First failing check
+====  =========================  ====  ==========  =====================================
+M04   saw_norm_side.sv           94    killed      tb_norm: a pulse result differs
+                                                   from the model
+M05   saw_xcor_seq.sv            395   killed      tb_xcor: cycle watchdog
+M06   saw_xcor_seq.sv            345   killed      tb_xcor: cycle watchdog
+M10   saw_cap.sv                 113   killed      tb_cap: a header timestamp that is
+                                                   no expected trigger
+M21   saw_ctx_pkg.sv             38    killed      tb_ctx: a context given a third
+                                                   job in the descriptor bit case
+M22   saw_frac.sv                179   killed      tb_xcor: cycle watchdog
+M23   saw_frac.sv                291   killed      saw_frac assertion a_roles_distinct
+M25   saw_q_fetch.sv             155   killed      tb_q: DQ_CONS is not 0 after a
+                                                   site reset
+M27   saw_regs.sv                103   killed      tb_regs: the BUILD register differs
+                                                   from the build parameters
+M29   saw_stat.sv                78    killed      saw_stat assertion a_outcomes
+M31   saw_fault.sv               171   killed      tb_fault: the invalidate request
+                                                   is not raised in the cycle the
+                                                   documented abort timing gives
+M34   saw_tc_order.sv            138   killed      tb_tc: a trace section does not
+                                                   finish
+M35   saw_tc_order.sv            122   killed      saw_tc_order assertion
+                                                   a_issue_order
+M42   saw_seg.sv                 539   killed      saw_seg_refs_sva assertion
+                                                   a_site_used
+====  =========================  ====  ==========  =====================================
+
+Every row fails first at the same check as in the last full run (section
+6.2), so no row survived and no new test or proof was needed. With the runs
+of section 6.5, every one of the 39 rows has now been run on the current
+RTL, 35 killed and 4 proven equivalent. The figures of this section were
+measured with ``make mutants`` and the options above, and a full
+``make mutants`` has not been run on this tree.

@@ -77,7 +77,7 @@ each and its last known result.
 | single 2,000-pulse accuracy runs of the mid, default and large builds | `make -f dv/top/top.mk extra` | not recorded |
 | proofs of the CI set that took two CPU minutes or more | `make formal` | listed in the next table |
 | slow proofs | `make formal-slow` | steady3, steady4, borrow2 and borrow2_induct pass, tc_exclusive.prove undecided and tc_exclusive.pdr stopped (known issues) |
-| the other 25 mutant rows | `make mutants` | 43 of 43 rows killed or proven equivalent before the warm-before-run change; on the current RTL 28 of the 39 rows were run by their ids, all killed or proven equivalent, and 11 rows whose lines did not move were not run |
+| the other 25 mutant rows | `make mutants` | 43 of 43 rows killed or proven equivalent before the warm-before-run change; on the current RTL every one of the 39 rows was run, by its id or in the CI sample, 35 killed and 4 proven equivalent (mutant table, sections 6.5 and 6.6); a full `make mutants` has not been run on it |
 | coverage of every unit over the whole set | `make coverage` or `make signoff` | 99.1 % line (saw_norm) and 99.2 % branch (saw_tc) worst, every cover item hit |
 
 The share and latency figures are those of the measured results below. The
@@ -169,7 +169,7 @@ Each figure below names the make target that measured it.
 | the same for saw_sched (10,950 cells, 755 flops), 36,218 checks over 3,449,171 cycles | 0 | 0 and 0 | `make gate` |
 | the same for saw_q (18,891 cells, 3,178 flops), 1,796,699 checks over 86,348 cycles | 0 | 0 and 0 | `make gate` |
 | line and branch coverage, every unit, on the RTL before the warm-before-run change | 90 % | 99.1 % line (saw_norm) and 99.2 % branch (saw_tc) worst, every cover item of the test plan hit | `make signoff` (or `make coverage`), which ends with `make coverage-report` |
-| mutants killed or proven equivalent | every row | 39 rows: 28 run on the current RTL (24 killed, 4 proven equivalent), 11 not run since the change; the four rows whose lines the touch walks removed left the table (mutant table, section 6.1) | `make mutants`, and `make mutants MUTANT_FLAGS='--ids ...'` for the rows run |
+| mutants killed or proven equivalent | every row | 39 of 39 on the current RTL (35 killed, 4 proven equivalent); the four rows whose lines the touch walks removed left the table (mutant table, section 6.1) | `make mutants-ci` and `make mutants MUTANT_FLAGS='--jobs 2 --threads 2 --ids ...'`, by groups of rows (mutant table, sections 6.5 and 6.6) |
 
 The coverage of each unit, merged over the unit and top-level runs by
 `make coverage-report` on the RTL before the warm-before-run change, is given
