@@ -510,7 +510,17 @@ with ``make mutants MUTANT_FLAGS="--ids M20 M44 --jobs 2 --threads 1
 so the times are not comparable with section 6.4. The results are given in
 the following table.
 
-====  =========================  ====  ==========  =
+====  =========================  ====  ==========  ========
+Row   File                       Line  Result      Time
+====  =========================  ====  ==========  ========
+M20   saw_ctx.sv                 361   killed      405 s
+M38   saw_tc.sv                  270   killed      856 s
+M44   saw_ctx_record.sv          221   killed      393 s
+====  =========================  ====  ==========  ========
+
+Both baselines passed first. The other rows of the two units lie in files
+that the split left alone, or in ``saw_ctx_pkg.sv`` on a line that did not
+move (M21), and were not run on this tree.
 
 6.8 Runs of the Rows Not Yet Run
 --------------------------------
@@ -533,7 +543,7 @@ sequencer, and they had last been run before the change (section 6.5). They
 were run again with ``--timeout 3000`` and ``--keep``, M05 together with
 M04, M06 and M10 and then M22 and M23, so that the bench logs of the killed
 copies could be read. The first failing check of each row was taken from
-the bench log of its copy. The results are given in the following table.
+the bench log of its copy. The results are given in the following table, with the lines of that tree.
 
 ====  =========================  ====  ==========  =====================================
 Row   File                       Line  Result      First failing check
