@@ -153,15 +153,21 @@ module saw_tc_repl
   // ---------------------------------------------------------------------------
   // Lines held per site
   // ---------------------------------------------------------------------------
-  always_comb begin
-    o_site_used = '0;
-    for (int s = 0; s < SETS; s++) begin
-      for (int w = 0; w < TC_WAYS; w++) begin
-        if (valid_r[s][w]) begin
-          o_site_used[ctx_site(owner_r[s][w])] = 1'b1;
+  // Each site's flag is one OR over its own lines. Setting the flag line by
+  // line in a loop elaborates to a chain of 1,024 multiplexers, which stalls
+  // the logic optimization of ABC.
+  for (genvar p = 0; p < NUM_SITES; p++) begin : g_site_used
+    logic [SETS*TC_WAYS-1:0] held;
+
+    always_comb begin
+      for (int s = 0; s < SETS; s++) begin
+        for (int w = 0; w < TC_WAYS; w++) begin
+          held[s*TC_WAYS+w] = valid_r[s][w] && (ctx_site(owner_r[s][w]) == site_id_t'(p));
         end
       end
     end
+
+    assign o_site_used[p] = |held;
   end
 
   // ---------------------------------------------------------------------------
