@@ -39,10 +39,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
 
-# The correlator and the cache are mapped with the ABC area script to bound
-# the run time of ABC on the two largest units. Their slack is therefore a
-# little pessimistic.
-SAW_AREA_UNITS := saw_xcor saw_tc
+# The correlator, the cache and the lookup of the cache, which is laid out on
+# its own, are mapped with the ABC area script to bound the run time of ABC on
+# the largest netlists. Their slack is therefore a little pessimistic.
+SAW_AREA_UNITS := saw_xcor saw_tc saw_tc_lookup
 export ABC_AREA = $(if $(filter $(SAW_TOP),$(SAW_AREA_UNITS)),1,0)
 
 # -----------------------------------------------------------------------------

@@ -99,8 +99,10 @@ PNR_LIST ?= fault@default sched@default q@default regs@default frac@default \
 
 PNR_TARGETS := $(addprefix pnr-,$(PNR_LIST))
 PNR_SUMMARY  = $(PYTHON) syn/pnr_summary.py $(SYN_WORK) $(1)
+PNR_TOP      = saw_$(firstword $(subst @, ,$(1)))
+PNR_BUILD    = $(lastword $(subst @, ,$(1)))
 
-.PHONY: pnr pnr-summary $(PNR_TARGETS)
+.PHONY: pnr pnr-summary $(PNR_TARGETS) $(addprefix synth-pnr-,$(PNR_LIST))
 
 pnr:
 	@$(MAKE) --no-print-directory -k $(PNR_TARGETS); $(call PNR_SUMMARY,$(PNR_LIST))
@@ -111,9 +113,25 @@ pnr-summary:
 $(PNR_TARGETS): pnr-%:
 	@mkdir -p $(SYN_WORK)
 	@echo "pnr: $* started $$(date -u +%H:%M)"
-	@$(SYN_FLOW) SAW_TOP=saw_$(firstword $(subst @, ,$*)) SAW_BUILD=$(lastword $(subst @, ,$*)) \
+	@$(SYN_FLOW) SAW_TOP=$(call PNR_TOP,$*) SAW_BUILD=$(call PNR_BUILD,$*) \
 	  finish > $(SYN_WORK)/$*.pnr.log 2>&1 || { tail -30 $(SYN_WORK)/$*.pnr.log; exit 1; }
-	@$(SYN_TIMING) SAW_TOP=saw_$(firstword $(subst @, ,$*)) SAW_BUILD=$(lastword $(subst @, ,$*)) \
+	@$(SYN_TIMING) SAW_TOP=$(call PNR_TOP,$*) SAW_BUILD=$(call PNR_BUILD,$*) \
 	  SAW_SIGNOFF=1 RUN_LOG_NAME_STEM=timing_final > $(SYN_WORK)/$*.final.log 2>&1 \
 	  || { tail -30 $(SYN_WORK)/$*.final.log; exit 1; }
 	@$(call PNR_SUMMARY,$*)
+
+# Synthesis and timing of one entry, whose netlist the layout then takes
+$(addprefix synth-pnr-,$(PNR_LIST)): synth-pnr-%:
+	@mkdir -p $(SYN_WORK)
+	@echo "synth: $* started $$(date -u +%H:%M)"
+	@rm -f $(SYN_REPORTS)/$(call PNR_TOP,$*)/$(call PNR_BUILD,$*)/timing_synth.txt
+	@$(SYN_FLOW) SAW_TOP=$(call PNR_TOP,$*) SAW_BUILD=$(call PNR_BUILD,$*) clean_synth \
+	  > /dev/null 2>&1 || true
+	@$(SYN_FLOW) SAW_TOP=$(call PNR_TOP,$*) SAW_BUILD=$(call PNR_BUILD,$*) synth \
+	  > $(SYN_WORK)/$*.synth.log 2>&1 || { tail -30 $(SYN_WORK)/$*.synth.log; exit 1; }
+	@$(SYN_TIMING) SAW_TOP=$(call PNR_TOP,$*) SAW_BUILD=$(call PNR_BUILD,$*) \
+	  RUN_LOG_NAME_STEM=timing_synth > $(SYN_WORK)/$*.timing.log 2>&1 \
+	  || { tail -30 $(SYN_WORK)/$*.timing.log; exit 1; }
+	@echo "synth: $* done $$(date -u +%H:%M)"
+	@$(PYTHON) syn/synth_summary.py $(SYN_REPORTS) $(call PNR_BUILD,$*) \
+	  $(firstword $(subst @, ,$*))
