@@ -30,6 +30,8 @@ Target                 Action
 ``pnr``                the stock flow to the final layout for every entry of
                        ``PNR_LIST``, sign-off timing at both corners, summary
 ``pnr-<entry>``        one layout of the list, for example ``pnr-q@default``
+``synth-pnr-<entry>``  synthesis and timing of one layout entry, whose netlist
+                       ``pnr-<entry>`` then takes
 ``pnr-summary``        the summary of the layouts already present
 ``gate``               the gate-level runs of section 7
 =====================  ==========================================================
@@ -148,8 +150,8 @@ No synthesized unit has a failing path, and every one keeps more than 400 ps.
 The area of ``saw_seg`` includes its 32 macros (2,752 um2 each). The figures
 of ``saw_cap`` are for one port, and the totals count it four times.
 ``saw_xcor`` was mapped with the ABC area script, which ``syn/config.mk``
-selects for it and ``saw_tc`` to bound the run time of ABC, and every other
-unit with the speed script. About half of the Yosys time of ``saw_seg`` goes
+selects for it, ``saw_tc`` and the layout entry ``saw_tc_lookup`` to bound the
+run time of ABC, and every other unit with the speed script. About half of the Yosys time of ``saw_seg`` goes
 to the state machine passes over its 256 segment states.
 
 5. Paths at Risk
@@ -412,6 +414,29 @@ and the power grid is the platform default, whose macro grid joins the M4
 power pins of ``fakeram7_256x256`` to the M5 straps with a 2 um halo.
 Neither ``seg`` nor ``tc_lookup`` has been laid out, so this grid has not yet
 been checked on a routed macro.
+
+The synthesis of ``tc_lookup`` first ran for more than 1 hour 45 minutes
+without leaving ABC. The loop that set the flag of each site over the 1,024
+lines of ``saw_tc_repl`` elaborated to a chain of 1,024 multiplexers, and the
+netlist handed to ABC was 2,049 levels deep (3,071 AND levels). ABC spent
+more than 8 CPU minutes in the first choice computation (``&dch``) of the
+speed script alone on it. Each flag is now an OR reduction over the lines of
+its site, which leaves 60 levels, and the change was proven equivalent with
+Yosys on the module at 16 sets. The cache unit bench (``make test-unit-tc``,
+91,318 checks) and the proofs that read ``saw_tc_repl`` in the quick set,
+with ``tc_lru.prove``, pass on the changed RTL. ``tc_preempt.lemma`` and the
+full-size ``tc_exclusive`` proofs were not run again. ``syn/config.mk`` also maps ``saw_tc_lookup``
+with the area script, as it maps ``saw_tc``. ABC then receives about 139,000
+gates with 43,268 inputs and 40,911 outputs, most of them the 29,696 flops of
+the 8 tag arrays and the 8,192 of the replacement state.
+
+On the changed RTL the steps of ``make synth-pnr-tc_lookup@default`` were run
+by hand on a machine at a load of about 20 on four cores, where Yosys got
+about a fifth of a core. Yosys took about 3 CPU minutes (14 minutes of wall
+time) before ABC, and ABC with the area script had taken 20 CPU minutes in 70
+minutes without finishing when this document was written. The cells, area, slack and macro
+count of the entry were therefore not measured, and the floorplan was not
+run.
 
 The layouts made for this document are listed in the following table. Each
 was run with ``make pnr-<entry>`` on an eight-core machine shared with other

@@ -235,8 +235,14 @@ reason.
   waiting job only while its context is ready) and saw_xcor_seq (the pulse
   switch after an abandon) after their last layouts and the last gate-level
   run of saw_sched, and saw_tc was not synthesized again after its touch
-  walks. The synthesis of saw_tc_lookup alone had not finished after 1 hour
-  45 minutes on a loaded machine and was stopped.
+  walks. The synthesis of saw_tc_lookup alone
+  (`make synth-pnr-tc_lookup@default`) has not been finished. A chain of
+  1,024 multiplexers in the per-site line flags of saw_tc_repl kept the
+  first run in ABC for more than 1 hour 45 minutes. The flags are now an OR
+  reduction, proven equivalent at 16 sets, and the entry is mapped with the
+  ABC area script, but the rerun on a machine at a load of about 20 was
+  still in ABC after 20 CPU minutes (implementation document, section 6), so
+  its cells, slack and floorplan are not known.
 - The scheduler proof and bench assume that a context's ready flag never
   drops alone while another context of its site stays ready. A template
   swap or a poisoned fill now makes it do so, and that case is not proved.
