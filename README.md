@@ -201,26 +201,42 @@ are far past 40,000 cells.
 Each line names a missing feature, a failing test or a missed target, with its
 reason.
 
-- A real-time pulse of a warm context whose template lines were evicted
-  does not preempt another site's running background pulse at its next
-  lag-group boundary, as the specification, section 8.3, requires. In
-  `make test-top-default-rt_room_return` the second real-time pulse becomes
-  ready about 40 cycles into a pulse of site 1 on a resident template, and
-  starts only when that pulse has ended, about 470 cycles after its window
-  committed. No check fails on the delay, and the test's third window is
-  placed for the late start. The cause has not been traced in the RTL.
+- A later pulse of a real-time job is not dispatched while the correlator's
+  next slot holds a background pulse of the running context, so it does not
+  preempt that context's running pulse at its next lag-group boundary, as the
+  specification, section 8.3, requires. Such a next pulse cannot be evicted
+  alone, because an abandon drops every slot of its context, and the 32-cycle
+  hold of saw_sched counts only for a job's first pulse or a real-time pulse
+  already in the next slot. The pulse therefore waits for the rest of the
+  running pulse. In `make test-top-default-rt_room_return` the second
+  real-time pulse is ready at cycle 15,611, about 40 cycles into a pulse of
+  site 1 whose next pulse fills the next slot, and is dispatched only at
+  16,083, when that pulse ends. It then waits in the next slot for the first
+  phase of its evicted template, which the sequencer needs before it
+  preempts, and the site 1 pulse that started at 16,084 is abandoned by the
+  hold at 16,117 although it reached boundaries at 16,098, 16,106 and 16,114.
+  No check fails on the delay, and the test's third window is placed for the
+  late start. Extending the hold to the blocked pulse was tried and makes the
+  test's disturbance check fail (site 1 records 590 cycles late against 576),
+  because an abandon loses more of the site 1 pulse than a preemption.
 - `make test-top-large-four_ports` fails since the warm-before-run change.
   A coarse-then-fine real-time job of site 2 in the large build, admitted at
   exactly Q (32 + 6 x 336), is demoted with RT_OVERRUN where the test
-  expects none. Its template was first evicted between its touch and its
-  first window by the touches of the other contexts, which outgrow the
-  cache. The test now accepts the real-time jobs only after every other
-  touch has been answered, and checks that the job's 128 template lines are
-  filled by its touch alone, which they are, and the job is still demoted.
-  The specification, section 8.3, never demotes a job admitted with a
-  resident template while at most one other site has real-time work, and
-  here no other site has any (site 1's request is refused in the large
-  build), so the RTL disagrees with it. The cause has not been traced.
+  expects none. The specification, section 8.3, never demotes a job admitted
+  with a resident template while at most one other site has real-time work,
+  and here no other site has any, so the RTL disagrees with it. The job's 128
+  template lines are filled by its touch alone, but the fine pass reads one
+  template beat every cycle and has no read cycle to spare. The cache lookup
+  serves installs (three cycles each), replays and register fetches of other
+  streams ahead of a new read of the running pulse, so pulses 2 to 5 stall by
+  15 to 23 cycles each and take 347 to 355 cycles of occupancy against 332
+  for the first. The 32 cycles of admission margin are spent in the fourth
+  pulse, and the job reaches Q 310 cycles into its sixth. In the same run
+  every real-time pulse takes the correlator by the 32-cycle hold and not by
+  a preemption, because in the large build a pulse in the next slot is not
+  ready to switch until about 35 cycles after its dispatch. The background
+  pulse is abandoned, and the one preemption that came (cycle 82,061) lost
+  its suspended pulse to the abandon that followed.
 - No top-level run places the abandon of a running, next or suspended pulse
   of the correlator on the last MAC cycle of a pulse. The correlator bench
   does (`make test-unit-xcor`): the switch in that cycle passes over the
