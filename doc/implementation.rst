@@ -456,6 +456,7 @@ tc_mshr@default   15,159  2,032       42 %   819       39       1,192     20    
 xcor_seq@default  1,583   199         48 %   1,030     36       1,356     23       0    0         5 min
 frac@default      32,267  4,442       42 %   456       65       1,187     31       0    0         82 min
 xcor_win@default  29,749  4,216       42 %   490       46       1,062     21       0    0         51 min
+xcor_array@lag1   43,051  5,127       41 %   1,211     44       1,707     19       0    0         2 h
 ================  ======  ==========  =====  ========  =======  ========  =======  ===  ========  ======
 
 Every layout of the table passes. ``saw_sched`` was laid out again on its
@@ -469,6 +470,14 @@ before the widths and slot counts of the package were named and
 ``row_to_beat`` became a package function. That change was proven equivalent
 for ``saw_frac``, and for the window rows it rests on the unit tests of
 ``saw_xcor``.
+
+``xcor_array@lag1`` was laid out from the RTL of the warm-before-run change,
+which left the MAC array as it was. Its detailed routing was killed once by
+the kernel when the machine ran out of memory, with the router at about 12 GB
+beside other work, and the same make target then resumed it from the global
+route. The time given is the sum of both parts. Its setup slack of 1,211 ps
+at the slow corner leaves room for the fan-out of the full array of 16 lags,
+which the entry does not hold.
 
 ``tc_mshr`` holds the miss registers of the cache alone, so the lookup, the
 replacement state, the tag arrays and the data macros of ``saw_tc`` are not in

@@ -170,7 +170,7 @@ fair4_equal_long runs.
 | preemption point to first MAC | 16 | 1 | `make test-unit-xcor` |
 | worst setup slack at the slow corner before placement, every unit | 0 ps | 734 ps (saw_ctx, 114,347 cells, on the warm-before-run RTL); saw_tc was not synthesized again after its touch walks | `make synth-unit-<name>`, then `make synth-summary` |
 | chains between saw_frac and saw_xcor, before placement | 0 ps | 1,047 and 959 ps | `make chain-timing` |
-| layout of saw_fault, saw_sched, saw_regs, saw_q, saw_frac, the miss registers of saw_tc and the sequencer and window rows of saw_xcor: worst setup and hold slack at WC and BC, DRC, unrouted nets | 0 ps, 0, 0 | setup 456 ps, hold 3 ps, 0 DRC, 0 unrouted (doc/implementation.rst, section 6) | `make pnr-<entry>`, then `make pnr-summary` |
+| layout of saw_fault, saw_sched, saw_regs, saw_q, saw_frac, the miss registers of saw_tc, the sequencer and window rows of saw_xcor, and one of the 16 lag rows of its MAC array (43,051 cells, setup 1,211 ps at WC): worst setup and hold slack at WC and BC, DRC, unrouted nets | 0 ps, 0, 0 | setup 456 ps, hold 3 ps, 0 DRC, 0 unrouted (implementation document, section 6) | `make pnr-<entry>`, then `make pnr-summary` |
 | gate-level netlist of saw_fault (416 cells, 72 flops) under its unit testbench, 1,884,896 checks over 63,747 cycles, replayed from unknown start values: cycles with an unknown output after reset, outputs that differ from the RTL | 0 | 0 and 0 | `make gate` |
 | the same for saw_sched (10,950 cells, 755 flops), 36,218 checks over 3,449,171 cycles | 0 | 0 and 0 | `make gate` |
 | the same for saw_q (18,891 cells, 3,178 flops), 1,796,699 checks over 86,348 cycles | 0 | 0 and 0 | `make gate` |
@@ -327,7 +327,7 @@ reason.
   unbounded (`make formal-sched_wait.borrow2_induct`) only on a build of two
   sites with one context each and a Q of 16, at nominal pulse work. That
   proof takes about 15 CPU minutes and runs in `make formal-slow`, outside
-  CI, with the other proofs of the slow set (doc/formal.rst gives their last
+  CI, with the other proofs of the slow set (the formal verification document gives their last
   results). The borrowing checks bound into the scheduler bench see real-time
   work in only 729 cycles.
 - The debt limit of the specification, section 8.4, holds at nominal pulse
@@ -397,13 +397,15 @@ reason.
   (`make chain-timing`). The reset chain through `o_frac_target_valid` is a
   false path and is not timed.
 - Only saw_fault, saw_sched, saw_regs, saw_q, saw_frac, the miss registers
-  of saw_tc (`tc_mshr`) and the sequencer and window rows of saw_xcor
-  (`xcor_seq`, `xcor_win`) are laid out. saw_q was laid out before its ring
-  indices were rewritten and its payload registers given a reset. saw_seg with its macros, saw_cap, saw_stat, saw_ctx and the
-  other submodules of saw_tc and saw_norm were not laid out for lack of
-  machine time. The replacement state of saw_tc (`tc_repl`, 77,172 cells)
+  of saw_tc (`tc_mshr`), the sequencer and window rows of saw_xcor
+  (`xcor_seq`, `xcor_win`) and one lag row of its MAC array
+  (`xcor_array@lag1`) are laid out. saw_q was laid out before its ring
+  indices were rewritten and its payload registers given a reset. saw_seg
+  with its macros, saw_cap, saw_stat, saw_ctx, the cache lookup with its
+  macros (`tc_lookup`) and the other submodules of saw_tc and saw_norm were
+  not laid out for lack of machine time. The replacement state of saw_tc (`tc_repl`, 77,172 cells)
   and the peak search of saw_norm (`norm_peak@small`) were each stopped once
-  before routing finished (doc/implementation.rst, section 6).
+  before routing finished (implementation document, section 6).
 - Verilator 5.052 does not count an `if` arm that leaves a function through
   `return`, so three such points of saw_norm_side and saw_tc_repl count as
   uncovered although they are reached.
