@@ -327,8 +327,8 @@ reason.
   unbounded (`make formal-sched_wait.borrow2_induct`) only on a build of two
   sites with one context each and a Q of 16, at nominal pulse work. That
   proof takes about 15 CPU minutes and runs in `make formal-slow`, outside
-  CI, with the other proofs of the slow set (the formal verification document gives their last
-  results). The borrowing checks bound into the scheduler bench see real-time
+  CI, with the other proofs of the slow set (the formal verification
+  document gives their last results). The borrowing checks bound into the scheduler bench see real-time
   work in only 729 cycles.
 - The debt limit of the specification, section 8.4, holds at nominal pulse
   work. Stall and recompute cycles are charged to the site and deepen it.
