@@ -351,9 +351,23 @@ reason.
   The same run misses the real-time bound: jobs of sites 0 and 1 take
   4,071 and 11,764 cycles over their own work against 2,112, and 149 record
   checks fail, mostly pulse records of real-time jobs that claimed the
-  window after their own because the job before them ended late. The lost
-  cycles deepen the debt of the sites, which may cause the latency misses,
-  but that was not shown.
+  window after their own because the job before them ended late. Two
+  causes were traced on scratch copies of the large build. The 32-cycle
+  hold of saw_sched counts from the cycle a real-time job becomes ready and
+  does not restart when the background pulse ends a lag group, while in the
+  large build the preemption comes 26 to 32 cycles after ready, so the hold
+  abandons the background pulse first, in 111 cases, or drops it as a
+  suspended pulse one cycle after its preemption. Section 8.3 abandons only
+  a pulse that reaches no boundary for 32 cycles, so saw_sched is at fault.
+  A fix that restarts the count at every lag-group end reported by saw_xcor
+  was made and run (125 preemptions, none beyond its limit) but has not
+  landed. The latency misses come from the stimulus: the test waits 8,000
+  cycles for touches of eight 8 KiB templates that fill the cache, the last
+  template reads come near cycle 25,000, well after the first windows, and
+  the first jobs of each site then run back to back and drive the site's
+  deficit below -Q, which section 8.4 excludes. With the fix and a wait of
+  20,000 cycles the run passed every check (91, 87 and 90 cycles over own
+  work), so the stimulus has to wait for the touches.
 - The preemption check judges 116 preemptions in each of
   `make test-top-default-isolation` and
   `make test-top-default-isolation_shared`, all within their remaining work
@@ -433,7 +447,13 @@ reason.
   steps passed and 4 failed. Later commits changed only tests and documents:
   errors and site_capture follow the amended specification and pass,
   rt_room_return passes on new stimulus, and large four_ports is listed
-  above.
+  above. The tree as landed, with the RTL changes of saw_xcor_seq, saw_ctx,
+  saw_tc and saw_tc_repl, was measured again the same way at a heavier load
+  and had not finished when it landed. Its first 52 steps, among them lint,
+  elab, comb-paths, `make formal-quick` and every unit bench, passed in 71
+  minutes, so the whole run is expected past the 90-minute mark on such a
+  machine. The top-level CI set of the same tree passed on six cores
+  (`make test-top`) except large four_ports, which is listed.
   The whole set, which CI ran before `make signoff` took it over, took 41
   minutes and 289 CPU minutes on eight cores, and `make signoff` has not
   been timed.
