@@ -447,13 +447,16 @@ reason.
   steps passed and 4 failed. Later commits changed only tests and documents:
   errors and site_capture follow the amended specification and pass,
   rt_room_return passes on new stimulus, and large four_ports is listed
-  above. The tree as landed, with the RTL changes of saw_xcor_seq, saw_ctx,
-  saw_tc and saw_tc_repl, was measured again the same way at a heavier load
-  and had not finished when it landed. Its first 52 steps, among them lint,
-  elab, comb-paths, `make formal-quick` and every unit bench, passed in 71
-  minutes, so the whole run is expected past the 90-minute mark on such a
-  machine. The top-level CI set of the same tree passed on six cores
-  (`make test-top`) except large four_ports, which is listed.
+  above. The tree with the RTL changes of saw_xcor_seq, saw_ctx and saw_tc
+  (commit 61fc924) was measured again the same way at a heavier load, and
+  its run had not finished when the tree landed. Its first 56 steps, among
+  them lint, elab, comb-paths, `make formal-quick`, `make mutants-ci` and
+  every unit bench, passed in 72 minutes, so the whole run is expected past
+  the 90-minute mark on such a machine. The OR reduction of saw_tc_repl
+  came after that commit. On the landed tree `make lint`,
+  `make test-unit-tc`, `make formal-quick` and the top-level CI set
+  (`make test-top`, on six cores) were run, and each passed except large
+  four_ports, which is listed.
   The whole set, which CI ran before `make signoff` took it over, took 41
   minutes and 289 CPU minutes on eight cores, and `make signoff` has not
   been timed.
