@@ -1018,6 +1018,38 @@ def wait_bound(build, weights, site, borrowers=0):
     return others + borrowers * (2 * QUANTUM + build.w_exh)
 
 
+def share_order(weights, backlogged, work, pulses):
+    """Sites of back-to-back pulses of equal work under deficit round robin.
+
+    The next pulse is chosen while the one before it runs, so the running
+    pulse is work dispatched and not yet charged. A visit tests the deficit
+    less that work for the one-credit cap, the reading that keeps the share
+    bound of the sharing rules.
+    """
+    sites = len(weights)
+    deficit = [0] * sites
+    turn = 0
+    running = None
+    order = []
+    for _ in range(pulses):
+        pending = [0] * sites
+        if running is not None:
+            pending[running] = work
+        while not (backlogged[turn] and deficit[turn] - pending[turn] > 0):
+            if not backlogged[turn]:
+                deficit[turn] = min(deficit[turn], 0)
+            turn = (turn + 1) % sites
+            if deficit[turn] - pending[turn] > 0:
+                deficit[turn] = credit(weights[turn])
+            else:
+                deficit[turn] += credit(weights[turn])
+        if running is not None:
+            deficit[running] -= work
+        running = turn
+        order.append(turn)
+    return order
+
+
 def share(weights, site):
     effective = [max(1, w) for w in weights]
     return effective[site] / sum(effective)
@@ -1508,6 +1540,12 @@ def _selftest_scheduling():
     assert fairness_applies(weights) and share(weights, 2) == 0.25
     assert not fairness_applies([16, 16, 16, 1])
     assert credit(0) == 8
+    # A weight of 8 beside 248 runs one 384-cycle pulse in 32
+    order = share_order([248, 8], [True, True], 384, 3200)
+    flooded = [k for k, site in enumerate(order) if site == 1]
+    assert {b - a for a, b in zip(flooded, flooded[1:])} == {32}
+    order = share_order([128, 80, 40, 8], [True] * 4, 512, 2048)
+    assert [order[256:].count(s) for s in range(4)] == [896, 560, 280, 56]
     assert resume_work(build, MODE_EXHAUSTIVE, 0) == 512
     assert resume_work(build, MODE_EXHAUSTIVE, 31) == 512
     assert resume_work(build, MODE_EXHAUSTIVE, 32) == 480

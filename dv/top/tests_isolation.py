@@ -345,6 +345,11 @@ def test_fairness(sc, weights, flooder_jobs, span, warmup, sites=(0, 1, 2),
     g.global_setup(sc)
     set_weights(sc, weights)
     reserve_sites(sc, sites, 32)
+    # The window buffer writes one row a cycle for all ports together, so the
+    # first windows of every port in use, the flooding one included, come far
+    # enough apart to leave a fifth of the write cycles spare
+    rows = build.win // sm.LANES
+    gap = max(BURST_GAP, math.ceil(5 * (len(sites) + 1) * rows / 4))
     windows = {}
     for site in sites:
         # A window every spacing beats keeps each context slightly ahead of
@@ -352,8 +357,8 @@ def test_fairness(sc, weights, flooder_jobs, span, warmup, sites=(0, 1, 2),
         share = weights[site] / weight_sum
         spacing = int(contexts * (build.w_exh + 2) / share * (1 - margin))
         first = 64 + 97 * site
-        centres = g.pulse_centres(preload, BURST_GAP, first_beat=first)
-        beat = first + preload * BURST_GAP + spacing
+        centres = g.pulse_centres(preload, gap, first_beat=first)
+        beat = first + preload * gap + spacing
         while beat < end_beat:
             centres.append(beat * sm.LANES + 3)
             beat += spacing
@@ -374,6 +379,13 @@ def test_fairness(sc, weights, flooder_jobs, span, warmup, sites=(0, 1, 2),
                           contexts * flooder(sc), g.SHAPES[3], quota)
     for site in sites:
         sc.wait_accepted(site)
+
+    # A site touches its contexts one after another, and a context that
+    # warms late stays as far behind for the whole run, so the streams start
+    # once every template of the run has been touched
+    sc.note("every template touched before the first window")
+    g.fill_wait_all(sc, [state for state in sc.contexts.values()
+                         if state.jobs])
 
     sc.note("traffic, the flooding port without end")
     segment_watch(sc, quota, 32, sites)
