@@ -49,6 +49,8 @@ Part                         Content
                              aborts and site resets, with every access logged
 ``ready_cycle()``            READY_CYCLE of a job
 ``watchdog_expiry()``        watchdog expiry over the warm cycles of a job
+``share_order()``            sites of back-to-back pulses under deficit round
+                             robin with one pulse dispatched ahead
 ``rt_admitted()``, others    admission, L_RT, T_wait, credit, share and the
                              remaining work of a resumed pulse
 ===========================  ====================================================
@@ -216,7 +218,8 @@ isolation             ports 0 to 2 each with a      every record, every real-tim
 fair3_equal           ports 0 to 2 backlogged on    shares of sites 0 to 2 within 2 %   fairness
                       four contexts each, port 3    of their weights, every record
                       flooding without jobs, equal
-                      weights
+                      weights, streams started
+                      with every template warm
 fair3_skewed          as fair3_equal, weights 48,   as fair3_equal                      fairness
                       72 and 128 (8 on port 3)
 fair4_equal           as fair3_equal, port 3        shares of all four sites within     fairness
@@ -231,7 +234,9 @@ rt_sites              real-time bursts on two,      L_RT with k of 1, 2 and 3, n
 fair_equal,           mid and large builds, the     shares of the backlogged sites and  fairness
 fair_skewed           flooding port backlogged      the flooding port within 2 % of
                       beside one or two sites,      their weights, every record
-                      equal or skewed weights
+                      equal or skewed weights,
+                      streams started with every
+                      template warm
 preempt_fill          a warm background pulse       its result exact after the          corner case
                       whose lines eight contexts    preemption, a refill of its own
                       of sites 1 and 2 evicted,     copy open over the 32 cycles after
@@ -605,9 +610,20 @@ own count holds no partial pulse. The share of a site is its pulse count in
 the span times W_pulse, divided by the sum of that product over the backlogged
 sites, and it must lie within 2 % of WEIGHT_s divided by the sum of their
 weights. A site with no jobs is not backlogged, so the flooding port of the
-fair3 runs does not count. Each context receives six windows at once and then
-windows about 1.5 % faster than its share serves them, so that its claim FIFO
-neither empties nor overflows, and a skipped window fails the record check.
+fair3 runs does not count. Each context receives six windows in quick
+succession and then windows about 1.5 % faster than its share serves them,
+so that its claim FIFO neither empties nor overflows, and a skipped window
+fails the record check. The first six windows of a port are 40 beats apart,
+or further apart where the ports in use, the flooding one included, would
+otherwise write more than four fifths of the window buffer's one row a
+cycle. That gives 60 beats in large/fair_equal and 140 beats in the large
+_long runs.
+A site touches its contexts one after another (specification, section 9.5),
+and a context that becomes warm late stays as far behind for the whole run,
+because the site's pulses are then shared equally among its contexts. The
+streams therefore start once every template of the run, those of the
+flooding port included, has been filled line by line, and 400 cycles more
+for the last installs.
 
 A span of 10^6 cycles with the flooding port takes about two minutes of
 simulation CPU time (123 s for default/fair4_skewed_long), so the other CI
@@ -886,10 +902,9 @@ default/isolation     pass     1,474 checks, 120 real-time jobs, worst 468 cycle
                                over own work against 2,112, none abandoned
 default/rt_sites      pass     693 checks, worst 1,592, 2,616 and 3,128 cycles
                                over own work with k of 1, 2 and 3
-default/fair*         pass     shares within 0.24 % over 250,000 cycles, and
-                               within 0.00 % over 10^6 cycles in
-                               fair3_equal_long, fair4_skewed_long apart
-                               (section 8.2)
+default/fair*         pass     shares within 0.37 % over 250,000 cycles, and
+                               within 0.06 % over 10^6 cycles in the four
+                               long runs (section 8.2)
 preempt_*             pass     180 to 194 checks each, a refill of the preempted
                                copy open 114 to 136 cycles before the real-time
                                job is ready and 172 to 213 cycles after
@@ -994,70 +1009,143 @@ correlator about 85 % busy, so it was not packed tighter.
 8.2 Isolation and Fairness Runs
 -------------------------------
 
-The isolation, real-time site and fairness runs were measured again one at a
-time with ``make -f dv/top/top.mk <build>/<test>``, at most two at once on
-the shared eight-core machine, after the template placement of section 4.2.
-CPU time is that of the whole make command (scenario, simulation and record
-check), and the simulation alone takes all but 3 to 9 s of it. The results
-are given in the following table.
+The isolation and real-time site runs were measured one at a time with
+``make -f dv/top/top.mk <build>/<test>``, at most two at once on the shared
+eight-core machine, after the template placement of section 4.2, and their
+time is the CPU time of the whole make command. The fairness runs were
+measured again on the warm-before-run RTL with the streams started warm
+(section 4.2), with ``make test-top-<build>-<test>``, two runs at once on
+four cores that other work shared, and their time is the wall time of the
+simulation. The results are given in the following table.
 
-=========================  ======  ==============================================  ========
-Run                        Result  Measured                                        CPU time
-=========================  ======  ==============================================  ========
-large/isolation            pass    1,443 checks, 120 real-time jobs, worst 83      69 s
-                                   cycles over own work against 2,112
-large/rt_sites             pass    634 checks, worst 1,169, 2,244 and 3,325        39 s
-                                   cycles over own work with k of 1, 2 and 3
-large/fair_equal           pass    803 checks, worst share error 0.00 %            103 s
-large/fair_skewed          pass    755 checks, worst share error 0.24 %            107 s
-mid/fair_equal             pass    1,378 checks, worst share error 0.31 %          83 s
-mid/fair_skewed            pass    1,350 checks, worst share error 0.42 %          95 s
-default/fair4_skewed_long  fail    4,094 checks passed and 67 failed, worst share  454 s
-                                   error 0.00 % over 1,015,838 cycles, one window
-                                   of site 0 context 3 skipped (section 8.3)
-default/isolation          pass    1,470 checks, 120 real-time jobs, worst 467     52 s
-                                   cycles over own work against 2,112
-default/isolation_shared   pass    1,475 checks, worst 467 cycles over own work    38 s
-default/rt_sites           pass    693 checks, worst 1,592, 2,616 and 3,128        25 s
-                                   cycles over own work with k of 1, 2 and 3
-default/fair3_equal        pass    1,310 checks, worst share error 0.00 %          86 s
-default/fair3_skewed       pass    1,298 checks, worst share error 0.24 %          87 s
-default/fair4_equal        pass    1,353 checks, worst share error 0.00 %          123 s
-default/fair4_skewed       pass    1,341 checks, worst share error 0.09 %          112 s
-=========================  ======  ==============================================  ========
+===========================  ======  ============================================  ========
+Run                          Result  Measured                                      Time
+===========================  ======  ============================================  ========
+large/isolation              pass    1,443 checks, 120 real-time jobs, worst 83    69 s
+                                     cycles over own work against 2,112
+large/rt_sites               pass    634 checks, worst 1,169, 2,244 and 3,325      39 s
+                                     cycles over own work with k of 1, 2 and 3
+large/fair_equal             pass    803 checks, worst share error 0.00 %          97 s
+large/fair_skewed            pass    756 checks, worst share error 0.24 %          131 s
+mid/fair_equal               pass    1,384 checks, worst share error 0.15 %        98 s
+mid/fair_skewed              pass    1,355 checks, worst share error 0.26 %        120 s
+mid/fair_skewed_long         fail    4,357 checks passed and 1 failed, the         467 s
+                                     flooding port 3.23 % over its share over
+                                     1,011,810 cycles (section 8.4)
+default/fair4_skewed_long    pass    3,804 checks, worst share error 0.00 % over   547 s
+                                     1,015,830 cycles
+default/isolation            pass    1,470 checks, 120 real-time jobs, worst 467   52 s
+                                     cycles over own work against 2,112
+default/isolation_shared     pass    1,475 checks, worst 467 cycles over own work  38 s
+default/rt_sites             pass    693 checks, worst 1,592, 2,616 and 3,128      25 s
+                                     cycles over own work with k of 1, 2 and 3
+default/fair3_equal          pass    1,320 checks, worst share error 0.00 %        96 s
+default/fair3_skewed         pass    1,308 checks, worst share error 0.37 %        116 s
+default/fair4_equal          pass    1,366 checks, worst share error 0.00 %        125 s
+default/fair4_skewed         pass    1,354 checks, worst share error 0.17 %        101 s
+default/fair3_equal_long     pass    3,764 checks, worst share error 0.00 % over   430 s
+                                     1,001,465 cycles
+default/fair3_skewed_long    pass    3,770 checks, worst share error 0.06 % over   417 s
+                                     1,007,606 cycles
+default/fair4_equal_long     pass    3,828 checks, worst share error 0.00 % over   536 s
+                                     1,001,514 cycles
+large/fair_equal_long        pass    2,604 checks, worst share error 0.00 % over   480 s
+                                     1,003,545 cycles
+large/fair_skewed_long       pass    2,612 checks, worst share error 0.00 % over   474 s
+                                     1,015,817 cycles
+===========================  ======  ============================================  ========
 
-The fairness rows were measured again on the warm-before-run RTL with
-``make test-top-<build>-<test>``, two runs at once on four cores that other
-work shared at a load average of 17 to 37. Their CPU times are therefore
-two to three times those measured before the change, and the isolation and
-rt_sites rows were not measured again here. The wall times of the 250,000-cycle runs were 339 to
-764 s in the default build, 392 and 553 s in the mid build and 447 and 517 s
-in the large build. Over 10^6 cycles, default/fair4_skewed_long took 28
-minutes 44 seconds (454 s of CPU time), default/fair3_equal_long passed with
-3,752 checks and a worst share error of 0.00 % over 1,001,463 cycles in 20
-minutes 9 seconds (415 s), and mid/fair_skewed_long failed after 28 minutes 4 seconds (562 s) with
-4,220 checks passed and 716 failed. In that run the flooding port received
-85 pulses against 82.2 ideal over 1,011,815 cycles, a share error of 3.23 %,
-and contexts 2 and 3 of site 0 skipped windows as in section 8.3. The other runs of the extra set were
-not run again on the warm-before-run RTL. CPU time on the shared machine varies with its load, and a second run of
-large/isolation took 96 s instead of 69 s. The limits of the large rt_sites
-run are 2,112, 4,160 and 6,208 cycles, as in the default build.
+The isolation and rt_sites rows were not measured again on the
+warm-before-run RTL. CPU time on the shared machine varies with its load,
+and a second run of large/isolation took 96 s instead of 69 s. The limits of
+the large rt_sites run are 2,112, 4,160 and 6,208 cycles, as in the default
+build.
 
-8.3 Skipped Window in the Long Share Run
-----------------------------------------
+8.3 Skipped Windows in the Long Share Runs
+------------------------------------------
 
-In default/fair4_skewed_long the four contexts of site 0 become ready in
-turn, because each is touched before it may run and a site has one touch
-walk. Context 3 writes its first record after 13 records of context 0, and
-context 2 after 11. The site's pulses are then shared equally among its
-contexts, so the late contexts stay behind. The windows of the run arrive
-about 1.5 % faster than the share serves them, and about 900,000 cycles in
-the 16-entry claim FIFO of context 3 is full and one window is skipped
-(CTX_OVERRUN reads 1). The records of that context from SEQ 0xE7 on are then
-one window later than the model expects, and its job ends one pulse short
-with JOB_ACTIVE still set. The shares are not affected. The stimulus assumes
-that every context starts at once, and the 250,000-cycle runs end before the
-backlog fills the FIFO.
+When the fairness runs started their streams as soon as the jobs had been
+accepted, the four contexts of a site became ready in turn, because each is
+touched before it may run and a site has one touch walk. In
+default/fair4_skewed_long, context 3 of site 0 wrote its first record after
+13 records of context 0, and in mid/fair_skewed_long context 3 of site 0
+started 12 windows behind context 0. The site's pulses are then shared
+equally among its contexts, so the late contexts stayed behind, and the
+windows, which arrive about 1.5 % faster than the share serves them, filled
+their 16-entry claim FIFOs. About 900,000 cycles into the default run one
+window was skipped (CTX_OVERRUN read 1), the records of context 3 from SEQ
+0xE7 on were one window late and its job ended one pulse short. In the mid
+run contexts 2 and 3 skipped windows in the same way, and 716 checks failed,
+the share check of section 8.4 among them. The 250,000-cycle runs ended
+before the backlog filled a FIFO.
+
+The stimulus, which assumed that every context starts at once, was at fault.
+The streams now start once every template of the run has been filled
+(section 4.2), and in both long runs the four contexts of site 0 then write
+their first records within 3,100 cycles of one another and take turns in
+strict round robin for the whole run. Neither run skips a window, and every
+record check passes. The same change moves the start of the streams of the
+250,000-cycle runs, so those runs were measured again (section 8.2).
+
+The large _long runs, whose results had not been recorded, then failed their
+record checks (865 and 975 failed) with shares within 0.00 %. One or two of
+the first six windows of ports 1 to 5 were missing, because seven ports
+writing 16-row windows 40 beats apart exceed the window buffer's one row a
+cycle, and the specification lets such windows be dropped with
+CAP_DROP_DRAIN. This too was the stimulus's fault. The first windows are now
+spaced for the ports in use (section 4.2), which changes large/fair_equal as
+well, and the three runs pass. The generated stimulus of every other
+fairness run is the same as before that change.
+
+8.4 Share of the Flooding Port in mid/fair_skewed_long
+------------------------------------------------------
+
+mid/fair_skewed_long fails on the share of the flooding port, both with the
+earlier stimulus and with the streams started warm. The case is given in the
+following table.
+
+===========  ====================================================================
+Item         Content
+===========  ====================================================================
+Stimulus     mid build (W_EXH = 384), weights 248 (site 0) and 8 (port 1, the
+             flooding port), site 0 backlogged on four contexts with exhaustive
+             pulses, port 1 flooding with two background jobs, span of
+             10^6 cycles after a warm-up of 100,000
+Expected     under section 8.2, port 1 gains 64 cycles of credit per round and
+             site 0 gains 1,984, so with both backlogged port 1 runs exactly
+             one pulse in 32 (``share_order()`` of the model, checked by its
+             self-test). Over the 2,635 pulses of the span that is 82.3
+             pulses, and an error of one credit and one pulse (448 cycles)
+             allows 81.2 to 83.5
+Seen         85 pulses of port 1 and 2,550 of site 0 over 1,011,810 cycles,
+             a share error of 3.23 % for port 1 and -0.10 % for site 0. Port 1
+             runs one pulse after every 30 pulses of site 0 (98 of 99 gaps in
+             the run, the other at its start), that is one in 31
+===========  ====================================================================
+
+With the span placed as in the runs, ``share_order()`` gives the errors
+measured in default/fair3_skewed and default/fair4_skewed to the hundredth
+of a percent. The record timing of mid/fair_skewed_long shows that both
+sites were backlogged throughout. Every pulse record follows the one before
+it by exactly 384 cycles, so the correlator never idled, and the contexts of
+site 0 wrote their records in strict round robin, so each had a ready pulse
+at every turn. The excess is
+steady, not an effect at the ends of the span, so the design does not hold
+the 2 % share of section 8.2, which covers these weights (sum 256, least
+share 8/256).
+
+Section 8.2 gives a visit at most one credit when the site's deficit is
+still positive, and does not say whether the work dispatched and not yet
+charged is taken from the deficit for that test, as it is for dispatch.
+A variant of ``share_order()`` that tests the deficit alone, with the next
+pulse chosen after the running one has started and at least 128 cycles
+before it ends, gives the
+one-in-31 order and the 3.23 % of this run, because site 0 is visited again
+while its last pulse is still uncharged and loses part of its credit. Both
+readings give the same order in every other fairness run of the test plan.
+That the RTL applies the rule this way has not been checked, because the
+RTL was not read. The test stays failing and is listed in
+``dv/known_failures.txt``.
 
 9. Coverage
 ===========

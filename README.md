@@ -69,11 +69,11 @@ each and its last known result.
 
 | Check | Make target | Last known result |
 |-------|-------------|-------------------|
-| share error over 10^6 cycles, flooding port, skewed weights | `make test-top-default-fair4_skewed_long` | 0.00 % over 1,015,838 cycles, but the run fails on one skipped window (known issues) |
+| share error over 10^6 cycles, flooding port, skewed weights | `make test-top-default-fair4_skewed_long` | 0.00 % over 1,015,830 cycles, 3,804 checks passed |
 | rho error over 2,000 pulses, mid and large builds | `make -f dv/top/top.mk long`, then `make test-top-mid-accuracy_total` and `make test-top-large-accuracy_total` | 3.05e-5, lag and phase exact, in both |
 | real-time latency and preemption loss, large build | `make test-top-large-isolation`, `make test-top-large-rt_sites` | isolation fails (known issues): 4,071 and 11,764 cycles over own work on sites 0 and 1, and 90 of 108 resumed pulses up to 960 cycles late; rt_sites 1,080, 2,097 and 3,093 with k of 1, 2 and 3, no preemption |
-| share error with a flooding port, mid and large builds, 250,000 cycles | `make test-top-mid-fair_equal`, `make test-top-mid-fair_skewed`, `make test-top-large-fair_equal`, `make test-top-large-fair_skewed` | 0.42 % (mid) and 0.24 % (large) worst |
-| share error over 10^6 cycles, the other `fair*_long` runs | `make -f dv/top/top.mk extra` | 0.00 % in default/fair3_equal_long and 3.23 % in mid/fair_skewed_long (a failure, see known issues) on the current RTL, 0.06 % worst in the other default runs before the warm-before-run change, the large runs not recorded |
+| share error with a flooding port, mid and large builds, 250,000 cycles | `make test-top-mid-fair_equal`, `make test-top-mid-fair_skewed`, `make test-top-large-fair_equal`, `make test-top-large-fair_skewed` | 0.26 % (mid) and 0.24 % (large) worst |
+| share error over 10^6 cycles, the other `fair*_long` runs | `make -f dv/top/top.mk extra` | 0.06 % worst (default/fair3_skewed_long) in the default and large runs, which pass, and 3.23 % in mid/fair_skewed_long, which fails (known issues) |
 | single 2,000-pulse accuracy runs of the mid, default and large builds | `make -f dv/top/top.mk extra` | not recorded |
 | proofs of the CI set that took two CPU minutes or more | `make formal` | listed in the next table |
 | slow proofs | `make formal-slow` | steady3, steady4, borrow2 and borrow2_induct pass, tc_exclusive.prove undecided and tc_exclusive.pdr stopped (known issues) |
@@ -135,8 +135,8 @@ The builds are listed below. Each file list sets the build parameters.
 
 Each figure below names the make target that measured it. The accuracy,
 throughput and top-level share figures were measured again on the
-warm-before-run RTL, except those of the default fair3_skewed_long and
-fair4_equal_long runs.
+warm-before-run RTL, the share figures with the streams of the fairness runs
+started once every template is warm (test plan, section 8.3).
 
 | Figure | Target | Measured | Make target |
 |--------|--------|----------|-------------|
@@ -155,10 +155,12 @@ fair4_equal_long runs.
 | the same, with every job of one site ending by watchdog or poisoned touch, three sites backlogged, one with real-time jobs | one lag group, 2 % shares, L_RT | every record on its fault-free cycle, real-time jobs at most 75 cycles over their own work | `make test-top-default-bad_device` |
 | real-time latency of an idle warm context after another site's swap with a full cache | L_RT | 2,105, 3,127 and 571 cycles against 3,648 and 2,624 | `make test-top-default-warm_rt_idle` |
 | cold context of another site during a site reset, job issue to ready | 19,456 (touch bound of the specification, section 9.5) | 5,816 | `make test-top-default-warm_site_reset` |
-| share error at the top, 10^6 cycles, flooding port, skewed weights | 2 % | 0.00 %, in a run that fails on one skipped window (known issues) | `make test-top-default-fair4_skewed_long` |
-| share error at the top, 10^6 cycles, the other default `fair*_long` runs | 2 % | 0.00 % in fair3_equal_long over 1,001,463 cycles, and 0.06 % worst before the warm-before-run change in fair3_skewed_long and fair4_equal_long, which were not run again | `make test-top-default-fair3_equal_long`, and `make -f dv/top/top.mk extra` for the others |
-| share error at the top, 250,000 cycles, default build, in CI | 2 % | 0.24 % worst (fair3_skewed), 0.09 % in fair4_skewed, 0.00 % in the equal runs | `make test-top-default-fair4_skewed`, `make test-top-default-fair3_skewed`, `make test-top-default-fair3_equal`, `make test-top-default-fair4_equal` |
-| share error at the top with a flooding port, mid and large builds | 2 % | 0.42 % and 0.24 % worst | `make test-top-mid-fair_skewed`, `make test-top-large-fair_skewed` and the two `fair_equal` runs |
+| share error at the top, 10^6 cycles, flooding port, skewed weights | 2 % | 0.00 % over 1,015,830 cycles | `make test-top-default-fair4_skewed_long` |
+| the same in the mid build, weights 248 and 8 | 2 % | 3.23 % for the flooding port (85 pulses against 82.3), missed (known issues) | `make test-top-mid-fair_skewed_long` |
+| share error at the top, 10^6 cycles, the other default `fair*_long` runs | 2 % | 0.00 %, 0.06 % and 0.00 % in fair3_equal_long, fair3_skewed_long and fair4_equal_long | `make test-top-default-fair3_equal_long`, `make test-top-default-fair3_skewed_long`, `make test-top-default-fair4_equal_long` |
+| the same in the large build, seven backlogged ports | 2 % | 0.00 % in fair_equal_long and fair_skewed_long | `make test-top-large-fair_equal_long`, `make test-top-large-fair_skewed_long` |
+| share error at the top, 250,000 cycles, default build, in CI | 2 % | 0.37 % worst (fair3_skewed), 0.17 % in fair4_skewed, 0.00 % in the equal runs | `make test-top-default-fair4_skewed`, `make test-top-default-fair3_skewed`, `make test-top-default-fair3_equal`, `make test-top-default-fair4_equal` |
+| share error at the top with a flooding port, mid and large builds | 2 % | 0.26 % and 0.24 % worst | `make test-top-mid-fair_skewed`, `make test-top-large-fair_skewed` and the two `fair_equal` runs |
 | share error in the scheduler, 10^6 cycles, equal and skewed weights | 2 % | 0.14 % and 0.10 % | `make test-unit-sched` |
 | correlator busy on back-to-back pulses, warm cache | 85 % | 99.9 % | `make test-top-default-throughput` |
 | correlator busy, all four contexts of every site on the site's one template, warm cache | 85 % | 99.9 %, no fill in the burst | `make test-top-default-throughput_shared` |
@@ -224,25 +226,17 @@ reason.
   resident template while at most one other site has real-time work, and
   here no other site has any (site 1's request is refused in the large
   build), so the RTL disagrees with it. The cause has not been traced.
-- `make test-top-default-fair4_skewed_long` fails since the warm-before-run
-  change, although its shares are within 0.00 % of the weights. About
-  900,000 cycles in, context 3 of site 0 finds its 16-entry claim FIFO full
-  and skips one window (CTX_OVERRUN reads 1), so its records from SEQ 0xE7 on
-  are one window late and its job ends one pulse short. The four contexts of
-  the site are touched one after another before they may run, and context 3
-  starts 12 pulses behind context 0. The site's pulses are then shared
-  equally among its contexts, so that backlog stays, and the windows, which
-  arrive about 1.5 % faster than the share serves them, fill the FIFO before
-  the run ends. The stimulus assumes that every context starts at once and
-  has to allow for the touches (test plan, section 8.3).
-- `make test-top-mid-fair_skewed_long` fails. Over 1,011,815 cycles the
-  flooding port (weight 8) received 85 pulses against 82.2 ideal, a share
-  error of 3.23 % against the limit of 2 %, while site 0 (weight 248) was
-  within 0.10 %. Contexts 2 and 3 of site 0 also skipped windows and ended
-  their jobs short, as far as their records show, as in the default long
-  share run above. Whether the extra pulses of the flooding port follow from
-  the late start of those contexts has not been found. No earlier result of
-  this run was recorded.
+- `make test-top-mid-fair_skewed_long` fails on the share of the flooding
+  port (weight 8 beside 248), which received 85 pulses against 82.3 over
+  1,011,810 cycles, a share error of 3.23 % against the limit of 2 % of the
+  specification, section 8.2. Both sites are backlogged throughout and the
+  correlator never idles, yet the flooding port runs one pulse in 31 where
+  deficit round robin with credits of 64 and 1,984 cycles gives one in 32
+  (`share_order()` of the model), so the RTL disagrees with the
+  specification. Section 8.2 does not say whether the one-credit cap of a
+  visit tests the deficit less the work dispatched and not yet charged, and
+  a reading that tests the deficit alone gives exactly this order. The rule
+  has to be stated and the RTL checked against it (test plan, section 8.4).
 - No top-level run places the abandon of a running, next or suspended pulse
   of the correlator on the last MAC cycle of a pulse. The correlator bench
   does (`make test-unit-xcor`): the switch in that cycle passes over the
@@ -347,7 +341,8 @@ reason.
 - In the large build, windows that arrive on four ports at once, 40 beats
   apart, exceed the one row write per cycle of the window buffer and are
   dropped with CAP_DROP_DRAIN, as the specification allows. The large-build
-  real-time tests space their bursts 80 beats apart.
+  real-time tests space their bursts 80 beats apart, and the fairness runs
+  space the first windows of their ports by up to 140 beats.
 - Only saw_fault, saw_sched and saw_q are simulated at gate level
   (`make gate`), at zero delay, and no top-level test has run on a netlist.
   In another unit, a register array that is written only under conditions
