@@ -143,7 +143,7 @@ o_start_valid            logic        out     strobe, first MAC cycle of a pulse
 o_start_ctx              ctx id       out     its context
 o_end_valid              logic        out     strobe, last MAC cycle of a pulse
 o_end_ctx                ctx id       out     its context
-o_boundary               logic        out     a lag-group boundary is this cycle
+o_boundary               logic        out     strobe, a lag group has ended
 o_slot_busy              [2:0]        out     running, next and suspended slots
 =======================  ===========  ======  ======================================
 
@@ -248,10 +248,14 @@ only its pulses already in flight can be abandoned for a waiter. Those pulses
 were dispatched while the context was warm and run on the base they carry.
 
 A running background pulse is rewound once a real-time job has waited behind it
-for 32 cycles (``HOLD_MAX``), because a pulse stalled on a fill reaches no
-lag-group boundary. An unstalled pulse reaches a boundary well within that
-limit. The count continues when the waiter changes, so a job that takes over
-after an abandon gets no fresh limit behind the same pulse. The 32 cycles, the
+for 32 cycles (``HOLD_MAX``) without a lag-group boundary, because a pulse
+stalled on a fill reaches none. Every group end that saw_xcor reports on
+``o_boundary`` restarts the count, and no rewind is raised in the cycle that
+reports it. An unstalled pulse ends a group every ``GROUP_CYCLES`` and is
+preempted at the first boundary after the real-time pulse has been loaded,
+however long the dispatch, eviction and load take (about 32 cycles with a
+128-sample window). The count continues when the waiter changes, so a job
+that takes over after an abandon gets no fresh limit behind the same pulse. The 32 cycles, the
 abandon and the 16-cycle switch fit in the Q of the latency bound. While
 dispatch is disabled, only a real-time pulse already in the next slot runs
 the count, no background pulse is evicted from the next slot, and the wait

@@ -155,8 +155,8 @@ module saw_top
   logic           [      CTX_W-1:0] start_ctx;
   logic                             end_valid;
   logic           [      CTX_W-1:0] end_ctx;
-  // Boundary and slot state are observed by the assertions below only
   logic                             boundary;
+  // Slot state is observed by the assertions below only
   logic           [  NUM_SLOTS-1:0] slot_busy;
   logic                             abandoned_valid;
   logic           [      CTX_W-1:0] abandoned_ctx;
@@ -603,7 +603,8 @@ module saw_top
       .i_start_valid  (start_valid),
       .i_start_ctx    (start_ctx),
       .i_end_valid    (end_valid),
-      .i_end_ctx      (end_ctx)
+      .i_end_ctx      (end_ctx),
+      .i_boundary     (boundary)
   );
 
   // ===========================================================================

@@ -112,6 +112,8 @@ module saw_fv_sched_wait
   assign job_end = BORROW ? i_job_end : '0;
   assign last    = BORROW ? i_last : '0;
 
+  // The correlator below runs every pulse whole and reports no lag-group
+  // boundary, so the hold limit behind a waiting real-time job always runs out.
   saw_sched u_sched (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -141,7 +143,8 @@ module saw_fv_sched_wait
       .i_start_valid  (start_valid),
       .i_start_ctx    (occ_ctx),
       .i_end_valid    (end_valid),
-      .i_end_ctx      (occ_ctx)
+      .i_end_ctx      (occ_ctx),
+      .i_boundary     (1'b0)
   );
 
   // ---------------------------------------------------------------------------

@@ -39,7 +39,8 @@ module saw_sched
     input  logic               i_start_valid,
     input  logic   [CTX_W-1:0] i_start_ctx,
     input  logic               i_end_valid,
-    input  logic   [CTX_W-1:0] i_end_ctx
+    input  logic   [CTX_W-1:0] i_end_ctx,
+    input  logic               i_boundary
 );
 
   localparam int unsigned DEFICIT_W = 20;
@@ -55,10 +56,10 @@ module saw_sched
   localparam int unsigned LEAD_SHORT = (QUANTUM > 128) ? SWITCH_MAX + 8 : QUANTUM / 4;
   localparam int unsigned LEAD_LONG = (QUANTUM > 128) ? 64 : QUANTUM / 2;
 
-  // Cycles a background pulse may hold the correlator in front of a waiting
-  // real-time pulse before it is abandoned and replayed. A pulse that is not
-  // stalled reaches a lag-group boundary well within this, so only a pulse
-  // held up by its fills is abandoned.
+  // Cycles a background pulse may run without reaching a lag-group boundary
+  // in front of a waiting real-time pulse before it is abandoned and replayed.
+  // A pulse that is not stalled ends a group well within this, so only a
+  // pulse held up by its fills is abandoned.
   localparam int unsigned HOLD_MAX = (QUANTUM > 128) ? 32 : QUANTUM / 4;
   localparam int unsigned HOLD_W = $clog2(HOLD_MAX + 1);
 
@@ -442,6 +443,10 @@ module saw_sched
   // waited HOLD_MAX cycles the background context is rewound. The count runs
   // on while the waiting job changes, so a waiter that takes over after an
   // abandon does not start a fresh limit behind the same pulse.
+  // Each group end of the running pulse restarts the count and blocks a rewind
+  // in the cycle that reports it. The real-time pulse may need more than
+  // HOLD_MAX cycles to be dispatched and loaded (a W = 128 window behind an
+  // eviction), and a rewind then would drop a pulse that is preempted in time.
   logic              bg_running;
   logic              rt_held;
   logic              stall_drop;
@@ -459,12 +464,12 @@ module saw_sched
     rt_held = rt_held && bg_running;
   end
 
-  assign stall_drop = rt_held && (32'(hold_r) >= HOLD_MAX) && !trigger && !evict;
+  assign stall_drop = rt_held && (32'(hold_r) >= HOLD_MAX) && !trigger && !evict && !i_boundary;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hold_r <= '0;
-    end else if (!rt_held || stall_drop) begin
+    end else if (!rt_held || stall_drop || i_boundary) begin
       hold_r <= '0;
     end else if (32'(hold_r) < HOLD_MAX) begin
       hold_r <= hold_r + 1'b1;

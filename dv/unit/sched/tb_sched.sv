@@ -7,6 +7,7 @@ module tb_sched;
 
   localparam int CLK_HALF = 5;
   localparam int LOAD_CYCLES = 16;
+  localparam int SLOW_LOAD = 56;
   localparam int PREEMPT_SWITCH = 8;
   localparam int DRAIN = 56;
   localparam int FLUSH = DRAIN_MAX + 8;
@@ -47,6 +48,7 @@ module tb_sched;
   logic   [    CTX_W-1:0] start_ctx;
   logic                   end_valid;
   logic   [    CTX_W-1:0] end_ctx;
+  logic                   boundary;
 
   always #CLK_HALF clk = ~clk;
 
@@ -79,7 +81,8 @@ module tb_sched;
       .i_start_valid  (start_valid),
       .i_start_ctx    (start_ctx),
       .i_end_valid    (end_valid),
-      .i_end_ctx      (end_ctx)
+      .i_end_ctx      (end_ctx),
+      .i_boundary     (boundary)
   );
 
   // ---------------------------------------------------------------------------
@@ -244,6 +247,7 @@ module tb_sched;
   slot_model_t next_slot;
   slot_model_t run_slot;
   slot_model_t susp_slot;
+  int          load_cycles;
 
   function automatic int work_of(input mode_e mode);
     return (mode == MODE_COARSE_FINE) ? PULSE_WORK_CF : PULSE_WORK_EXH;
@@ -271,12 +275,14 @@ module tb_sched;
     bit occ;
     bit st;
     bit en;
+    bit bd;
     int oc;
     int sc;
     int ec;
     occ = 0;
     st  = 0;
     en  = 0;
+    bd  = 0;
     oc  = 0;
     sc  = 0;
     ec  = 0;
@@ -289,7 +295,7 @@ module tb_sched;
       next_slot.rt          = disp.rt;
       next_slot.work        = work_of(disp.mode);
       next_slot.progress    = 0;
-      next_slot.load        = LOAD_CYCLES;
+      next_slot.load        = load_cycles;
       next_slot.switch_left = 0;
       next_slot.stall_left  = stall[int'(disp.ctx)];
       next_slot.started     = 0;
@@ -339,6 +345,7 @@ module tb_sched;
           run_slot.started = 1;
         end
         run_slot.progress++;
+        bd = run_slot.progress % GROUP_CYCLES == 0;
         if (run_slot.progress == run_slot.work) begin
           en = 1;
           ec = run_slot.ctx;
@@ -353,6 +360,7 @@ module tb_sched;
     start_ctx   <= CTX_W'(sc);
     end_valid   <= en;
     end_ctx     <= CTX_W'(ec);
+    boundary    <= bd;
     disp_ready  <= !next_slot.valid;
   endtask
 
@@ -367,6 +375,7 @@ module tb_sched;
       occ_valid     <= 0;
       start_valid   <= 0;
       end_valid     <= 0;
+      boundary      <= 0;
       disp_ready    <= 1;
       abandon_valid <= 0;
       job_end       <= '0;
@@ -500,6 +509,7 @@ module tb_sched;
   task automatic reset_all();
     rst_n = 0;
     global_enable = 1;
+    load_cycles = LOAD_CYCLES;
     site_rst = '0;
     measuring = 0;
     ahead_on = 0;
@@ -768,6 +778,42 @@ module tb_sched;
     check(done_count[c] == 1 && rt_dispatch_count[c] == 1, "real-time job ran as real-time");
     for (int i = 0; i < 10 && done_count[bg] != 2; i++) run(1000);
     check(done_count[bg] == 2, "abandoned background job rerun to completion");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Real-time pulse loading for longer than the hold limit
+  // ---------------------------------------------------------------------------
+  // The running background pulse ends a lag group every GROUP_CYCLES, so it
+  // is preempted once the real-time pulse is loaded and is never abandoned,
+  // however long the load takes.
+  task automatic test_rt_slow_load();
+    int c;
+    int running;
+    int rewinds;
+    int wait_rt;
+    if (NUM_SITES < 2) return;
+    reset_all();
+    load_cycles = SLOW_LOAD;
+    for (int s = 0; s < NUM_SITES; s++) backlog(s * CTX_PER_SITE);
+    run(3000);
+    wait (run_slot.valid && !run_slot.rt && run_slot.progress > 3 * GROUP_CYCLES &&
+          run_slot.progress < run_slot.work / 2 && next_slot.valid &&
+          next_slot.ctx != run_slot.ctx);
+    to_falling_edge();
+    running = run_slot.ctx;
+    rewinds = n_rewind[running];
+    c = ((running / CTX_PER_SITE + 1) % NUM_SITES) * CTX_PER_SITE + 3 % CTX_PER_SITE;
+    add_job(c, 1, 1, 0, 0);
+    avail[c] = 1;
+    run(2000);
+    wait_rt = t_first_mac[c] - t_ready[c];
+    $display("tb_sched: real-time pulse loaded in %0d cycles: first MAC %0d cycles after ready",
+             SLOW_LOAD, wait_rt);
+    check(t_first_mac[c] >= 0 && wait_rt <= SLOW_LOAD + GROUP_CYCLES + PREEMPT_SWITCH + 16,
+          "real-time pulse preempts at the first boundary after its load");
+    check(n_rewind[running] == rewinds, "running background pulse preempted, not abandoned");
+    check(t_demote[c] < 0 && n_rewind[c] == 0, "admitted job neither demoted nor abandoned");
+    check(done_count[c] == 1 && rt_dispatch_count[c] == 1, "real-time job ran as real-time");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1481,6 +1527,7 @@ module tb_sched;
     test_rt_preempt(128, PULSE_WORK_EXH + 64, "same context in next slot");
     test_evict_at_once();
     test_rt_behind_stall();
+    test_rt_slow_load();
     test_rt_two_sites(0, 0);
     test_rt_two_sites(400, 1);
     test_rt_three_sites();
