@@ -650,9 +650,10 @@ is 20 in the isolation runs and none in rt_sites. Neither the default nor
 the large rt_sites run has a preemption, because the real-time pulses of a
 burst run before the background pulses of the same windows and the
 correlator is idle between bursts, so the check judges nothing there. Its
-gaps before real-time pulses are all longer than a pulse. The large
-isolation run fails the check, because most of its preempted pulses take
-their whole work after the real-time pulse (known issues of the README).
+gaps before real-time pulses are all longer than a pulse. In the large
+isolation run the check judges 125 preemptions, all within their remaining
+work, and the run fails on its latency and record checks (known issues of
+the README).
 
 5. Stimulus
 ===========

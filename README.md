@@ -71,7 +71,7 @@ each and its last known result.
 |-------|-------------|-------------------|
 | share error over 10^6 cycles, flooding port, skewed weights | `make test-top-default-fair4_skewed_long` | 0.00 % |
 | rho error over 2,000 pulses, mid and large builds | `make -f dv/top/top.mk long`, then `make test-top-mid-accuracy_total` and `make test-top-large-accuracy_total` | 3.05e-5, lag and phase exact, in both |
-| real-time latency and preemption loss, large build | `make test-top-large-isolation`, `make test-top-large-rt_sites` | isolation fails (known issues): 4,071 and 11,764 cycles over own work on sites 0 and 1, and 90 of 108 resumed pulses up to 960 cycles late; rt_sites 1,080, 2,097 and 3,093 with k of 1, 2 and 3, no preemption |
+| real-time latency and preemption loss, large build | `make test-top-large-isolation`, `make test-top-large-rt_sites` | isolation fails (known issues): 3,121, 11,767 and 2,124 cycles over own work on sites 0, 1 and 2, while its 125 preemptions resume within their remaining work; rt_sites 1,080, 2,097 and 3,093 with k of 1, 2 and 3, no preemption |
 | share error with a flooding port, mid and large builds, 250,000 cycles | `make test-top-mid-fair_equal`, `make test-top-mid-fair_skewed`, `make test-top-large-fair_equal`, `make test-top-large-fair_skewed` | 0.35 % (mid) and 0.00 % (large) worst |
 | share error over 10^6 cycles, the other `fair*_long` runs | `make -f dv/top/top.mk extra` | 0.06 % worst in the default build, the mid and large runs not recorded |
 | single 2,000-pulse accuracy runs of the mid, default and large builds | `make -f dv/top/top.mk extra` | not recorded |
@@ -143,11 +143,11 @@ Each figure below names the make target that measured it.
 | rho error, large build, 2,048 pulses | 2^-12 | 3.05e-5, lag and phase exact | `make test-top-large-accuracy1` to `16`, then `make test-top-large-accuracy_total` |
 | real-time latency over own work, three backlogged sites and a flooding port, 120 jobs | 2,048 + 64 | 454 worst | `make test-top-default-isolation` |
 | the same, real-time and background contexts of each site on one template | 2,048 + 64 | 454 worst | `make test-top-default-isolation_shared` |
-| the same in the large build (W = 128, eight ports) | 2,048 + 64 | 4,071 (site 0), 11,764 (site 1) and 2,103 (site 2) worst, missed (known issues) | `make test-top-large-isolation` |
+| the same in the large build (W = 128, eight ports) | 2,048 + 64 | 3,121 (site 0), 11,767 (site 1) and 2,124 (site 2) worst, missed because the stimulus starts before the templates are warm (known issues) | `make test-top-large-isolation` |
 | real-time latency over own work with 1, 2 and 3 other real-time sites | k x 2,048 + 64 | 1,592, 2,616 and 3,128 | `make test-top-default-rt_sites` |
 | the same in the large build | k x 2,048 + 64 | 1,080, 2,097 and 3,093 | `make test-top-large-rt_sites` |
-| cycles a preempted background pulse takes after the real-time pulses beyond its work from the first lag group of its phase, default isolation runs | 16 (one switch) | 0 worst over 116 preemptions in each run, at most 24 cycles of work done twice | `make test-top-default-isolation`, `make test-top-default-isolation_shared` |
-| the same in the large build | 16 | 960 worst, 90 of 108 resumed pulses (122 preemptions) over the limit (known issues) | `make test-top-large-isolation` |
+| cycles a preempted background pulse takes after the real-time pulses beyond its work from the first lag group of its phase, default isolation runs | 16 (one switch) | 0 worst over 116 preemptions in each run, at most 0 and 24 cycles of work done twice | `make test-top-default-isolation`, `make test-top-default-isolation_shared` |
+| the same in the large build | 16 | 0 worst over 125 preemptions of 104 resumed pulses, at most 48 cycles of work done twice | `make test-top-large-isolation` |
 | records of other sites later than without the fault, after a poisoned job and a watchdog expiry, with and without real-time jobs of another site | one lag group (8 cycles) | none later | `make test-top-default-site_abort`, `make test-top-default-site_abort_rt` |
 | the same, with every job of one site ending by watchdog or poisoned touch, three sites backlogged, one with real-time jobs | one lag group, 2 % shares, L_RT | every record on its fault-free cycle, real-time jobs at most 75 cycles over their own work | `make test-top-default-bad_device` |
 | real-time latency of an idle warm context after another site's swap with a full cache | L_RT | 2,105, 3,127 and 571 cycles against 3,648 and 2,624 | `make test-top-default-warm_rt_idle` |
@@ -236,7 +236,8 @@ reason.
 - The warm-before-run change touched saw_sched (a real-time turn blocks a
   waiting job only while its context is ready) and saw_xcor_seq (the pulse
   switch after an abandon) after their last layouts and the last gate-level
-  run of saw_sched, and saw_tc was not synthesized again after its touch
+  run of saw_sched, and so did the restart of the scheduler's hold count at
+  every lag-group end, and saw_tc was not synthesized again after its touch
   walks. The synthesis of saw_tc_lookup alone had not finished after 1 hour
   45 minutes on a loaded machine and was stopped.
 - The scheduler proof and bench assume that a context's ready flag never
@@ -268,32 +269,30 @@ reason.
   work in only 723 cycles.
 - The debt limit of the specification, section 8.4, holds at nominal pulse
   work. Stall and recompute cycles are charged to the site and deepen it.
-- `make test-top-large-isolation` fails, and failed in the same way before
-  its preemption check was added (identical records at commit 0004413). The
-  check (test plan, section 4.3) finds 90 of 108 judged resumed pulses (122
-  preemptions) over their limit: most take their whole work of 1,024
-  cycles after the real-time pulse, where the specification, section 8.3,
-  resumes it at the first lag group of its phase. For example, the record
-  of the one-pulse real-time job 0x60000003 of site 0 is offered at
-  testbench cycle 41,090, 1,984 cycles after the record before it, so a
-  background pulse had run about 960 cycles (phase 15 of 16). The next
-  record, pulse 2 of the flooding port's job 0x7F010000, is due within 64
-  to 128 cycles plus a switch and comes 1,024 cycles later. The record
-  timing cannot tell a rerun from its start from 960 idle cycles before the
-  real-time pulse while windows were ready, and both lose the cycles. Every
-  preemption by the exhaustive jobs of sites 0 and 2 fails. Of those by the
-  coarse-then-fine jobs of site 1, almost every one of a flooding-port
-  pulse fails, and those of pulses of sites 1 and 2 resume as specified.
-  The same run misses the real-time bound: jobs of sites 0 and 1 take
-  4,071 and 11,764 cycles over their own work against 2,112, and 149 record
-  checks fail, mostly pulse records of real-time jobs that claimed the
-  window after their own because the job before them ended late. The lost
-  cycles deepen the debt of the sites, which may cause the latency misses,
-  but that was not shown.
+- `make test-top-large-isolation` fails on its latency and record checks,
+  because its stimulus starts the traffic before the templates are warm.
+  Its eight 8 KiB templates fill the whole cache, and their touches, which
+  share the four miss registers while the correlator is idle, are not done
+  8,000 cycles after the jobs are accepted. Once pulses run, touches may
+  hold one register. The last template reads of the real-time contexts of
+  sites 0, 1 and 2 are issued at cycles 24,804, 26,957 and 27,771, and the
+  first window of site 0 commits at about 9,750. The first two jobs of each
+  site then become ready in the same cycle (24,866 on site 0) and run back
+  to back. Site 0 may not borrow from cycle 25,980, when its deficit less
+  its uncharged work reaches -Q, so its third job, ready at 27,891, runs in
+  the site's own turn at 31,888 (3,121 cycles over its own work). The bound
+  of the specification, section 8.4, assumes a deficit above -Q. A window
+  that arrives while both jobs of the context hold their counts has no
+  claimant (section 8.1), so every later job of the site claims the window
+  after its own, 150 record checks fail, and each two- and three-pulse job
+  of site 1 spans two bursts (11,767 cycles). A copy of the stimulus that
+  waits 20,000 cycles instead passed on the current RTL, with 91, 87 and 90
+  cycles over own work and 116 preemptions within their remaining work, so
+  the wait has to grow with the template size.
 - The preemption check judges 116 preemptions in each of
   `make test-top-default-isolation` and
   `make test-top-default-isolation_shared`, all within their remaining work
-  (0 cycles beyond it, at most 24 cycles of work done twice), so the rerun
+  (0 cycles beyond it, at most 0 and 24 cycles of work done twice), so the rerun
   of a 512-cycle pulse that an earlier probe saw does not occur there. The
   check cannot tell a rerun from a resume for a pulse preempted within its
   first phase and 32 cycles (48 behind a coarse-then-fine pulse), and the
