@@ -210,16 +210,18 @@ reason.
   comes near Q, so the run no longer reaches the case it checks. It needs a
   stall of a warm context whose line was evicted after its touch. The room
   rule itself is still checked by `make test-unit-sched`.
-- `make test-top-large-four_ports` fails since the warm-before-run change.
-  A coarse-then-fine real-time job of site 2 in the large build, admitted at
-  exactly Q (32 + 6 x 336), is demoted with RT_OVERRUN where the test
-  expects none. Its touch ended about 8,100 cycles before its first window,
-  and in between another context's install evicted one of its lines under
-  Selfish-LRU, so its first pulse stalled about 129 cycles and its
-  occupancy reached Q. The specification's promise covers a resident
-  template only (sections 8.3 and 9.5), so the stimulus, which no longer
-  keeps the template resident, has to change. A touch at the first window
-  of a real-time job would close the gap in the design.
+- `make test-top-large-four_ports` passes (432 checks) since the restart of
+  the scheduler's hold count at lag-group ends, and failed from the
+  warm-before-run change until then. Its coarse-then-fine real-time job
+  5A020072 of site 2, admitted at exactly Q (32 + 6 x 336), was demoted
+  with RT_OVERRUN where the test expects none. Its touch ended about 8,100
+  cycles before its first window, and in between another context's install
+  evicted one of its lines under Selfish-LRU, so its first pulse stalled
+  about 129 cycles and its occupancy reached Q. Why that eviction no longer
+  happens was not traced. The stimulus still does not keep the template
+  resident, which the specification's promise requires (sections 8.3 and
+  9.5), so the run can fail again when the cache timing changes. A touch at
+  the first window of a real-time job would close the gap in the design.
 - An abandon that drops a slot of the correlator holds its pulse switch for
   one cycle, which a deficit round-robin turn can turn into a shift of whole
   pulses for other sites. The abandon of a context with nothing in the
