@@ -1002,6 +1002,106 @@ def test_cold_neighbour(sc, fill=SLOW_FILL, neighbours=((1, 0), (1, 1),
     sc.check_capture(0, rt_pulses, rt_pulses)
 
 
+def test_abandoned_slot(sc, fill=1500):
+    """A resident real-time job beside another site's pulses on slow fills.
+
+    The neighbour context of site 1 is warm with every line evicted by eight
+    contexts of sites 2 and 3, so its running pulse refills on slow fills and
+    its next pulse prefetches when the real-time windows come. The running
+    pulse reaches no boundary for 32 cycles and is abandoned with its fills
+    on the bus, and the real-time pulses take the slots whose reads it held.
+    """
+    build = sc.build
+    limit = 100000 + 300 * fill
+    rt_pulses = 3
+    base_rt = CORNER_REGION + SET_SPAN
+    base_nb = CORNER_REGION
+    rt_centres = g.pulse_centres(rt_pulses, 30, first_beat=20)
+    rt_stream, rt_windows, rt_threshold = stream_for(sc, 0, rt_centres,
+                                                     g.SHAPES[0])
+    sc.stream_file(0, rt_stream)
+    nb_centres = g.pulse_centres(2, 30, first_beat=20)
+    nb_stream, nb_windows, nb_threshold = stream_for(sc, 1, nb_centres,
+                                                     g.SHAPES[1])
+    sc.stream_file(1, nb_stream)
+    rt_template = g.template_for(build, 30, g.SHAPES[0])
+    nb_template = g.template_for(build, 33, g.SHAPES[1])
+    rt_id = add_template(sc, base_rt, rt_template)
+    nb_id = add_template(sc, base_nb, nb_template)
+    fillers = Fillers(sc, (1, 0, base_nb), ((2, 0), (2, 1), (2, 2), (2, 3),
+                                            (3, 0), (3, 1), (3, 2), (3, 3)))
+
+    sc.note("setup")
+    sc.cmd("MEMCFG", 4, 30, 0, 0)
+    g.global_setup(sc)
+    site_setup(sc, 0, rt_threshold)
+    site_setup(sc, 1, nb_threshold)
+    rt = configure(sc, 0, 0, base_rt, span=4)
+    nb = configure(sc, 1, 0, base_nb, span=3)
+    fillers.setup(sc)
+
+    sc.note("neighbour touched, then its lines evicted")
+    sc.cmd("ARMARK", 0)
+    nb_job = sc.add_job(1, 0, 2, tag=0x67000000)
+    sc.kick(1)
+    job_active(sc, 1, 0)
+    touched(sc, base_nb)
+    fillers.evict(sc)
+
+    sc.note("real-time template touched at acceptance, after the fillers")
+    rt_job = sc.add_job(0, 0, rt_pulses, rt=True, tag=0x66000000)
+    sc.kick(0)
+    job_active(sc, 0, 0)
+    touched(sc, base_rt)
+
+    sc.note("neighbour pulses on slow refills, real-time windows in them")
+    sc.cmd("MTLAT", fill)
+    g.start_streams(sc, [1])
+    fill_wait(sc, base_nb, 64 + 1, limit)
+    g.start_streams(sc, [0])
+    job_idle(sc, 0, 0, limit)
+    job_idle(sc, 1, 0, limit)
+    sc.cycles = limit + 50000
+    sc.cmd("WAITREC", 20000)
+
+    expect_job(sc, rt_job, rt_windows, [[(rt_template, rt_id, 1)]] *
+               rt_pulses, rt, rt=True)
+    expect_job(sc, nb_job, nb_windows, [[(nb_template, nb_id, 1)]] * 2, nb)
+    fillers.expect(sc)
+
+    # A real-time pulse that waited for one of these fills would push the
+    # job's occupancy past Q, and the job would carry RT_OVERRUN
+    sc.note("a neighbour refill on the bus until the second real-time pulse")
+    sc.cmd("DONEORDER", "66000000", "67000000")
+    sc.cmd("MIDFILL", 0, "%x" % base_nb, "%x" % (base_nb + build.tmpl_bytes),
+           build.tmpl_bytes // LINE_BYTES, "66000000",
+           sm.RT_OVERHEAD + 2 * sm.SWITCH_MAX + build.w_pulse(rt.mode))
+    sc.cmd("DEADLINE", "ffffffff", "66000000", own_work(sc, rt_pulses,
+                                                        rt.mode),
+           latency_limit(sc, rt_pulses, rt.mode))
+
+    sc.note("fills against the model, for any abandon point")
+    lines_nb = trace_of(sc, 1, 0, base_nb)
+    lines_rt = trace_of(sc, 0, 0, base_rt)
+    before = lines_nb + fillers.traces(sc) + lines_rt
+    cache = new_cache(sc)
+    cache.run(before)
+    evicted(sc, cache, 1, 0, base_nb)
+    expected = None
+    for split in (0, 4, 8, 32, 60):
+        trace = before + lines_nb[:split] + lines_rt * rt_pulses + \
+            lines_nb * 2
+        got = (misses(sc, trace, base_nb, base_nb + build.tmpl_bytes),
+               misses(sc, trace, base_rt, base_rt + build.tmpl_bytes))
+        assert expected is None or got == expected
+        expected = got
+    expect_fills(sc, base_nb, expected[0])
+    expect_fills(sc, base_rt, expected[1])
+    sc.check_idle([0, 1, 2, 3])
+    sc.check_capture(0, rt_pulses, rt_pulses)
+    sc.check_capture(1, 2, 2)
+
+
 def test_rt_evict(sc):
     """Another site's new template evicts an idle real-time template."""
     build = sc.build
@@ -1479,7 +1579,7 @@ TESTS = {
     "swap_prefetch": test_swap_prefetch,
     "swap_rt_prefetch": test_swap_rt_prefetch,
     "cold_neighbour": test_cold_neighbour,
-    "cold_neighbour_slow": lambda sc: test_cold_neighbour(sc, 1500),
+    "cold_neighbour_slow": test_abandoned_slot,
     "cold_single_slow": lambda sc: test_cold_neighbour(sc, 400, ((1, 0),)),
     "rt_evict": test_rt_evict,
     "rt_admit": test_rt_admit,
