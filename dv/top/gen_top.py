@@ -637,15 +637,32 @@ def resident_fills(build, ctx, base, pulses):
     return misses
 
 
-def fill_wait_all(sc, states):
+def touch_bound(build, queued, latency_max=40):
+    """Cycles from acceptance to the end of the touch of the last of queued
+    contexts of one site, each within TMPL_LINES x NUM_PORTS x (T_FILL + 8).
+
+    T_FILL is the longest first-beat latency of the memory model, 16 cycles
+    of beats and 12 to the install, which gives 68 at the default latency.
+    """
+    lines = build.tmpl_bytes // 64
+    fill = latency_max + 16 + 12
+    return queued * lines * build.ports * (fill + 8)
+
+
+def fill_wait_all(sc, states, limit=None):
     """Every line of each context's template filled once, then time for
-    the last installs. The limit allows each line a fill of its own at the
-    longest memory latency."""
+    the last installs. Contexts on one base each fill their own copy. The
+    default limit allows each line a fill of its own at the longest memory
+    latency."""
     lines = sc.build.tmpl_bytes // 64
-    limit = len(states) * lines * 160
+    if limit is None:
+        limit = len(states) * lines * 160
+    copies = {}
     for state in states:
-        sc.cmd("FILLWAIT", "%x" % state.base,
-               "%x" % (state.base + sc.build.tmpl_bytes), lines, limit)
+        copies[state.base] = copies.get(state.base, 0) + 1
+    for base, count in copies.items():
+        sc.cmd("FILLWAIT", "%x" % base, "%x" % (base + sc.build.tmpl_bytes),
+               count * lines, limit)
     sc.cmd("WAIT", 400)
     sc.cycles += limit
 

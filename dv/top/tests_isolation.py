@@ -23,6 +23,7 @@ SHORT_SPAN = 250000
 SHARE_PERMILLE = 20
 BACKGROUND_PULSES = 400
 PREEMPTIONS_LEAST = 20
+MEMORY = (10, 60, 5, 1)
 
 
 # =============================================================================
@@ -255,7 +256,7 @@ def test_isolation(sc, bursts=40, fast=3, shared=False):
     supply = 0.97 if sm.MODE_COARSE_FINE not in modes.values() else 0.9
     period = int(math.ceil(4 * load / supply / 64)) * 64
     sc.note("setup")
-    sc.cmd("MEMCFG", 10, 60, 5, 1)
+    sc.cmd("MEMCFG", *MEMORY)
     g.global_setup(sc)
     if build.ports != 4:
         set_weights(sc, [64 if site in active else 0
@@ -292,8 +293,18 @@ def test_isolation(sc, bursts=40, fast=3, shared=False):
     flood = setup_flooder(sc, 2, 6, g.SHAPES[3], quota)
     for site in sites:
         sc.wait_accepted(site)
-    sc.note("real-time templates resident before the first window")
-    sc.cmd("WAIT", 8000)
+
+    # The first jobs of a site whose templates are still being touched when
+    # their windows come run back to back once warm and take the site's
+    # deficit below -Q, outside the latency bound. The cache is empty, so
+    # every line of every template is filled once, and each site walks its
+    # two contexts one after the other.
+    sc.note("every template touched before the first window")
+    touching = [state for state in sc.contexts.values() if state.jobs]
+    queued = max(sum(1 for state in touching if state.site == site)
+                 for site in active)
+    g.fill_wait_all(sc, touching,
+                    g.touch_bound(build, queued, latency_max=MEMORY[1]))
 
     sc.note("traffic, the flooding port without end")
     segment_watch(sc, quota, 32, sites)
