@@ -367,7 +367,8 @@ failing case from a proof or a test.
        empties the slot's order queue, and saw_frac drops beats of an old
        epoch (row C3).
      - ``make test-top-default-cold_neighbour_slow`` (passes, the real-time
-       job takes 1,604 cycles against its bound of 3,648) and
+       job takes 1,628 cycles against its bound of 3,648 while a refill of
+       the neighbour it displaced is on the bus) and
        ``make test-unit-tc`` (cancel with a fill on the bus).
 
 5. Review of the Template-Path Change

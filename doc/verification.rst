@@ -261,8 +261,13 @@ cold_neighbour        four cold contexts of other   real-time latency within L_R
                       register
 cold_single_slow      one cold neighbour context    as cold_neighbour                   corner case
                       with fills of 400 cycles
-cold_neighbour_slow   as cold_neighbour with fills  as cold_neighbour                   corner case
-                      of 1,500 cycles
+cold_neighbour_slow   a warm context of site 1      a refill of that context on the     corner case
+                      with every line evicted by    bus from before the real-time job
+                      eight contexts of sites 2     is ready until its second pulse
+                      and 3 runs two pulses on      may start, the real-time job done
+                      fills of 1,500 cycles when a  first, within L_RT and without
+                      resident real-time job of     RT_OVERRUN, every record and fill
+                      site 0 arrives                as the model predicts
 rt_evict              another site's swap evicts    latency within L_RT, 64 lines       corner case
                       a real-time template before   refilled
                       acceptance, the other copies
@@ -625,6 +630,19 @@ streams therefore start once every template of the run, those of the
 flooding port included, has been filled line by line, and 400 cycles more
 for the last installs.
 
+The isolation runs start their streams in the same way. Their first jobs
+would otherwise become ready together once their contexts are warm and run
+back to back, which takes the site's deficit below -Q, outside the bound of
+the specification, section 8.4. The cache is empty at the start, so every
+line of every template is filled exactly once, and contexts that share a
+template fill one copy each, so isolation_shared waits for two fills of
+each line of a shared template. The eight 8 KiB templates of large/isolation
+take the whole cache. The wait is limited by the touch time of the
+specification, section 9.5, for the two contexts that each site walks,
+with T_FILL taken at the run's longest memory latency of 60 cycles. That
+gives 196,608 cycles in the large build and 49,152 in the default build,
+and a run whose fills are not all issued within it fails.
+
 A span of 10^6 cycles with the flooding port takes about two minutes of
 simulation CPU time (123 s for default/fair4_skewed_long), so the other CI
 runs measure over 250,000 cycles after a warm-up of 25,000 cycles. Over that
@@ -716,9 +734,8 @@ the large rt_sites run has a preemption, because the real-time pulses of a
 burst run before the background pulses of the same windows and the
 correlator is idle between bursts, so the check judges nothing there. Its
 gaps before real-time pulses are all longer than a pulse. In the large
-isolation run the check judges 125 preemptions, all within their remaining
-work, and the run fails on its latency and record checks (known issues of
-the README).
+isolation run the check judges 116 preemptions, all within their remaining
+work, with at most 60 cycles of work done twice.
 
 5. Stimulus
 ===========
@@ -776,7 +793,7 @@ real-time jobs on two to four sites                  rt_sites             covere
 isolation with a flooding port                       isolation            covered
 fairness over 10^6 cycles                            fair4_skewed_long    covered
 real-time job behind a pulse stalled on slow fills   cold_single_slow     covered
-real-time pulse behind an abandoned slot's misses    cold_neighbour_slow  unsure
+real-time pulse behind an abandoned slot's misses    cold_neighbour_slow  covered
 preemption on a shared template, ways full           cache_preempt        covered
 template swap beside a sibling's copy                cache_swap_sibling   covered
 sixteen copies of four templates resident            throughput_shared    covered
@@ -892,14 +909,13 @@ mid/four_ports        pass     123 checks
 mid/accuracy*         pass     2,000 pulses, worst error 3.05e-5 (2^-15.0), lag
                                and phase exact
 large/one_port        pass     78 checks, the two-pulse real-time job refused
-large/four_ports      fail     458 checks, 1 failed: the admitted real-time
-                               job of site 2 carries RT_OVERRUN, although its
-                               128 template lines were filled by its touch
-                               alone
+large/four_ports      pass     458 checks, the admitted real-time job of site
+                               2 without RT_OVERRUN and its 128 template lines
+                               filled by its touch alone
 large/site_reset      pass     157 checks
 large/accuracy*       pass     2,048 pulses, worst error 3.05e-5 (2^-15.0), lag
                                and phase exact
-default/isolation     pass     1,474 checks, 120 real-time jobs, worst 468 cycles
+default/isolation     pass     1,490 checks, 120 real-time jobs, worst 454 cycles
                                over own work against 2,112, none abandoned
 default/rt_sites      pass     693 checks, worst 1,592, 2,616 and 3,128 cycles
                                over own work with k of 1, 2 and 3
@@ -915,8 +931,9 @@ swap_rt_prefetch      pass     91 checks
 cold_neighbour        pass     123 checks
 cold_single_slow      pass     69 checks, real-time job 1,593 cycles against
                                3,648
-cold_neighbour_slow   pass     123 checks, real-time job 1,593 cycles against
-                               3,648
+cold_neighbour_slow   pass     201 checks, real-time job 1,628 cycles against
+                               3,648, a neighbour refill open from 44 cycles
+                               before it is ready to 1,483 after
 rt_evict              pass     163 checks
 rt_admit              pass     86 checks
 cap_faults            pass     137 checks
@@ -938,9 +955,11 @@ dispatch_bg_pulse     pass     223 checks, each running pulse written 550 to
                                1,065 cycles before the enable, the sweep
                                passing from a job ready in the stop to one
                                dispatched before it
-rt_room_return        pass     727 checks, occupancy after two pulses
-                               bounded to 1,754 to 1,959 cycles, and at least
-                               1,585 at the third commit of the second run
+rt_room_return        fail     726 checks passed and 1 failed, occupancy
+                               after two pulses bounded to 1,698 to 1,901
+                               cycles, and at least 1,518 at the third commit
+                               of the second run against 1,536 (known issues
+                               of the README)
 cache_preempt         pass     244 checks, each of the 64 evicted lines of the
                                preempted copy refilled once, at most one fill
                                per set, real-time job 577 cycles against 2,624
@@ -949,7 +968,7 @@ cache_swap_sibling    pass     78 checks, no sibling refill, real-time jobs
 throughput_shared     pass     773 checks, busy 99.9 % over 480 burst pulses,
                                no template fill in the burst, no dropped or
                                skipped window
-isolation_shared      pass     1,475 checks, 120 real-time jobs, worst 467
+isolation_shared      pass     1,487 checks, 120 real-time jobs, worst 454
                                cycles over own work against 2,112, none
                                abandoned
 cpl_stall             pass     241 checks, with the record queue reservation
@@ -964,7 +983,10 @@ The rows from default/isolation on are the default build and were measured
 in a clean-clone run of ``.ci/run``, except the fairness row and the rows
 from site_abort_rt on, which were measured run by run
 (``make test-top-default-<test>``), the four cache rows with the
-context-skewed set index.
+context-skewed set index. The isolation, isolation_shared,
+cold_neighbour_slow, rt_room_return and large/four_ports rows were measured
+run by run (``make test-top-<build>-<test>``) on the RTL with the restart
+of the scheduler's hold count at every lag-group end.
 
 The mid and large rows were measured run by run (``make -f dv/top/top.mk
 build/test``), and the accuracy figures of the parted builds come from
@@ -1022,8 +1044,9 @@ simulation. The results are given in the following table.
 ===========================  ======  ============================================  ========
 Run                          Result  Measured                                      Time
 ===========================  ======  ============================================  ========
-large/isolation              pass    1,443 checks, 120 real-time jobs, worst 83    69 s
-                                     cycles over own work against 2,112
+large/isolation              pass    1,493 checks, 120 real-time jobs, worst 91    229 s
+                                     cycles over own work against 2,112, 116
+                                     preemptions within their remaining work
 large/rt_sites               pass    634 checks, worst 1,169, 2,244 and 3,325      39 s
                                      cycles over own work with k of 1, 2 and 3
 large/fair_equal             pass    803 checks, worst share error 0.00 %          97 s
@@ -1035,9 +1058,10 @@ mid/fair_skewed_long         fail    4,357 checks passed and 1 failed, the      
                                      1,011,810 cycles (section 8.4)
 default/fair4_skewed_long    pass    3,804 checks, worst share error 0.00 % over   547 s
                                      1,015,830 cycles
-default/isolation            pass    1,470 checks, 120 real-time jobs, worst 467   52 s
-                                     cycles over own work against 2,112
-default/isolation_shared     pass    1,475 checks, worst 467 cycles over own work  38 s
+default/isolation            pass    1,490 checks, 120 real-time jobs, worst 454   128 s
+                                     cycles over own work against 2,112, 116
+                                     preemptions within their remaining work
+default/isolation_shared     pass    1,487 checks, worst 454 cycles over own work  133 s
 default/rt_sites             pass    693 checks, worst 1,592, 2,616 and 3,128      25 s
                                      cycles over own work with k of 1, 2 and 3
 default/fair3_equal          pass    1,320 checks, worst share error 0.00 %        96 s
@@ -1056,9 +1080,12 @@ large/fair_skewed_long       pass    2,612 checks, worst share error 0.00 % over
                                      1,015,817 cycles
 ===========================  ======  ============================================  ========
 
-The isolation and rt_sites rows were not measured again on the
-warm-before-run RTL. CPU time on the shared machine varies with its load,
-and a second run of large/isolation took 96 s instead of 69 s. The limits of
+The rt_sites rows were not measured again on the warm-before-run RTL. The
+isolation rows were measured again with ``make test-top-<build>-<test>`` on
+the RTL with the restart of the scheduler's hold count at every lag-group
+end and the streams started warm (section 4.2), two runs at once on two
+cores that other work shared. CPU time on the shared machine varies with its
+load, and the earlier large/isolation run took 69 s and 96 s. The limits of
 the large rt_sites run are 2,112, 4,160 and 6,208 cycles, as in the default
 build.
 

@@ -71,7 +71,7 @@ each and its last known result.
 |-------|-------------|-------------------|
 | share error over 10^6 cycles, flooding port, skewed weights | `make test-top-default-fair4_skewed_long` | 0.00 % over 1,015,830 cycles, 3,804 checks passed |
 | rho error over 2,000 pulses, mid and large builds | `make -f dv/top/top.mk long`, then `make test-top-mid-accuracy_total` and `make test-top-large-accuracy_total` | 3.05e-5, lag and phase exact, in both |
-| real-time latency and preemption loss, large build | `make test-top-large-isolation`, `make test-top-large-rt_sites` | isolation fails (known issues): 4,071 and 11,764 cycles over own work on sites 0 and 1, and 90 of 108 resumed pulses up to 960 cycles late; rt_sites 1,080, 2,097 and 3,093 with k of 1, 2 and 3, no preemption |
+| real-time latency and preemption loss, large build | `make test-top-large-isolation`, `make test-top-large-rt_sites` | isolation 91, 87 and 90 cycles over own work on sites 0, 1 and 2, and 116 preemptions, each resumed within its remaining work; rt_sites 1,080, 2,097 and 3,093 with k of 1, 2 and 3, no preemption |
 | share error with a flooding port, mid and large builds, 250,000 cycles | `make test-top-mid-fair_equal`, `make test-top-mid-fair_skewed`, `make test-top-large-fair_equal`, `make test-top-large-fair_skewed` | 0.26 % (mid) and 0.24 % (large) worst |
 | share error over 10^6 cycles, the other `fair*_long` runs | `make -f dv/top/top.mk extra` | 0.06 % worst (default/fair3_skewed_long) in the default and large runs, which pass, and 3.23 % in mid/fair_skewed_long, which fails (known issues) |
 | single 2,000-pulse accuracy runs of the mid, default and large builds | `make -f dv/top/top.mk extra` | not recorded |
@@ -146,11 +146,11 @@ started once every template is warm (test plan, section 8.3).
 | rho error, large build, 2,048 pulses | 2^-12 | 3.05e-5, lag and phase exact | `make test-top-large-accuracy1` to `16`, then `make test-top-large-accuracy_total` |
 | real-time latency over own work, three backlogged sites and a flooding port, 120 jobs | 2,048 + 64 | 454 worst | `make test-top-default-isolation` |
 | the same, real-time and background contexts of each site on one template | 2,048 + 64 | 454 worst | `make test-top-default-isolation_shared` |
-| the same in the large build (W = 128, eight ports) | 2,048 + 64 | 4,071 (site 0), 11,764 (site 1) and 2,103 (site 2) worst, missed (known issues) | `make test-top-large-isolation` |
+| the same in the large build (W = 128, eight ports) | 2,048 + 64 | 91 (site 0), 87 (site 1) and 90 (site 2) worst | `make test-top-large-isolation` |
 | real-time latency over own work with 1, 2 and 3 other real-time sites | k x 2,048 + 64 | 1,592, 2,616 and 3,128 | `make test-top-default-rt_sites` |
 | the same in the large build | k x 2,048 + 64 | 1,080, 2,097 and 3,093 | `make test-top-large-rt_sites` |
 | cycles a preempted background pulse takes after the real-time pulses beyond its work from the first lag group of its phase, default isolation runs | 16 (one switch) | 0 worst over 116 preemptions in each run, at most 24 cycles of work done twice | `make test-top-default-isolation`, `make test-top-default-isolation_shared` |
-| the same in the large build | 16 | 960 worst, 90 of 108 resumed pulses (122 preemptions) over the limit (known issues) | `make test-top-large-isolation` |
+| the same in the large build | 16 | 0 worst over 116 preemptions, at most 60 cycles of work done twice | `make test-top-large-isolation` |
 | records of other sites later than without the fault, after a poisoned job and a watchdog expiry, with and without real-time jobs of another site | one lag group (8 cycles) | none later | `make test-top-default-site_abort`, `make test-top-default-site_abort_rt` |
 | the same, with every job of one site ending by watchdog or poisoned touch, three sites backlogged, one with real-time jobs | one lag group, 2 % shares, L_RT | every record on its fault-free cycle, real-time jobs at most 75 cycles over their own work | `make test-top-default-bad_device` |
 | real-time latency of an idle warm context after another site's swap with a full cache | L_RT | 2,105, 3,127 and 571 cycles against 3,648 and 2,624 | `make test-top-default-warm_rt_idle` |
@@ -229,24 +229,33 @@ reason.
   preemption case with the same context in the next slot, and the sparse
   real-time case) accept a wait of up to one pulse here, which section 8.3
   does not allow.
-- `make test-top-large-four_ports` fails since the warm-before-run change.
-  A coarse-then-fine real-time job of site 2 in the large build, admitted at
-  exactly Q (32 + 6 x 336), is demoted with RT_OVERRUN where the test
-  expects none. The specification, section 8.3, never demotes a job admitted
-  with a resident template while at most one other site has real-time work,
-  and here no other site has any, so the RTL disagrees with it. The job's 128
-  template lines are filled by its touch alone, but the fine pass reads one
-  template beat every cycle and has no read cycle to spare. The cache lookup
-  serves installs (three cycles each), replays and register fetches of other
-  streams ahead of a new read of the running pulse, so pulses 2 to 5 stall by
-  15 to 23 cycles each and take 347 to 355 cycles of occupancy against 332
-  for the first. The 32 cycles of admission margin are spent in the fourth
-  pulse, and the job reaches Q 310 cycles into its sixth. In the same run
-  every real-time pulse takes the correlator by the 32-cycle hold and not by
-  a preemption, because in the large build a pulse in the next slot is not
-  ready to switch until about 35 cycles after its dispatch. The background
-  pulse is abandoned, and the one preemption that came (cycle 82,061) lost
-  its suspended pulse to the abandon that followed.
+- `make test-top-default-rt_room_return` fails since the restart of the
+  scheduler's hold count at every lag-group end, with 726 checks passed and
+  1 failed. Its second run needs the third window committed while the
+  second real-time pulse is in flight and the job's occupancy is at least
+  Q - W_EXH (1,536). The occupancy after two pulses in its reference runs
+  is now 1,698 to 1,901 cycles, against 1,754 to 1,959 before, and the
+  second pulse record of job 0x61000002 comes 164 cycles after the third
+  commit, so the occupancy at that commit is known only to be at least
+  1,518. The run therefore no longer shows that it reaches the case it
+  checks. The third window is placed at a fixed beat and has to follow the
+  second pulse instead. The item above, which was written before the
+  restart, was not measured again.
+- `make test-top-large-four_ports` passes (458 checks) since the restart of
+  the scheduler's hold count at every lag-group end, and failed from the
+  warm-before-run change until then. Its coarse-then-fine real-time job of
+  site 2, admitted at exactly Q (32 + 6 x 336), was demoted with RT_OVERRUN,
+  because pulses 2 to 5 stalled 15 to 23 cycles each while the cache lookup
+  served installs, replays and register fetches of other streams ahead of
+  the fine pass, and the job reached Q in its sixth pulse. Why it now stays
+  within Q was not traced, and its margin is not known. The stimulus does
+  not keep the real-time templates resident between their acceptance touch
+  and first window, which the specification's promise requires (sections
+  8.3 and 9.5), because the templates of eight ports outgrow the cache and
+  the pulses of other ports install lines in between. The run checks
+  instead that the admitted template is filled by its touch alone, so a
+  lost line fails the run, and it can fail again when the cache timing
+  changes.
 - `make test-top-mid-fair_skewed_long` fails on the share of the flooding
   port (weight 8 beside 248), which received 85 pulses against 82.3 over
   1,011,810 cycles, a share error of 3.23 % against the limit of 2 % of the
@@ -273,7 +282,8 @@ reason.
 - The warm-before-run change touched saw_sched (a real-time turn blocks a
   waiting job only while its context is ready) and saw_xcor_seq (the pulse
   switch after an abandon) after their last layouts and the last gate-level
-  run of saw_sched, and saw_tc was not synthesized again after its touch
+  run of saw_sched, and so did the restart of the scheduler's hold count at
+  every lag-group end. saw_tc was not synthesized again after its touch
   walks. The synthesis of saw_tc_lookup alone
   (`make synth-pnr-tc_lookup@default`) has not been finished. A chain of
   1,024 multiplexers in the per-site line flags of saw_tc_repl kept the
@@ -302,12 +312,20 @@ reason.
   taken by correlator reads, which have precedence over touch lines. Touches
   that took all four miss registers while the correlator was idle keep them
   when a pulse starts, so its first misses wait for those fills.
-- `make test-top-default-cold_neighbour_slow` passes, but no check shows that
-  its real-time pulse still waits behind an abandoned slot's misses now that
-  cold contexts are touched before they run (test plan, section 6). The
-  preemption runs were given new stimulus and a check for that reason, and
-  `preempt_repeat` checks the mid-fill preemption of its first real-time
-  pulse only.
+- Which correlator slot a pulse takes, and whether a background pulse was
+  abandoned in the correlator or dropped from its next slot, is not visible
+  at the ports. `make test-top-default-cold_neighbour_slow` therefore shows
+  the case of a real-time pulse behind an abandoned slot's misses only
+  through its effects. A warm neighbour context of site 1, whose lines were
+  evicted, refills on 1,500-cycle fills when a resident real-time job of
+  site 0 arrives, and one of its refills is on the bus from 44 cycles before
+  the job is ready until 1,483 cycles after. The real-time job ends first,
+  1,628 cycles after ready against 3,648, without RT_OVERRUN, so none of its
+  pulses waited for that fill, and every fill is the model's. The run used
+  four cold neighbours before, which are no longer dispatched and left the
+  correlator idle. Cold neighbours are still run with fills of 300 and 400
+  cycles (`cold_neighbour`, `cold_single_slow`). `preempt_repeat` checks the
+  mid-fill preemption of its first real-time pulse only.
 - saw_top (699 lines that are neither blank nor comment), saw_sched (682)
   and saw_seg (644) are past the house limit of about 600 lines of logic for
   one module when their assertions are counted. Without them only saw_top
@@ -326,42 +344,17 @@ reason.
   work in only 729 cycles.
 - The debt limit of the specification, section 8.4, holds at nominal pulse
   work. Stall and recompute cycles are charged to the site and deepen it.
-- `make test-top-large-isolation` fails, and failed in the same way before
-  its preemption check was added (identical records at commit 0004413). The
-  check (test plan, section 4.3) finds 90 of 108 judged resumed pulses (122
-  preemptions) over their limit: most take their whole work of 1,024
-  cycles after the real-time pulse, where the specification, section 8.3,
-  resumes it at the first lag group of its phase. For example, the record
-  of the one-pulse real-time job 0x60000003 of site 0 is offered at
-  testbench cycle 41,090, 1,984 cycles after the record before it, so a
-  background pulse had run about 960 cycles (phase 15 of 16). The next
-  record, pulse 2 of the flooding port's job 0x7F010000, is due within 64
-  to 128 cycles plus a switch and comes 1,024 cycles later. The record
-  timing cannot tell a rerun from its start from 960 idle cycles before the
-  real-time pulse while windows were ready, and both lose the cycles. Every
-  preemption by the exhaustive jobs of sites 0 and 2 fails. Of those by the
-  coarse-then-fine jobs of site 1, almost every one of a flooding-port
-  pulse fails, and those of pulses of sites 1 and 2 resume as specified.
-  The same run misses the real-time bound: jobs of sites 0 and 1 take
-  4,071 and 11,764 cycles over their own work against 2,112, and 149 record
-  checks fail, mostly pulse records of real-time jobs that claimed the
-  window after their own because the job before them ended late. Two
-  causes were traced on scratch copies of the large build. The 32-cycle
-  hold of saw_sched counts from the cycle a real-time job becomes ready and
-  does not restart when the background pulse ends a lag group, while in the
-  large build the preemption comes 26 to 32 cycles after ready, so the hold
-  abandons the background pulse first, in 111 cases, or drops it as a
-  suspended pulse one cycle after its preemption. Section 8.3 abandons only
-  a pulse that reaches no boundary for 32 cycles, so saw_sched is at fault.
-  A fix that restarts the count at every lag-group end reported by saw_xcor
-  was made and run (125 preemptions, none beyond its limit) but has not
-  landed. The latency misses come from the stimulus: the test waits 8,000
-  cycles for touches of eight 8 KiB templates that fill the cache, the last
-  template reads come near cycle 25,000, well after the first windows, and
-  the first jobs of each site then run back to back and drive the site's
-  deficit below -Q, which section 8.4 excludes. With the fix and a wait of
-  20,000 cycles the run passed every check (91, 87 and 90 cycles over own
-  work), so the stimulus has to wait for the touches.
+- `make test-top-large-isolation` passes, with 91, 87 and 90 cycles over
+  own work on sites 0, 1 and 2 and 116 preemptions each resumed within its
+  remaining work, since the hold count of saw_sched restarts at every
+  lag-group end and the test starts its traffic once every line of every
+  template has been filled (test plan, section 4.2). Before, it waited a
+  fixed 8,000 cycles for touches that ended near cycle 25,000. The wait
+  counts fills on the template bus, so it holds only while the cache starts
+  empty and no line is filled twice. `make test-top-large-rt_sites` still
+  waits a fixed 8,000 cycles while its eight 8 KiB templates are touched,
+  so its first windows may come before its contexts are warm. It passes and
+  was not changed.
 - The preemption check judges 116 preemptions in each of
   `make test-top-default-isolation` and
   `make test-top-default-isolation_shared`, all within their remaining work
@@ -441,8 +434,8 @@ reason.
   a run of the same sample on a less loaded machine). That run reported 96
   steps passed and 4 failed. Later commits changed only tests and documents:
   errors and site_capture follow the amended specification and pass,
-  rt_room_return passes on new stimulus, and large four_ports is listed
-  above. The tree with the RTL changes of saw_xcor_seq, saw_ctx and saw_tc
+  rt_room_return passes on new stimulus, and large four_ports passes since
+  the restart of the hold count. The tree with the RTL changes of saw_xcor_seq, saw_ctx and saw_tc
   (commit 61fc924) was measured again the same way at a heavier load, and
   its run had not finished when the tree landed. Its first 56 steps, among
   them lint, elab, comb-paths, `make formal-quick`, `make mutants-ci` and
@@ -451,7 +444,8 @@ reason.
   came after that commit. On the landed tree `make lint`,
   `make test-unit-tc`, `make formal-quick` and the top-level CI set
   (`make test-top`, on six cores) were run, and each passed except large
-  four_ports, which is listed.
+  four_ports, which passes since the restart of the hold count
+  (`make test-top-large-four_ports`).
   The whole set, which CI ran before `make signoff` took it over, took 41
   minutes and 289 CPU minutes on eight cores, and `make signoff` has not
   been timed.
