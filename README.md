@@ -434,8 +434,9 @@ reason.
   a run of the same sample on a less loaded machine). That run reported 96
   steps passed and 4 failed. Later commits changed only tests and documents:
   errors and site_capture follow the amended specification and pass,
-  rt_room_return passes on new stimulus, and large four_ports passes since
-  the restart of the hold count. The tree with the RTL changes of saw_xcor_seq, saw_ctx and saw_tc
+  rt_room_return passed on new stimulus until the restart of the hold
+  count (listed above), and large four_ports passes since that restart.
+  The tree with the RTL changes of saw_xcor_seq, saw_ctx and saw_tc
   (commit 61fc924) was measured again the same way at a heavier load, and
   its run had not finished when the tree landed. Its first 56 steps, among
   them lint, elab, comb-paths, `make formal-quick`, `make mutants-ci` and
