@@ -515,15 +515,27 @@ order.
 Correlator cycles are shared among sites by deficit round robin. Each visit
 adds 8 x WEIGHT_s cycles of credit to site s, so weights that sum to 256 make a
 round of Q cycles. Every cycle a pulse of site s occupies the correlator is
-charged to s, including switch, turnaround, recompute and stall cycles. A site
-runs background pulses during its turn while its deficit, less the work it has
-dispatched and not yet been charged for, is positive. Turns change only at
-pulse boundaries, and the overshoot is carried as negative deficit. A visit
-never leaves more than one credit: a site whose deficit is still positive when
-it is visited again, for example because every other site is idle, gets
-exactly 8 x WEIGHT_s. The deficit of a site with no ready pulse and no pulse in
-the correlator is clamped to at most zero. Within a site real-time jobs go
-first, then contexts are served round robin.
+charged to s, including switch, turnaround, recompute and stall cycles. The
+projected deficit of a site is its deficit less the work it has dispatched and
+not yet been charged for. That work grows by W_EXH or W_CF, by the mode of
+the pulse, with each dispatch, shrinks by one with each cycle charged to the
+site while it is above zero, and is cleared once no pulse of the site is
+offered to or held by the correlator. A site runs background pulses during its
+turn while its projected deficit is positive. Turns change only at pulse
+boundaries, and the overshoot is carried as negative deficit.
+
+The turn passes to the next site that has background work ready. A visit
+never leaves more than one credit. It sets the deficit of site s to exactly
+8 x WEIGHT_s when the tested value is positive and adds 8 x WEIGHT_s to the
+deficit otherwise. The tested value is the projected deficit when the turn
+comes to s from another site that has background work ready but no credit,
+and the deficit itself in every other case, for example when the turn comes
+back to s because every other site is idle. The first case keeps the credit
+that a still running pulse of s has yet to be charged, which the share below
+needs. The second keeps a site that runs alone from banking credit ahead of a
+site that becomes ready (section 8.4). The deficit of a site with no ready
+pulse and no pulse in the correlator is clamped to at most zero. Within a site
+real-time jobs go first, then contexts are served round robin.
 
 Over 10^6 cycles the share of a backlogged site is within 2 % of
 WEIGHT_s / sum of WEIGHT when the weights sum to at most 256 and every share is
@@ -539,12 +551,11 @@ admits up to 3 exhaustive or 11 coarse-then-fine pulses. Otherwise it runs as
 background work and its job record carries RT_OVERRUN.
 
 A real-time job preempts background work at the next lag-group boundary when
-its site's deficit, less the work the site has dispatched and not yet been
-charged for, is above -Q. The preempted pulse is suspended and later
-resumes at the first lag group of the phase it was in (exhaustive) or at the
-start of its coarse pass (coarse-then-fine), and produces the result of an
-unpreempted run. A background pulse that has held a waiting real-time job for
-32 cycles without reaching a boundary, for example because it stalls on a
+its site's projected deficit (section 8.2) is above -Q. The preempted pulse
+is suspended and later resumes at the first lag group of the phase it was in
+(exhaustive) or at the start of its coarse pass (coarse-then-fine), and
+produces the result of an unpreempted run. A background pulse that has held
+a waiting real-time job for 32 cycles without reaching a boundary, for example because it stalls on a
 fill, is abandoned instead. Its partial pulse is discarded and rerun later,
 and the cycles it has run stay charged to its own site. While dispatch is
 disabled (CTRL.ENABLE clear), a real-time job that has not been dispatched
@@ -586,8 +597,8 @@ committed.
 The latency of a real-time job runs from the cycle it becomes ready to the
 handoff of its job record to the ring (DONE_CYCLE - READY_CYCLE). With its
 template resident, later windows committed before they are needed, its site's
-deficit above -Q, dispatch enabled throughout and k other sites holding
-real-time work, it is at most
+projected deficit above -Q, dispatch enabled throughout and k other sites
+holding real-time work, it is at most
 
    L_RT = max(1, k) x Q + N x W_pulse + D
 
@@ -602,8 +613,10 @@ preemption, and R is the number of times during the wait that a ready
 context became not ready while another context of its site stayed ready (a
 TMPL_BASE write, a poisoned fill or a watchdog expiry). Each such drop can
 cost the scheduler one cycle, because a pick already registered for that
-context loads nothing in its load cycle. The bound applies when 8 x WEIGHT_s is at least W_EXH, because a
-site with a smaller credit needs several visits to run one pulse. The debt of
+context loads nothing in its load cycle. The bound applies when 8 x WEIGHT_t is at least W_EXH for every site t,
+because a site with a smaller credit needs several visits to run one pulse,
+and a turn that passes over it can come back to a site whose last pulse is
+still running (section 8.2). The debt of
 a site stays within 2Q plus one pulse while its pulses run at their nominal
 work. Stall and recompute cycles are charged as well and deepen the debt by
 their number.

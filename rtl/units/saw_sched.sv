@@ -632,22 +632,36 @@ module saw_sched
   // ---------------------------------------------------------------------------
   // Deficits
   // ---------------------------------------------------------------------------
+  // Projected deficit, less the work dispatched and not yet charged
+  deficit_t projected[NUM_SITES];
+
+  always_comb begin
+    for (int s = 0; s < NUM_SITES; s++) begin
+      projected[s] = deficit_r[s] - $signed({{(DEFICIT_W - PENDING_W) {1'b0}}, pending_r[s]});
+    end
+  end
+
   // Every occupied cycle is charged to the site of its context. The projected
   // deficit subtracts the work dispatched and not yet charged, so the next
   // pulse is chosen before the running one ends.
   always_comb begin
     for (int s = 0; s < NUM_SITES; s++) begin
       logic     charge;
+      logic     capped;
       deficit_t value;
       pending_t add;
       charge = i_occ_valid && (ctx_site(i_occ_ctx) == SITE_W'(s));
-      add    = (load && (pick_site == SITE_W'(s))) ? pulse_work(i_pulse[pick].mode) : '0;
+      add = (load && (pick_site == SITE_W'(s))) ? pulse_work(i_pulse[pick].mode) : '0;
 
       // A visit never leaves more than one credit, so a site that is visited
       // again while the others are idle does not bank credit ahead of them.
+      // A turn that passes over another site with work but no credit can come
+      // back while the last pulse of s is still uncharged, so that visit tests
+      // the projected deficit and keeps the credit the pulse is about to use.
+      capped = (bg_any[turn_r] && (turn_r != SITE_W'(s))) ? (projected[s] > 0) : (deficit_r[s] > 0);
       value = deficit_r[s];
       if (advance && (next_turn == SITE_W'(s))) begin
-        value = (deficit_r[s] > 0) ? credit_of(i_weight[s]) : value + credit_of(i_weight[s]);
+        value = capped ? credit_of(i_weight[s]) : value + credit_of(i_weight[s]);
       end
       if (charge && (deficit_r[s] != DEFICIT_MIN)) begin
         value = value - 1'b1;
@@ -664,15 +678,6 @@ module saw_sched
       if (!site_flight[s] && (add == '0)) begin
         pending_nxt[s] = '0;
       end
-    end
-  end
-
-  // Projected deficit, less the work dispatched and not yet charged
-  deficit_t projected[NUM_SITES];
-
-  always_comb begin
-    for (int s = 0; s < NUM_SITES; s++) begin
-      projected[s] = deficit_r[s] - $signed({{(DEFICIT_W - PENDING_W) {1'b0}}, pending_r[s]});
     end
   end
 
@@ -850,14 +855,17 @@ module saw_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load && pick_rt_r |-> room[pick_ctx_r]);
 
   for (genvar s = 0; s < NUM_SITES; s++) begin : g_site_check
+    // A visit made while work is uncharged adds the credit on top of it
     a_deficit_upper :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) deficit_r[s] <= $signed(
-        DEFICIT_W'(CREDIT_UNIT * 255)
+        DEFICIT_W'(CREDIT_UNIT * 255 + 16 * PULSE_WORK_EXH)
     ));
 
     a_visit_cap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     advance && (next_turn == SITE_W'(s)) |-> deficit_nxt[s] <= credit_of(
+                     advance && (next_turn == SITE_W'(s)) |-> deficit_nxt[s] - $signed(
+        {{(DEFICIT_W - PENDING_W) {1'b0}}, pending_r[s]}
+    ) <= credit_of(
         i_weight[s]
     ));
 

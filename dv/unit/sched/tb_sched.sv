@@ -1694,17 +1694,24 @@ module tb_sched;
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
-    int equal [NUM_SITES];
-    int skewed[NUM_SITES];
-    watchdog_limit = 5000000;
+    int equal  [NUM_SITES];
+    int skewed [NUM_SITES];
+    int skipped[NUM_SITES];
+    watchdog_limit = 6000000;
     for (int s = 0; s < NUM_SITES; s++) equal[s] = 64;
     skewed[0] = 8;
     skewed[1] = 40;
     skewed[2] = 80;
     skewed[3] = 128;
 
+    // Sites 1 to 3 need eight visits for a pulse, so the turn passes over all
+    // three and comes back to site 0 while its last pulse is still uncharged
+    for (int s = 0; s < NUM_SITES; s++) skipped[s] = 8;
+    skipped[0] = 232;
+
     test_shares(equal, "equal");
     test_shares(skewed, "skewed");
+    test_shares(skipped, "skipped");
     test_idle_clamp();
     test_alone_then_backlogged();
     test_rt_preempt(0, 64, "next slot evicted");
