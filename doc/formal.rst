@@ -326,7 +326,9 @@ The builds are listed in the following table. The scheduler sees the window
 only through the pulse work, so the proofs use short pulses. Every weight is
 at least the one whose credit covers an exhaustive pulse, because a site with
 a smaller credit needs several visits to run one pulse and the formula does
-not apply to it.
+not apply to it. A visit tests the projected deficit only when the turn
+passes over such a site (specification, section 8.2), so the proofs cover the
+deficit test of the visit alone.
 
 =============  =====  ========  =====  ========  ===========  =======  ========
 Proof          Sites  Contexts  Q      W_EXH     Modes        Weights  T_wait
@@ -364,20 +366,12 @@ a_pending_held      the pending work of a site equals the work of its pulses
                     running pulse
 a_flight_held       the flight counts of a context equal its pulses in the
                     offer register and the two slots
-a_credit_cap        the deficit of a site never exceeds one credit (with
-                    ``BORROW``, one credit plus 16 W_EXH)
+a_credit_cap        the deficit of a site never exceeds one credit
 a_debt_floor        the deficit less the pending work stays above -W_EXH
 a_next_turn         the offer and the next slot hold pulses of the turn site
                     only
 a_no_rt_turn        no real-time turn is held
 ==================  ===========================================================
-
-Without ``BORROW`` every visit leaves a site credit for a pulse, so a turn
-that comes to a site from another one has let that site's pulses end, and the
-projected-deficit test of the visit (specification, section 8.2) gives the
-same result as the deficit test. With ``BORROW`` a site in debt can be passed
-over while a pulse of the next site still runs, and that visit adds a credit
-on top of the pending work.
 
 ``a_debt_bound`` states that the deficit of every site stays at or above
 -(2Q + W_EXH), and ``a_pending_range`` that the pending work of a site stays

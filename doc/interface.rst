@@ -528,14 +528,15 @@ The turn passes to the next site that has background work ready. A visit
 never leaves more than one credit. It sets the deficit of site s to exactly
 8 x WEIGHT_s when the tested value is positive and adds 8 x WEIGHT_s to the
 deficit otherwise. The tested value is the projected deficit when the turn
-comes to s from another site that has background work ready but no credit,
-and the deficit itself in every other case, for example when the turn comes
-back to s because every other site is idle. The first case keeps the credit
-that a still running pulse of s has yet to be charged, which the share below
-needs. The second keeps a site that runs alone from banking credit ahead of a
-site that becomes ready (section 8.4). The deficit of a site with no ready
-pulse and no pulse in the correlator is clamped to at most zero. Within a site
-real-time jobs go first, then contexts are served round robin.
+comes to s from another site t that has background work ready and a credit
+8 x WEIGHT_t below W_EXH, and the deficit itself in every other case. Such a
+site t needs several visits to run a pulse, so the turn can pass over it and
+come back to s while a pulse of s still runs, and the projected deficit keeps
+the credit that this pulse has yet to be charged. The deficit test keeps a
+site that is visited again while the others are idle from banking credit
+ahead of a site that becomes ready (section 8.4). The deficit of a site with
+no ready pulse and no pulse in the correlator is clamped to at most zero.
+Within a site real-time jobs go first, then contexts are served round robin.
 
 Over 10^6 cycles the share of a backlogged site is within 2 % of
 WEIGHT_s / sum of WEIGHT when the weights sum to at most 256 and every share is
@@ -551,11 +552,12 @@ admits up to 3 exhaustive or 11 coarse-then-fine pulses. Otherwise it runs as
 background work and its job record carries RT_OVERRUN.
 
 A real-time job preempts background work at the next lag-group boundary when
-its site's projected deficit (section 8.2) is above -Q. The preempted pulse
-is suspended and later resumes at the first lag group of the phase it was in
-(exhaustive) or at the start of its coarse pass (coarse-then-fine), and
-produces the result of an unpreempted run. A background pulse that has held
-a waiting real-time job for 32 cycles without reaching a boundary, for example because it stalls on a
+its site's projected deficit (section 8.2) is above -Q. The preempted
+pulse is suspended and later
+resumes at the first lag group of the phase it was in (exhaustive) or at the
+start of its coarse pass (coarse-then-fine), and produces the result of an
+unpreempted run. A background pulse that has held a waiting real-time job for
+32 cycles without reaching a boundary, for example because it stalls on a
 fill, is abandoned instead. Its partial pulse is discarded and rerun later,
 and the cycles it has run stay charged to its own site. While dispatch is
 disabled (CTRL.ENABLE clear), a real-time job that has not been dispatched
@@ -613,10 +615,11 @@ preemption, and R is the number of times during the wait that a ready
 context became not ready while another context of its site stayed ready (a
 TMPL_BASE write, a poisoned fill or a watchdog expiry). Each such drop can
 cost the scheduler one cycle, because a pick already registered for that
-context loads nothing in its load cycle. The bound applies when 8 x WEIGHT_t is at least W_EXH for every site t,
-because a site with a smaller credit needs several visits to run one pulse,
-and a turn that passes over it can come back to a site whose last pulse is
-still running (section 8.2). The debt of
+context loads nothing in its load cycle. The bound applies when
+8 x WEIGHT_t is at least W_EXH for every site t, because a site with a
+smaller credit needs several visits to run one pulse, and a turn that passes
+over it can come back to a site whose last pulse is still running
+(section 8.2). The debt of
 a site stays within 2Q plus one pulse while its pulses run at their nominal
 work. Stall and recompute cycles are charged as well and deepen the debt by
 their number.

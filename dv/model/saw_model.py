@@ -1023,9 +1023,9 @@ def share_order(weights, backlogged, work, pulses):
 
     The next pulse is chosen while the one before it runs, so the running
     pulse is work dispatched and not yet charged. The turn passes to the next
-    backlogged site. A visit that the turn brings from another backlogged
-    site tests the deficit less that work for the one-credit cap, and a visit
-    that brings the turn back to its holder tests the deficit alone.
+    backlogged site. A visit that the turn brings from another site whose
+    credit is below one pulse tests the deficit less that work for the
+    one-credit cap, and every other visit tests the deficit alone.
     """
     sites = len(weights)
     deficit = [0] * sites
@@ -1039,7 +1039,8 @@ def share_order(weights, backlogged, work, pulses):
         while not (backlogged[turn] and deficit[turn] - pending[turn] > 0):
             step = next(k for k in range(1, sites + 1)
                         if backlogged[(turn + k) % sites])
-            passed = backlogged[turn] and step < sites
+            passed = backlogged[turn] and step < sites and \
+                credit(weights[turn]) < work
             turn = (turn + step) % sites
             if passed:
                 capped = deficit[turn] - pending[turn] > 0
@@ -1552,8 +1553,8 @@ def _selftest_scheduling():
     assert {b - a for a, b in zip(flooded, flooded[1:])} == {32}
     order = share_order([128, 80, 40, 8], [True] * 4, 512, 2048)
     assert [order[256:].count(s) for s in range(4)] == [896, 560, 280, 56]
-    # Sites 1 to 3 lack a pulse of credit every fourth round, and site 0
-    # keeps what its running pulse has not yet been charged for
+    # Sites 1 to 3 get less than a pulse of credit, and site 0 keeps what its
+    # running pulse has not yet been charged for when the turn passes them
     order = share_order([112, 48, 48, 48], [True] * 4, 512, 1024)
     assert [order[256:].count(s) for s in range(4)] == [336, 144, 144, 144]
     assert resume_work(build, MODE_EXHAUSTIVE, 0) == 512

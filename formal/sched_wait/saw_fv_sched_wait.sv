@@ -512,11 +512,7 @@ module saw_fv_sched_wait
         a_weight_range :
         assert ((32'(weight_r[s]) >= WEIGHT_MIN) && (32'(weight_r[s]) <= WEIGHT_MAX));
         a_rr_range : assert (32'(u_sched.rr_r[s]) < CTX_PER);
-        // A site in debt from real-time work can be passed over while the last
-        // pulse of another is uncharged, and that visit adds a credit on top
-        a_credit_cap :
-        assert (deficit_t'(u_sched.deficit_r[s]) <= credit + (BORROW ? deficit_t'(
-            16 * PULSE_WORK_EXH) : '0));
+        a_credit_cap : assert (deficit_t'(u_sched.deficit_r[s]) <= credit);
         a_debt_bound :
         assert (deficit_t'(u_sched.deficit_r[s]) >= -deficit_t'(2 * QUANTUM + PULSE_WORK_EXH));
         a_pending_range : assert (32'(u_sched.pending_r[s]) <= 16 * PULSE_WORK_EXH);

@@ -633,13 +633,17 @@ module saw_sched
   // Deficits
   // ---------------------------------------------------------------------------
   // Projected deficit, less the work dispatched and not yet charged
-  deficit_t projected[NUM_SITES];
+  deficit_t projected    [NUM_SITES];
+  logic     passed_light;
 
   always_comb begin
     for (int s = 0; s < NUM_SITES; s++) begin
       projected[s] = deficit_r[s] - $signed({{(DEFICIT_W - PENDING_W) {1'b0}}, pending_r[s]});
     end
   end
+
+  // The turn leaves a site that has work but a credit below one pulse
+  assign passed_light = bg_any[turn_r] && (32'(credit_of(i_weight[turn_r])) < PULSE_WORK_EXH);
 
   // Every occupied cycle is charged to the site of its context. The projected
   // deficit subtracts the work dispatched and not yet charged, so the next
@@ -655,10 +659,10 @@ module saw_sched
 
       // A visit never leaves more than one credit, so a site that is visited
       // again while the others are idle does not bank credit ahead of them.
-      // A turn that passes over another site with work but no credit can come
+      // A turn that passes over a site whose credit is below a pulse can come
       // back while the last pulse of s is still uncharged, so that visit tests
       // the projected deficit and keeps the credit the pulse is about to use.
-      capped = (bg_any[turn_r] && (turn_r != SITE_W'(s))) ? (projected[s] > 0) : (deficit_r[s] > 0);
+      capped = (passed_light && (turn_r != SITE_W'(s))) ? (projected[s] > 0) : (deficit_r[s] > 0);
       value = deficit_r[s];
       if (advance && (next_turn == SITE_W'(s))) begin
         value = capped ? credit_of(i_weight[s]) : value + credit_of(i_weight[s]);

@@ -285,7 +285,6 @@ module saw_sched_wait_sva
   logic        in_flight;
   logic        all_idle;
   wide_t       excess_r   [NUM_SITES];
-  wide_t       refund_r   [NUM_SITES];
 
   always_comb begin
     weights_ok = i_global_enable && (i_site_rst == '0);
@@ -393,14 +392,7 @@ module saw_sched_wait_sva
 
     a_credit_cap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     weights_ok && capped_r && nominal_r |-> wide_t'(deficit_r[s]) <= credit);
-
-    // A site in debt from real-time work or stall cycles can be passed over
-    // while the last pulse of another is uncharged, and that visit caps the
-    // projected deficit only
-    a_projected_cap :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     weights_ok && capped_r |-> projected <= credit + refund_r[s]);
+                     weights_ok && capped_r |-> wide_t'(deficit_r[s]) <= credit);
 
     a_debt_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -476,18 +468,6 @@ module saw_sched_wait_sva
     for (int c = 0; c < NUM_CTX; c++) begin
       if ((flight_rt_r[c] != '0) || (flight_bg_r[c] != '0)) begin
         site_flight[ctx_site(ctx_t'(c))] = 1'b1;
-      end
-    end
-  end
-
-  // Work cleared from the pending count without a charge, after an abandon,
-  // raises the projected deficit that the last visit capped
-  always_ff @(posedge i_clk) begin
-    for (int s = 0; s < NUM_SITES; s++) begin
-      if (!i_rst_n || !weights_ok || all_idle) begin
-        refund_r[s] <= '0;
-      end else if (!site_flight[s] && !(o_pick_valid && (ctx_site(o_pick_ctx) == site_t'(s)))) begin
-        refund_r[s] <= refund_r[s] + wide_t'({1'b0, pending_r[s]});
       end
     end
   end
