@@ -1030,9 +1030,9 @@ large/fair_equal             pass    803 checks, worst share error 0.00 %       
 large/fair_skewed            pass    756 checks, worst share error 0.24 %          131 s
 mid/fair_equal               pass    1,384 checks, worst share error 0.15 %        98 s
 mid/fair_skewed              pass    1,355 checks, worst share error 0.26 %        120 s
-mid/fair_skewed_long         fail    4,357 checks passed and 1 failed, the         467 s
-                                     flooding port 3.23 % over its share over
-                                     1,011,810 cycles (section 8.4)
+mid/fair_skewed_long         pass    4,353 checks, worst share error 0.00 % over   1,525 s
+                                     1,007,618 cycles, with the visit rule of
+                                     section 8.4
 default/fair4_skewed_long    pass    3,804 checks, worst share error 0.00 % over   547 s
                                      1,015,830 cycles
 default/isolation            pass    1,470 checks, 120 real-time jobs, worst 467   52 s
@@ -1056,8 +1056,10 @@ large/fair_skewed_long       pass    2,612 checks, worst share error 0.00 % over
                                      1,015,817 cycles
 ===========================  ======  ============================================  ========
 
-The isolation and rt_sites rows were not measured again on the
-warm-before-run RTL. CPU time on the shared machine varies with its load,
+The mid/fair_skewed_long row was measured on the RTL with the visit rule of
+section 8.4, two cores shared with proofs and builds, and the other rows
+were not measured again on it. The isolation and rt_sites rows were not
+measured again on the warm-before-run RTL. CPU time on the shared machine varies with its load,
 and a second run of large/isolation took 96 s instead of 69 s. The limits of
 the large rt_sites run are 2,112, 4,160 and 6,208 cycles, as in the default
 build.
@@ -1101,9 +1103,9 @@ fairness run is the same as before that change.
 8.4 Share of the Flooding Port in mid/fair_skewed_long
 ------------------------------------------------------
 
-mid/fair_skewed_long fails on the share of the flooding port, both with the
-earlier stimulus and with the streams started warm. The case is given in the
-following table.
+mid/fair_skewed_long failed on the share of the flooding port until the visit
+rule of the specification, section 8.2, was stated and the scheduler made to
+follow it. The case is given in the following table.
 
 ===========  ====================================================================
 Item         Content
@@ -1112,41 +1114,39 @@ Stimulus     mid build (W_EXH = 384), weights 248 (site 0) and 8 (port 1, the
              flooding port), site 0 backlogged on four contexts with exhaustive
              pulses, port 1 flooding with two background jobs, span of
              10^6 cycles after a warm-up of 100,000
-Expected     under section 8.2, port 1 gains 64 cycles of credit per round and
-             site 0 gains 1,984, so with both backlogged port 1 runs exactly
-             one pulse in 32 (``share_order()`` of the model, checked by its
-             self-test). Over the 2,635 pulses of the span that is 82.3
-             pulses, and an error of one credit and one pulse (448 cycles)
-             allows 81.2 to 83.5
-Seen         85 pulses of port 1 and 2,550 of site 0 over 1,011,810 cycles,
-             a share error of 3.23 % for port 1 and -0.10 % for site 0. Port 1
-             runs one pulse after every 30 pulses of site 0 (98 of 99 gaps in
-             the run, the other at its start), that is one in 31
+Expected     port 1 gains 64 cycles of credit per visit and site 0 gains
+             1,984, so with both backlogged port 1 runs exactly one pulse in
+             32 (``share_order()`` of the model, checked by its self-test)
+Seen before  85 pulses of port 1 and 2,550 of site 0 over 1,011,810 cycles,
+             a share error of 3.23 % for port 1. Port 1 ran one pulse after
+             every 30 pulses of site 0, that is one in 31
+Seen now     82 pulses of port 1 and 2,542 of site 0 over 1,007,618
+             cycles, a share error of 0.00 % for both, 4,353 checks passed
+             (``make test-top-mid-fair_skewed_long``)
 ===========  ====================================================================
 
-With the span placed as in the runs, ``share_order()`` gives the errors
-measured in default/fair3_skewed and default/fair4_skewed to the hundredth
-of a percent. The record timing of mid/fair_skewed_long shows that both
-sites were backlogged throughout. Every pulse record follows the one before
-it by exactly 384 cycles, so the correlator never idled, and the contexts of
-site 0 wrote their records in strict round robin, so each had a ready pulse
-at every turn. The excess is
-steady, not an effect at the ends of the span, so the design does not hold
-the 2 % share of section 8.2, which covers these weights (sum 256, least
-share 8/256).
+Site 0 chooses its next pulse while the one before it runs, so its projected
+deficit is spent while part of its deficit is still to be charged. The turn
+then passes to port 1, which needs six visits to run a pulse, and straight
+back to site 0 with that pulse still running. The scheduler tested the
+deficit alone for the one-credit cap of the visit, found it positive and set
+it to one credit, so site 0 lost the credit that its running pulse had not
+yet been charged. A variant of ``share_order()`` with that test gives the
+one-in-31 order and the 3.23 % of the run.
 
-Section 8.2 gives a visit at most one credit when the site's deficit is
-still positive, and does not say whether the work dispatched and not yet
-charged is taken from the deficit for that test, as it is for dispatch.
-A variant of ``share_order()`` that tests the deficit alone, with the next
-pulse chosen after the running one has started and at least 128 cycles
-before it ends, gives the
-one-in-31 order and the 3.23 % of this run, because site 0 is visited again
-while its last pulse is still uncharged and loses part of its credit. Both
-readings give the same order in every other fairness run of the test plan.
-That the RTL applies the rule this way has not been checked, because the
-RTL was not read. The test stays failing and is listed in
-``dv/known_failures.txt``.
+The visit now tests the projected deficit when the turn comes from a site
+whose credit is below W_EXH and that has background work ready, and the
+deficit alone otherwise. The deficit test is kept for a site that is visited
+again while the others are idle, because with the projected test such a site
+would dispatch its next pulse at the start of the running one and a site that
+becomes ready would wait for both (``test_alone_then_backlogged`` of the
+scheduler bench). With every credit at least W_EXH the two tests agree, so
+the wait-bound proofs, whose weights are all that large, are unchanged
+(formal verification document, section 4). ``share_order()`` follows the
+rule. ``make test-unit-sched`` checks it with weights 232, 8, 8 and 8 over
+10^6 cycles (the skipped case), against the reference round robin of the
+bench. The case passes with share errors of 0.01 % and -0.06 %, and with the
+former test it fails on the share of site 1 (13.29 % over).
 
 9. Coverage
 ===========

@@ -73,7 +73,7 @@ each and its last known result.
 | rho error over 2,000 pulses, mid and large builds | `make -f dv/top/top.mk long`, then `make test-top-mid-accuracy_total` and `make test-top-large-accuracy_total` | 3.05e-5, lag and phase exact, in both |
 | real-time latency and preemption loss, large build | `make test-top-large-isolation`, `make test-top-large-rt_sites` | isolation fails (known issues): 4,071 and 11,764 cycles over own work on sites 0 and 1, and 90 of 108 resumed pulses up to 960 cycles late; rt_sites 1,080, 2,097 and 3,093 with k of 1, 2 and 3, no preemption |
 | share error with a flooding port, mid and large builds, 250,000 cycles | `make test-top-mid-fair_equal`, `make test-top-mid-fair_skewed`, `make test-top-large-fair_equal`, `make test-top-large-fair_skewed` | 0.26 % (mid) and 0.24 % (large) worst |
-| share error over 10^6 cycles, the other `fair*_long` runs | `make -f dv/top/top.mk extra` | 0.06 % worst (default/fair3_skewed_long) in the default and large runs, which pass, and 3.23 % in mid/fair_skewed_long, which fails (known issues) |
+| share error over 10^6 cycles, the other `fair*_long` runs | `make -f dv/top/top.mk extra` | 0.06 % worst (default/fair3_skewed_long) in the default and large runs, and 0.00 % in mid/fair_skewed_long (`make test-top-mid-fair_skewed_long`), all passing |
 | single 2,000-pulse accuracy runs of the mid, default and large builds | `make -f dv/top/top.mk extra` | not recorded |
 | proofs of the CI set that took two CPU minutes or more | `make formal` | listed in the next table |
 | slow proofs | `make formal-slow` | sites2_alone fails (known issue) and sites2_drops passes; steady3, steady4, borrow2 and borrow2_induct passed before the harness took lone drops, which steady3 leaves out and the one-context builds of the others cannot have; tc_exclusive.prove undecided and tc_exclusive.pdr stopped (known issues) |
@@ -156,12 +156,12 @@ started once every template is warm (test plan, section 8.3).
 | real-time latency of an idle warm context after another site's swap with a full cache | L_RT | 2,105, 3,127 and 571 cycles against 3,648 and 2,624 | `make test-top-default-warm_rt_idle` |
 | cold context of another site during a site reset, job issue to ready | 19,456 (touch bound of the specification, section 9.5) | 5,816 | `make test-top-default-warm_site_reset` |
 | share error at the top, 10^6 cycles, flooding port, skewed weights | 2 % | 0.00 % over 1,015,830 cycles | `make test-top-default-fair4_skewed_long` |
-| the same in the mid build, weights 248 and 8 | 2 % | 3.23 % for the flooding port (85 pulses against 82.3), missed (known issues) | `make test-top-mid-fair_skewed_long` |
+| the same in the mid build, weights 248 and 8 | 2 % | 0.00 % for the flooding port (82 pulses over 1,007,618 cycles) | `make test-top-mid-fair_skewed_long` |
 | share error at the top, 10^6 cycles, the other default `fair*_long` runs | 2 % | 0.00 %, 0.06 % and 0.00 % in fair3_equal_long, fair3_skewed_long and fair4_equal_long | `make test-top-default-fair3_equal_long`, `make test-top-default-fair3_skewed_long`, `make test-top-default-fair4_equal_long` |
 | the same in the large build, seven backlogged ports | 2 % | 0.00 % in fair_equal_long and fair_skewed_long | `make test-top-large-fair_equal_long`, `make test-top-large-fair_skewed_long` |
 | share error at the top, 250,000 cycles, default build, in CI | 2 % | 0.37 % worst (fair3_skewed), 0.17 % in fair4_skewed, 0.00 % in the equal runs | `make test-top-default-fair4_skewed`, `make test-top-default-fair3_skewed`, `make test-top-default-fair3_equal`, `make test-top-default-fair4_equal` |
 | share error at the top with a flooding port, mid and large builds | 2 % | 0.26 % and 0.24 % worst | `make test-top-mid-fair_skewed`, `make test-top-large-fair_skewed` and the two `fair_equal` runs |
-| share error in the scheduler, 10^6 cycles, equal and skewed weights | 2 % | 0.14 % and 0.10 % | `make test-unit-sched` |
+| share error in the scheduler, 10^6 cycles, equal and skewed weights, and weights 232, 8, 8 and 8 | 2 % | 0.14 %, 0.10 % and 0.06 % | `make test-unit-sched` |
 | share error in the scheduler, 250,000 cycles, equal weights, registered picks made cold alone | 2 % | 0.17 % worst | `make test-unit-sched` |
 | correlator busy on back-to-back pulses, warm cache | 85 % | 99.9 % | `make test-top-default-throughput` |
 | correlator busy, all four contexts of every site on the site's one template, warm cache | 85 % | 99.9 %, no fill in the burst | `make test-top-default-throughput_shared` |
@@ -247,17 +247,6 @@ reason.
   ready to switch until about 35 cycles after its dispatch. The background
   pulse is abandoned, and the one preemption that came (cycle 82,061) lost
   its suspended pulse to the abandon that followed.
-- `make test-top-mid-fair_skewed_long` fails on the share of the flooding
-  port (weight 8 beside 248), which received 85 pulses against 82.3 over
-  1,011,810 cycles, a share error of 3.23 % against the limit of 2 % of the
-  specification, section 8.2. Both sites are backlogged throughout and the
-  correlator never idles, yet the flooding port runs one pulse in 31 where
-  deficit round robin with credits of 64 and 1,984 cycles gives one in 32
-  (`share_order()` of the model), so the RTL disagrees with the
-  specification. Section 8.2 does not say whether the one-credit cap of a
-  visit tests the deficit less the work dispatched and not yet charged, and
-  a reading that tests the deficit alone gives exactly this order. The rule
-  has to be stated and the RTL checked against it (test plan, section 8.4).
 - No top-level run places the abandon of a running, next or suspended pulse
   of the correlator on the last MAC cycle of a pulse. The correlator bench
   does (`make test-unit-xcor`): the switch in that cycle passes over the
