@@ -1057,8 +1057,10 @@ large/fair_skewed_long       pass    2,612 checks, worst share error 0.00 % over
 ===========================  ======  ============================================  ========
 
 The mid/fair_skewed_long row was measured on the RTL with the visit rule of
-section 8.4, two cores shared with proofs and builds, and the other rows
-were not measured again on it. The isolation and rt_sites rows were not
+section 8.4, on two cores shared with proofs and builds. On that RTL
+mid/fair_skewed (0.26 %), default/fair4_skewed (0.17 %), default/fair4_equal
+(0.00 %) and default/throughput (busy 99.9 %) gave the figures of the table
+again, and the other rows were not measured. The isolation and rt_sites rows were not
 measured again on the warm-before-run RTL. CPU time on the shared machine varies with its load,
 and a second run of large/isolation took 96 s instead of 69 s. The limits of
 the large rt_sites run are 2,112, 4,160 and 6,208 cycles, as in the default
@@ -1142,7 +1144,9 @@ would dispatch its next pulse at the start of the running one and a site that
 becomes ready would wait for both (``test_alone_then_backlogged`` of the
 scheduler bench). With every credit at least W_EXH the two tests agree, so
 the wait-bound proofs, whose weights are all that large, are unchanged
-(formal verification document, section 4). ``share_order()`` follows the
+(formal verification document, section 4). ``make formal-sched_wait.sites2``
+passed again on the new RTL in 658 s of CPU time, and the other scheduler
+proofs were not run on it. ``share_order()`` follows the
 rule. ``make test-unit-sched`` checks it with weights 232, 8, 8 and 8 over
 10^6 cycles (the skipped case), against the reference round robin of the
 bench. The case passes with share errors of 0.01 % and -0.06 %, and with the
