@@ -326,7 +326,9 @@ The builds are listed in the following table. The scheduler sees the window
 only through the pulse work, so the proofs use short pulses. Every weight is
 at least the one whose credit covers an exhaustive pulse, because a site with
 a smaller credit needs several visits to run one pulse and the formula does
-not apply to it.
+not apply to it. A visit tests the projected deficit only when the turn
+passes over such a site (specification, section 8.2), so the proofs cover the
+deficit test of the visit alone.
 
 =============  =====  ========  =====  ========  ===========  =======  ========
 Proof          Sites  Contexts  Q      W_EXH     Modes        Weights  T_wait
