@@ -302,6 +302,7 @@ endtask
 task automatic test_site_reset(input bit by_error);
   int s;
   int waited;
+  int first;
   reset_all();
   $display("tb_ctx: case site_reset from cycle %0d", cyc);
   s = 2;
@@ -317,6 +318,7 @@ task automatic test_site_reset(input bit by_error);
     for (int t = 0; t < NUM_SITES; t++) commits(t, 1);
   end
   run(180);
+  check(m_warm[s*CPS], "context 0 of the site warm before its abort");
   if (by_error) begin
     site_err_site  <= @(posedge clk) SITE_W'(s);
     site_err_valid <= @(posedge clk) 1'b1;
@@ -340,13 +342,17 @@ task automatic test_site_reset(input bit by_error);
   run(50);
   if (by_error) site_enable[s] = 1'b1;
   else reset_hold[s] = 1'b0;
+  first = touch_log_ctx.size();
   post(s, make_desc(3, 2, 0, 1, 0, 32'h5EAF_0001));
   // The restart reaches the sequencer as a register strobe
   repeat (3) @(negedge clk);
   check(!site_flush[s], "flush dropped when the site comes back");
+  check(!m_warm[s*CPS], "context 0 of the site cold after its abort");
+  post(s, make_desc(0, 1, 0, 1, 0, 32'h5EAF_0002));
   commits(s, 2);
   for (int t = 0; t < NUM_SITES; t++) if (t != s) commits(t, 10);
   settle(40000);
+  check(touches_of(s * CPS, first) == 1, "context 0 touched again after the abort of its site");
   work_min = 8;
   work_max = 60;
   expect_drained(by_error ? "site error" : "site reset");
