@@ -523,6 +523,7 @@ class saw_tb_host;
   // Real-time latency, shares and segment use under a flooding port
   // ---------------------------------------------------------------------------
   longint unsigned share_mark;
+  int unsigned     share_mark_index;
   bit seg_watching;
   int unsigned seg_samples;
   int unsigned seg_peak;
@@ -581,8 +582,10 @@ class saw_tb_host;
     real ideal;
     real error;
     bit found;
+    // Records from the mark on only, because the cycle count restarts at a
+    // global reset and a run before it would be counted again
     found = 0;
-    foreach (board.posted_log[i]) begin
+    for (int i = int'(share_mark_index); i < board.posted_log.size(); i++) begin
       if (board.posted_log[i].site != anchor || board.posted_log[i].word0[7:0] != REC_PULSE ||
           board.posted_log[i].posted < share_mark)
         continue;
@@ -604,7 +607,7 @@ class saw_tb_host;
     foreach (sites[k]) begin
       count.push_back(0);
       weight_sum += weights[k];
-      foreach (board.posted_log[i]) begin
+      for (int i = int'(share_mark_index); i < board.posted_log.size(); i++) begin
         if (board.posted_log[i].site == sites[k] && board.posted_log[i].word0[7:0] == REC_PULSE &&
             board.posted_log[i].posted > first && board.posted_log[i].posted <= last)
           count[k]++;
@@ -1094,6 +1097,7 @@ class saw_tb_host;
   // Warm and cold contexts
   // ---------------------------------------------------------------------------
   int unsigned gen_after_count;
+  int unsigned gen_before_count;
 
   // READY_CYCLE of every matching job a number of cycles after a mark
   function automatic void ready_from(word_t mask, word_t value, int mark, longint least,
@@ -1112,6 +1116,59 @@ class saw_tb_host;
             after, mark, least, most));
     end
     if (!any) check_fail($sformatf("no job records %h under %h to time", value, mask));
+  endfunction
+
+  // Latest READY_CYCLE of the matching jobs at least a number of cycles
+  // after a mark
+  function automatic void ready_last(word_t mask, word_t value, int mark, longint least);
+    bit any;
+    longint after;
+    longint latest;
+    word_t tag;
+    any = 0;
+    latest = 0;
+    tag = '0;
+    foreach (board.jobs[i]) begin
+      if ((board.jobs[i].tag & mask) != value) continue;
+      after = longint'(int'(board.jobs[i].ready_cycle - word_t'(time_marks[mark])));
+      if (!any || after > latest) begin
+        latest = after;
+        tag = board.jobs[i].tag;
+      end
+      any = 1;
+    end
+    if (!any) begin
+      check_fail($sformatf("no job records %h under %h to time", value, mask));
+      return;
+    end
+    $display("tb_top %s: latest job %h under %h ready %0d cycles after mark %0d, expected at least %0d",
+             test, tag, mask, latest, mark, least);
+    check(latest >= least, $sformatf("latest job %h ready %0d cycles after mark %0d, before %0d",
+                                     tag, latest, mark, least));
+  endfunction
+
+  // Fills of several ranges since a fill mark, their sum within a range and
+  // no line fetched twice
+  function automatic void fill_span(int mark, int unsigned least, int unsigned most,
+                                    axi_addr_t low[$], axi_addr_t high[$]);
+    bit seen[axi_addr_t];
+    int unsigned count;
+    int unsigned repeats;
+    count   = 0;
+    repeats = 0;
+    for (int i = int'(fill_marks[mark]); i < mt_read.ar_log.size(); i++) begin
+      foreach (low[k]) begin
+        if (mt_read.ar_log[i] < low[k] || mt_read.ar_log[i] >= high[k]) continue;
+        count++;
+        if (seen.exists(mt_read.ar_log[i] >> 6)) repeats++;
+        seen[mt_read.ar_log[i]>>6] = 1;
+      end
+    end
+    $display("tb_top %s: %0d fills of %0d ranges from %h since mark %0d, %0d repeated, expected %0d to %0d",
+             test, count, low.size(), low.size() ? low[0] : '0, mark, repeats, least, most);
+    check(low.size() > 0 && count >= least && count <= most && repeats == 0, $sformatf(
+          "%0d fills (%0d repeated) of %0d ranges from %h since mark %0d, expected %0d to %0d", count,
+          repeats, low.size(), low.size() ? low[0] : '0, mark, least, most));
   endfunction
 
   // A pulse record that reports the given generation must be written at
@@ -1137,6 +1194,30 @@ class saw_tb_host;
       check(after >= longint'(least), $sformatf(
             "site %0d pulse %h index %0d GEN %0d written %0d cycles after mark %0d, before %0d",
             site, tag, index, gen, after, mark, least));
+      return;
+    end
+    check_fail($sformatf("no pulse record %h index %0d of site %0d", tag, index, site));
+  endfunction
+
+  // A pulse record that reports the given generation must be written at
+  // most a number of cycles after a mark; one with another generation is
+  // left to the scoreboard
+  function automatic void gen_before(int site, word_t tag, int index, int gen, int mark,
+                                     longint unsigned most);
+    longint after;
+    foreach (board.record_log[i]) begin
+      if (board.record_log[i].site != site || board.record_log[i].tag != tag ||
+          board.record_log[i].word0[7:0] != REC_PULSE ||
+          int'(board.record_log[i].word6[31:16]) != index)
+        continue;
+      if (int'(board.record_log[i].word0[23:16]) != gen) return;
+      after = longint'(board.record_log[i].posted) - longint'(time_marks[mark]);
+      gen_before_count++;
+      $display("tb_top %s: site %0d pulse %h index %0d GEN %0d written %0d cycles after mark %0d, at most %0d",
+               test, site, tag, index, gen, after, mark, most);
+      check(after <= longint'(most), $sformatf(
+            "site %0d pulse %h index %0d GEN %0d written %0d cycles after mark %0d, beyond %0d",
+            site, tag, index, gen, after, mark, most));
       return;
     end
     check_fail($sformatf("no pulse record %h index %0d of site %0d", tag, index, site));
@@ -1369,7 +1450,10 @@ class saw_tb_host;
           sources[int'(a)].period = int'(b);
           sources[int'(a)].length = 32'hFFFF_FFFF;
         end
-        "MARK": share_mark = sys.cycle;
+        "MARK": begin
+          share_mark = sys.cycle;
+          share_mark_index = board.posted_log.size();
+        end
         "RTBOUND": begin
           logic [63:0] exempt;
           rc = $fscanf(fd, "%h %h %d %d %d %d", a, b, c, d, e, exempt);
@@ -1528,9 +1612,35 @@ class saw_tb_host;
           rc = $fscanf(fd, "%h %h %d %d %d", a, b, c, d, e);
           ready_from(a[31:0], b[31:0], int'(c), longint'(d), longint'(e));
         end
+        "READYLAST": begin
+          rc = $fscanf(fd, "%h %h %d %d", a, b, c, d);
+          ready_last(a[31:0], b[31:0], int'(c), longint'(d));
+        end
+        "FILLSPAN": begin
+          axi_addr_t lows[$];
+          axi_addr_t highs[$];
+          rc = $fscanf(fd, "%d %d %d %d", a, b, c, d);
+          for (int i = 0; i < int'(d); i++) begin
+            rc += $fscanf(fd, "%h %h", e, f);
+            lows.push_back(e[AXI_ADDR_W-1:0]);
+            highs.push_back(f[AXI_ADDR_W-1:0]);
+          end
+          fill_span(int'(a), int'(b), int'(c), lows, highs);
+        end
         "GENAFTER": begin
           rc = $fscanf(fd, "%d %h %d %d %d %d", a, b, c, d, e, f);
           gen_after(int'(a), b[31:0], int'(c), int'(d), int'(e), f);
+        end
+        "GENBEFORE": begin
+          rc = $fscanf(fd, "%d %h %d %d %d %d", a, b, c, d, e, f);
+          gen_before(int'(a), b[31:0], int'(c), int'(d), int'(e), f);
+        end
+        "GENOLD": begin
+          rc = $fscanf(fd, "%d", a);
+          $display("tb_top %s: %0d pulse records of the old generation timed from the write, at least %0d expected",
+                   test, gen_before_count, a);
+          check(gen_before_count >= int'(a), $sformatf(
+                "%0d pulse records of the old generation timed, fewer than %0d", gen_before_count, a));
         end
         "GENCOUNT": begin
           rc = $fscanf(fd, "%d", a);

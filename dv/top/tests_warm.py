@@ -122,18 +122,26 @@ def test_warm_swap_touch(sc):
 
     sc.note("a job starts the touch, slow fills keep it walking")
     sc.cmd("MTLAT", SLOW_FILL)
+    sc.cmd("ARMARK", 4)
     first = sc.add_job(0, 0, 2, tag=SWAP_TAG)
     sc.kick(0)
     corner.job_active(sc, 0, 0)
     corner.fill_wait(sc, base_a, 8)
 
     sc.note("swap during the touch, no old line read after it")
-    corner.swap(sc, 0, 0, base_b, 2)
+    corner.swap(sc, 0, 0, base_b, 2, wait=False)
+    sc.cmd("ARMARK", 3)
+    sc.note("the write came while the touch walked, not after it")
+    sc.cmd("FILLSPAN", 4, 8, tmpl_lines(build) - 1, 1, "%x" % base_a,
+           "%x" % (base_a + size))
+    corner.swap_done(sc, 0, 0, 2)
     sc.cmd("ARMARK", 1)
     sc.read(sm.reg_ctx(0, 0, "CTX_STATUS"), 0x202, 0xFF03)
     corner.play(sc, 0, names[0])
     corner.job_idle(sc, 0, 0, 100000)
     fill_count(sc, 1, base_a, 0)
+    sc.note("no old line read from the write on, before the purge as well")
+    sc.cmd("FILLSPAN", 3, 0, 0, 1, "%x" % base_a, "%x" % (base_a + size))
 
     # The walk stops after eight or more lines, whose fills are dropped, and
     # the purge follows, so the count does not change what comes after
@@ -199,6 +207,7 @@ def all_cold_round(sc, model, round_index, windows, bases, templates,
     for site in range(build.ports):
         for ctx in range(per_site):
             corner.job_active(sc, site, ctx)
+    sc.cmd("TMARK", round_index)
     for site in range(build.ports):
         sc.write(sm.reg_site(site, "CAP_CTRL"), 1)
     for site in range(build.ports):
@@ -233,6 +242,13 @@ def all_cold_round(sc, model, round_index, windows, bases, templates,
             base = bases[site, ctx]
             fill_count(sc, mark, base, len(model.misses(
                 base, base + build.tmpl_bytes, first)))
+
+    # The mark follows every activation, so a job ready later than the
+    # watchdog after it would have expired had the watchdog counted cold
+    # cycles
+    sc.note("the last context warms after more than one watchdog period")
+    sc.cmd("READYLAST", "fff00000", "%x" % (COLD_TAG | round_index << 20),
+           round_index, watchdog * sm.WDOG_UNIT)
 
 
 def test_warm_all_cold(sc):
@@ -601,8 +617,19 @@ def test_warm_site_reset(sc):
     sc.cmd("TMARK", 0)
     cold_job = sc.add_job(0, 0, 1, tag=RESET_TAG | 0x20)
     sc.kick(0)
+    sc.cmd("WAITAR", "%x" % bases[0, 0], "%x" % (bases[0, 0] + size),
+           RESET_LIMIT)
+    sc.cmd("ARMARK", 2)
     sc.write(sm.reg_site(0, "CAP_CTRL"), 1)
     sc.cmd("SRC", 0, "stream0.txt", 0)
+    corner.fill_wait(sc, bases[0, 0], tmpl_lines(build))
+    ranges = []
+    for ctx in range(per_site):
+        ranges += ["%x" % bases[1, ctx], "%x" % (bases[1, ctx] + size)]
+    sc.note("site 1 touched beside the cold context's touch")
+    sc.cmd("FILLSPAN", 2, 1, per_site * tmpl_lines(build), per_site,
+           *ranges)
+    sc.cmd("ARMARK", 1)
     corner.job_idle(sc, 0, 0, 100000)
     sc.write(sm.reg_site(1, "CAP_CTRL"), 1)
     corner.play(sc, 1, victim_names[1])
@@ -633,6 +660,9 @@ def test_warm_site_reset(sc):
     fill_count(sc, 0, bases[0, 0], tmpl_lines(build))
     for ctx in range(per_site):
         fill_count(sc, 0, bases[1, ctx], tmpl_lines(build))
+    sc.note("site 1 still touching when the cold context's touch ends")
+    sc.cmd("FILLSPAN", 1, 1, per_site * tmpl_lines(build), per_site,
+           *ranges)
     figure = touch_figure(sc)
     sc.note("acceptance to ready within TMPL_LINES x NUM_PORTS x (T_FILL + 8)")
     sc.cmd("READYFROM", "ffffffff", "%x" % cold_job.tag, 0,
@@ -643,6 +673,13 @@ def test_warm_site_reset(sc):
 # =============================================================================
 # Swap between dispatch and first fetch
 # =============================================================================
+
+def old_gen_limit(build):
+    """Latest record of a pulse dispatched before a TMPL_BASE write: the
+    running pulse and the one in the next slot, each with its switch, their
+    drain and the ring write."""
+    return 2 * (build.w_exh + sm.SWITCH_MAX) + 2 * sm.DRAIN_MAX
+
 
 def dispatch_sweep(sc, rt, first_pair, delays, windows, names, latched,
                    bases, shape, mark_base):
@@ -661,6 +698,7 @@ def dispatch_sweep(sc, rt, first_pair, delays, windows, names, latched,
         corner.play(sc, 0, names[pair])
         sc.cmd("WAIT", delay)
         corner.swap(sc, 0, 0, new_base, old_gen + 1, wait=False)
+        sc.cmd("TMARK", mark_base + 100 + pair)
         corner.fill_wait(sc, new_base, tmpl_lines(build), TOUCH_LIMIT)
         sc.cmd("TMARK", mark_base + pair)
         corner.swap_done(sc, 0, 0, old_gen + 1)
@@ -680,6 +718,8 @@ def dispatch_sweep(sc, rt, first_pair, delays, windows, names, latched,
         for index in range(2):
             sc.cmd("GENAFTER", 0, "%x" % job.tag, index, old_gen + 1,
                    mark_base + pair, build.w_exh)
+            sc.cmd("GENBEFORE", 0, "%x" % job.tag, index, old_gen,
+                   mark_base + 100 + pair, old_gen_limit(build))
 
 
 def test_warm_swap_dispatch(sc):
@@ -722,6 +762,8 @@ def test_warm_swap_dispatch(sc):
     sc.cmd("WAITREC", 20000)
     sc.note("the sweep reaches pulses dispatched after the write")
     sc.cmd("GENCOUNT", 2)
+    sc.note("and pulses dispatched before it")
+    sc.cmd("GENOLD", 2)
     sc.check_idle([0])
     sc.check_capture(0, 2 * pairs, 2 * pairs)
 
@@ -788,6 +830,7 @@ def test_touch_poison(sc):
     g.start_streams(sc, [1])
     sc.cmd("WAIT", 1500)
     sc.cmd("TMARK", 0)
+    sc.cmd("ARMARK", 3)
     poisoned = sc.add_job(0, 0, 2, tag=POISON_TAG)
     sc.kick(0)
     sc.write(sm.reg_site(0, "CAP_CTRL"), 1)
@@ -795,6 +838,12 @@ def test_touch_poison(sc):
     sc.cmd("WAITTAG", "ffffffff", "%x" % POISON_TAG, 100000)
     sc.cmd("TMARK", 1)
     expect_poisoned(sc, poisoned)
+
+    # A pulse dispatched after the touch would miss on the bad line, which
+    # was never installed, and fetch it a second time
+    sc.note("the touch reached the bad line, and no line was read twice")
+    sc.cmd("FILLSPAN", 3, (bad_line - base) // LINE_BYTES + 1,
+           tmpl_lines(build), 1, "%x" % base, "%x" % (base + size))
     sc.read(sm.reg_ctx(0, 0, "CTX_STATUS"), 0x100, 0xFF07)
     sc.read(sm.reg_site(0, "ERR_CAUSE"), sm.ERR_POISON)
     sc.read(sm.reg_stat(0, 0, "STAT_PULSES"), 0)
