@@ -573,8 +573,10 @@ specification, and the findings are listed in the following table.
        without ``full``, and nothing of the old base is looked up, installed
        or fetched twice afterwards), ``make test-unit-ctx`` (a full touch of a
        stale generation leaves the context cold and a new touch follows) and
-       ``make test-top-default-warm_swap_touch`` (swap during a touch, old
-       buffer rewritten, swap back, results against the model).
+       ``make test-top-default-warm_swap_touch`` (the write cuts the touch
+       after 8 of its 64 lines, no line of the old base is read from the
+       write on, and after the old buffer is rewritten and swapped back each
+       of its lines is filled once and every record matches the model).
    * - W2
      - Every context was cold at once with short watchdogs. 1,024 touch
        fills through two miss registers outlasted the watchdog, every
@@ -584,7 +586,11 @@ specification, and the findings are listed in the following table.
        expiry keeps the context's lines, and with the correlator empty
        touches may take all four miss registers.
      - ``make test-top-default-warm_all_cold`` (every context cold at once,
-       a watchdog of 9 units, every job completes), ``make test-unit-ctx``
+       from power-up and after a reset of every site, with a watchdog of 9
+       units, which covers one pulse of every context with its switch and
+       the drain. The last context is ready 16,068 and 16,055 cycles after
+       the activations, so a watchdog that counted cold cycles would have
+       expired, and every job completes), ``make test-unit-ctx``
        (the watchdog counts warm cycles only, expiry cycle exact, and an
        expiry keeps the lines) and ``make test-unit-tc`` (touches take four
        registers with the correlator idle).
@@ -615,8 +621,9 @@ specification, and the findings are listed in the following table.
      - ``make test-unit-tc`` (touches of two sites interleaved beside a
        running pulse that misses, fill bursts counted on the bus against both
        limits) and ``make test-top-default-warm_site_reset`` (the cold
-       context of another site is ready 5,816 cycles after its job was
-       issued, against the 19,456 of the specification's touch bound).
+       context of another site is ready 5,533 cycles after its job was
+       issued, against the 19,456 of the specification's touch bound, while
+       site 1 fills 62 of its lines during that touch and 194 after it).
    * - W5
      - A pulse dispatched to the next slot latched its base only at its
        first fetch, so a swap in between made it run on a base its context
@@ -627,15 +634,21 @@ specification, and the findings are listed in the following table.
        context is warm on, and the restart rule is removed. Pulses dispatched
        before a swap finish on the old base as its users.
      - ``make test-top-default-warm_swap_dispatch`` (swaps around dispatch,
-       background and real-time, 38 pulses on the new generation and 26 on
-       the old, results and generations against the model),
+       background and real-time. Each record matches the model for the
+       template of the generation it reports, the 38 records of the new
+       generation come at least 702 cycles after the last fill of its touch,
+       and the 26 of the old generation at most 1,075 cycles after the
+       write against 1,184),
        ``make test-unit-xcor`` (a pulse addresses the base it was dispatched
        with while the context's base differs) and the assertion
        ``a_no_pick_while_swap`` of saw_top.
 
 The touch of a poisoned template is checked by
-``make test-top-default-touch_poison``, in which the job ends POISONED by its
-touch and no pulse of it is dispatched. The run of a bad device
+``make test-top-default-touch_poison``. The touch reads 44 of the 64 lines,
+the bad one included, and none twice, and the job ends POISONED with no pulse
+record and no pulse counted, while the busy site loses 66 cycles (256
+allowed). A pulse of the job would have fetched the bad line again. The run of
+a bad device
 (``make test-top-default-bad_device``), in which every job of one site ends by
 its watchdog or a poisoned touch while the other sites are backlogged and one
 of them runs real-time jobs, first failed after the change. Records of the
@@ -648,7 +661,12 @@ and takes the next live pulse in the same cycle, with cases in
 ``make test-unit-xcor`` for an abandon of an idle context, of the running
 pulse in its last MAC cycle, and of an occupied next slot and a suspended slot
 in the last MAC cycle of another site's pulse, and every record of the
-backlogged sites then lands on its fault-free cycle.
+backlogged sites then lands on its fault-free cycle. In the last run the 202
+real-time jobs took at most 75 cycles over their own work and the shares of
+the three backlogged sites were within {BAD_SHARE} of their weights over
+250,000 cycles. The bad site captures nothing, so none of its jobs runs a
+pulse, and the abort of a pulse in the correlator by a watchdog or by a
+poisoned fill of a warm context is not in this run.
 
 A later proof of the wait bound with ready flags that drop alone found one
 more fault of the change's specification. On the two-site scheduler build,

@@ -349,19 +349,21 @@ rt_room_return        a three-pulse real-time job   with its second pulse in fli
 bad_device            site 3 ends every job by a    every record of sites 0 to 2 at     containment
                       poisoned touch or a watchdog  most one lag group later than in
                       expiry, a pair every 6,000    the same run without the fault,
-                      cycles, beside three          shares within 2 %, every real-time
-                      backlogged sites, site 2      job within L_RT, POISONED and
-                      with a real-time job on       TIMEOUT records with DONE 0
-                      every window
-warm_swap_touch       TMPL_BASE written while a     no old line read after the write,   template cache
-                      cold context's touch walks,   records of the new GEN, every line
-                      the old buffer rewritten,     of the reused buffer filled once,
-                      swap back                     records of the rewritten template
+                      cycles, beside three          shares of the run with the fault
+                      backlogged sites, site 2      within 2 %, every real-time job
+                      with a real-time job on       within L_RT, POISONED and TIMEOUT
+                      every window                  records with DONE 0
+warm_swap_touch       TMPL_BASE written while a     the touch cut before its last       template cache
+                      cold context's touch walks,   line, no old line read from the
+                      the old buffer rewritten,     write on, records of the new GEN,
+                      swap back                     every line of the reused buffer
+                                                    filled once, records of the
+                                                    rewritten template
 warm_all_cold         all 16 contexts cold at       every job OK with exact records,    containment
                       power-up and after a reset    each template filled once per
-                      of every site, the shortest   round
-                      watchdog that covers the
-                      jobs once they are warm
+                      of every site, the shortest   round, the last context ready
+                      watchdog that covers the      more than one watchdog period
+                      jobs once they are warm       after the activations
 warm_rt_idle          another site's swap evicts    fills as the model predicts, L_RT   real-time bounds
                       an idle real-time template    with k of 1 for both jobs,
                       in full sets, then its next   READY_CYCLE after the last touch
@@ -372,20 +374,26 @@ warm_rt_idle          another site's swap evicts    fills as the model predicts,
 warm_site_reset       site 1 reset and restarted    acceptance to READY_CYCLE within    template cache
                       with four cold contexts       TMPL_LINES x NUM_PORTS x
                       while two sites keep the      (T_FILL + 8) with T_FILL 68,
-                      correlator busy, then a cold  each cold template filled once,
-                      context of site 0             no record of the aborted jobs,
-                                                    every other record
+                      correlator busy, then a cold  site 1 filling lines during that
+                      context of site 0             touch and after it, each cold
+                                                    template filled once, no record
+                                                    of the aborted jobs, every other
+                                                    record
 warm_swap_dispatch    TMPL_BASE writes swept in     each record from the template of    template cache
                       6-cycle steps across the      its GEN, a record of the new GEN
                       dispatch and first fetch of   at least W_EXH after the last fill
-                      the next pulse, background    of the new touch, RT without
-                      and real-time                 RT_OVERRUN
-touch_poison          one SLVERR line in a          POISONED, DONE 0 and no pulse       containment
-                      template, caught by the       record, STAT_PULSES 0, the busy
-                      touch with the job's windows  site not delayed, every line
-                      committed and the correlator  filled again by the next job,
-                      busy, then a watchdog expiry  TIMEOUT 2,048 cycles after the
-                      on another cold context       touch ends, no refill after it
+                      the next pulse, background    of the new touch, one of the old
+                      and real-time                 GEN within two pulses, switches,
+                                                    drains and ring writes of the
+                                                    write, RT without RT_OVERRUN
+touch_poison          one SLVERR line in a          the touch reaching the bad line     containment
+                      template, caught by the       and reading no line twice,
+                      touch with the job's windows  POISONED, DONE 0 and no pulse
+                      committed and the correlator  record, STAT_PULSES 0, the busy
+                      busy, then a watchdog expiry  site not delayed, every line
+                      on another cold context       filled again by the next job,
+                                                    TIMEOUT 2,048 cycles after the
+                                                    touch ends, no refill after it
 ====================  ============================  ==================================  ==================
 
 The runs of the last seven rows form the list WARM_RUNS of
@@ -958,13 +966,55 @@ cpl_stall             pass     241 checks, with the record queue reservation
                                it, ``a_record_room`` fired about 6,400 cycles
                                into the stall, and without assertions 16
                                records were lost and 8 written out of order
+bad_device            pass     {BAD_CHECKS} checks, every record of sites 0 to 2 on its
+                               fault-free cycle, shares of the run with the fault
+                               within {BAD_SHARE}, 202 real-time jobs, worst 75
+                               cycles over own work against 2,112
+warm_swap_touch       pass     54 checks, the touch cut after 8 of 64 lines,
+                               no old line read from the write on, 64 lines of
+                               the rewritten buffer filled once
+warm_all_cold         pass     518 checks, watchdog of 9,216 cycles, the last
+                               context ready 16,068 and 16,055 cycles after the
+                               activations, every job OK
+warm_rt_idle          pass     210 checks, 2,105 and 3,127 cycles against 3,648,
+                               571 against 2,624
+warm_site_reset       pass     269 checks, ready 5,533 cycles after the job
+                               was issued against 19,456, site 1 filling
+                               62 lines during the touch and 194 after it
+warm_swap_dispatch    pass     540 checks, 38 records of the new GEN at least
+                               702 cycles after the last fill of its touch,
+                               26 of the old GEN at most 1,075 cycles after
+                               the write (1,184)
+touch_poison          pass     135 checks, the touch stopped after 44 of 64
+                               lines with none read twice, TIMEOUT 2,448 cycles
+                               after the touch (2,048 to 2,510), the busy site
+                               66 cycles later against 256
 ====================  =======  ===================================================
 
 The rows from default/isolation on are the default build and were measured
 in a clean-clone run of ``.ci/run``, except the fairness row and the rows
 from site_abort_rt on, which were measured run by run
 (``make test-top-default-<test>``), the four cache rows with the
-context-skewed set index.
+context-skewed set index. site_abort, site_abort_rt and the last seven rows
+were measured again on the warm-before-run RTL, run by run, where site_abort
+and site_abort_rt gave 546 and 521 checks with no record of another site
+later than without the fault and the real-time jobs of site_abort_rt at most
+1,679 cycles over their own work against 2,112.
+
+The share check of bad_device counted the records of both of its runs
+until it was limited to the records written after its mark, because the
+cycle count restarts at the global reset between the runs. Its shares are
+now those of the run with the fault alone.
+
+The unit benches of the warm-before-run change were run again with these
+rows. ``make test-unit-ctx`` passed 470,417 checks. Its cases take a context
+cold on a global reset, a site reset, a site error, a poisoned fill and a
+TMPL_BASE write, keep it warm across a watchdog expiry, and touch it on an
+activation while cold and on every real-time acceptance. ``make
+test-unit-tc`` passed 91,318 checks, with 67 touches taken and ended. While a
+pulse ran, touches held at most one miss register and touches and prefetches
+two, with the correlator empty touches held all four, and a fill took 36
+cycles from issue to install on average and 433 at most over 5,831 fills.
 
 The mid and large rows were measured run by run (``make -f dv/top/top.mk
 build/test``), and the accuracy figures of the parted builds come from

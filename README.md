@@ -154,7 +154,7 @@ started once every template is warm (test plan, section 8.3).
 | records of other sites later than without the fault, after a poisoned job and a watchdog expiry, with and without real-time jobs of another site | one lag group (8 cycles) | none later | `make test-top-default-site_abort`, `make test-top-default-site_abort_rt` |
 | the same, with every job of one site ending by watchdog or poisoned touch, three sites backlogged, one with real-time jobs | one lag group, 2 % shares, L_RT | every record on its fault-free cycle, real-time jobs at most 75 cycles over their own work | `make test-top-default-bad_device` |
 | real-time latency of an idle warm context after another site's swap with a full cache | L_RT | 2,105, 3,127 and 571 cycles against 3,648 and 2,624 | `make test-top-default-warm_rt_idle` |
-| cold context of another site during a site reset, job issue to ready | 19,456 (touch bound of the specification, section 9.5) | 5,816 | `make test-top-default-warm_site_reset` |
+| cold context of another site during a site reset, job issue to ready | 19,456 (touch bound of the specification, section 9.5) | 5,533, with 62 lines of the reset site filled during that touch | `make test-top-default-warm_site_reset` |
 | share error at the top, 10^6 cycles, flooding port, skewed weights | 2 % | 0.00 % over 1,015,830 cycles | `make test-top-default-fair4_skewed_long` |
 | the same in the mid build, weights 248 and 8 | 2 % | 3.23 % for the flooding port (85 pulses against 82.3), missed (known issues) | `make test-top-mid-fair_skewed_long` |
 | share error at the top, 10^6 cycles, the other default `fair*_long` runs | 2 % | 0.00 %, 0.06 % and 0.00 % in fair3_equal_long, fair3_skewed_long and fair4_equal_long | `make test-top-default-fair3_equal_long`, `make test-top-default-fair3_skewed_long`, `make test-top-default-fair4_equal_long` |
@@ -302,6 +302,15 @@ reason.
   taken by correlator reads, which have precedence over touch lines. Touches
   that took all four miss registers while the correlator was idle keep them
   when a pulse starts, so its first misses wait for those fills.
+- No top-level run aborts a pulse that is in the correlator because of a
+  watchdog expiry or a poisoned fill. In `make test-top-default-bad_device`
+  the bad site captures nothing, so its jobs end by a poisoned touch or a
+  watchdog with no pulse run, and in `make test-top-default-site_abort` the
+  watchdog expires between pulses and the poisoned jobs are caught by their
+  touches. A fill answered with an error for a running pulse of a warm
+  context whose lines were evicted (specification, section 9.3) is checked
+  in the cache bench only, so the containment of section 11.3 is not shown
+  for it at the top level.
 - `make test-top-default-cold_neighbour_slow` passes, but no check shows that
   its real-time pulse still waits behind an abandoned slot's misses now that
   cold contexts are touched before they run (test plan, section 6). The
