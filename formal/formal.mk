@@ -21,6 +21,7 @@ FORMAL_CI   := seg_refs.bmc \
                seg_refs.prove8 \
                sched_wait.sites2 \
                sched_wait.steady2 \
+               sched_wait.borrow2_cover \
                tc_lru.prove \
                tc_preempt.lemma \
                tc_preempt.state \

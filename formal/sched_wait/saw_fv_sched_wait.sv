@@ -22,7 +22,8 @@ module saw_fv_sched_wait
     input logic [  NUM_CTX-1:0]      i_coarse_fine,
     input logic [  NUM_CTX-1:0]      i_job_end,
     input logic [  NUM_CTX-1:0]      i_job_rt,
-    input logic [  NUM_CTX-1:0]      i_last
+    input logic [  NUM_CTX-1:0]      i_last,
+    input logic                      i_boundary
 );
 
   localparam int unsigned WORK_W = 8;
@@ -116,8 +117,6 @@ module saw_fv_sched_wait
   assign job_end = BORROW ? i_job_end : '0;
   assign last    = BORROW ? i_last : '0;
 
-  // The correlator below runs every pulse whole and reports no lag-group
-  // boundary, so the hold limit behind a waiting real-time job always runs out.
   saw_sched u_sched (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -148,7 +147,7 @@ module saw_fv_sched_wait
       .i_start_ctx    (occ_ctx),
       .i_end_valid    (end_valid),
       .i_end_ctx      (occ_ctx),
-      .i_boundary     (1'b0)
+      .i_boundary     (i_boundary)
   );
 
   // ---------------------------------------------------------------------------
@@ -320,6 +319,16 @@ module saw_fv_sched_wait
     end
   end
 
+  // Group ends
+  // saw_xcor reports a group end only in a cycle that a pulse occupies it.
+  // The model runs every pulse whole, so a group end restarts the hold count
+  // of a waiting real-time job but never preempts.
+  always_comb begin
+    if (started_r && i_boundary) begin
+      assume (run_valid_r);
+    end
+  end
+
   // A job ends only after one of its pulses was picked and every pulse it
   // dispatched has left the correlator.
   logic [NUM_CTX-1:0] job_picked_r;
@@ -425,6 +434,21 @@ module saw_fv_sched_wait
       end else begin
         a_wait_bound : assert (wait_r <= wait_bound);
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Hold restart
+  // ---------------------------------------------------------------------------
+  // The second cover reaches a group end in the cycle that the hold count
+  // would otherwise rewind the running background pulse.
+  localparam int unsigned HOLD_LIMIT = (QUANTUM > 128) ? 32 : QUANTUM / 4;
+
+  always_comb begin
+    if (i_rst_n && started_r) begin
+      c_hold_restart : cover (u_sched.rt_held && (u_sched.hold_r != '0) && i_boundary);
+      c_hold_limit_restart :
+      cover (u_sched.rt_held && (32'(u_sched.hold_r) >= HOLD_LIMIT) && i_boundary);
     end
   end
 

@@ -7,6 +7,7 @@ steady3
 steady4
 borrow2
 borrow2_induct
+borrow2_cover
 
 [options]
 sites2: mode prove
@@ -25,6 +26,8 @@ borrow2: mode bmc
 borrow2: depth 80
 borrow2_induct: mode prove
 borrow2_induct: depth 56
+borrow2_cover: mode cover
+borrow2_cover: depth 40
 
 [engines]
 sites2: smtbmc yices
@@ -35,6 +38,7 @@ steady3: smtbmc yices
 steady4: smtbmc yices
 borrow2: abc bmc3
 borrow2_induct: smtbmc yices
+borrow2_cover: smtbmc yices
 
 [script]
 sites2: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=16 -D SAW_NUM_PHASES=4 -G WEIGHT_MAX=6 -G LONE_DROP=0 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
@@ -44,6 +48,7 @@ steady2: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SA
 steady3: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=3 -D SAW_NUM_CTX=6 -D SAW_WIN_LEN=16 -D SAW_NUM_PHASES=2 -G WEIGHT_MAX=3 -G STEADY=1 -G EXH_ONLY=1 -G LONE_DROP=0 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
 steady4: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=4 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=16 -D SAW_NUM_PHASES=2 -G WEIGHT_MAX=2 -G STEADY=1 -G EXH_ONLY=1 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
 borrow2: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=2 -D SAW_WIN_LEN=8 -D SAW_NUM_PHASES=2 -D SAW_QUANTUM=16 -G WEIGHT_MAX=2 -G EXH_ONLY=1 -G BORROW=1 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
+borrow2_cover: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=2 -D SAW_WIN_LEN=8 -D SAW_NUM_PHASES=2 -D SAW_QUANTUM=16 -G WEIGHT_MAX=2 -G EXH_ONLY=1 -G BORROW=1 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
 borrow2_induct: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=2 -D SAW_WIN_LEN=8 -D SAW_NUM_PHASES=2 -D SAW_QUANTUM=16 -G WEIGHT_MAX=2 -G EXH_ONLY=1 -G BORROW=1 -G INDUCT=1 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
 prep -flatten -top saw_fv_sched_wait
 opt -full

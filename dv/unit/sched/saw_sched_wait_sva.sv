@@ -37,6 +37,7 @@ module saw_sched_wait_sva
     input logic        [    CTX_W-1:0] i_start_ctx,
     input logic                        i_end_valid,
     input logic        [    CTX_W-1:0] i_end_ctx,
+    input logic                        i_boundary,
     input logic signed [DEFICIT_W-1:0] deficit_r      [NUM_SITES],
     input logic        [PENDING_W-1:0] pending_r      [NUM_SITES],
     input logic        [   LCTX_W-1:0] rr_r           [NUM_SITES],
@@ -69,7 +70,8 @@ module saw_sched_wait_sva
   // alone, without its pick and while another context of its site stays
   // ready, stays low for LOW_MIN cycles, a rewound context is not ready
   // until its abandon, and a job ends only once its pulses have left the
-  // correlator. The harness keeps a rewound context idle in the cycle of its
+  // correlator. It assumes of saw_xcor that a group end is reported only in an
+  // occupied cycle. The harness keeps a rewound context idle in the cycle of its
   // abandon and lets it become ready right after. The testbench brings the context back
   // for the abandon cycle and drops it again while the correlator drains, so
   // those cycles are not checked.
@@ -170,6 +172,9 @@ module saw_sched_wait_sva
   a_env_abandon_rewound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_abandon_valid |-> rewound_r[i_abandon_ctx] && !named_r[i_abandon_ctx]);
+
+  a_env_boundary_occupied :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_boundary |-> i_occ_valid);
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx_env
     a_env_job_end :
@@ -555,6 +560,7 @@ bind saw_sched saw_sched_wait_sva u_wait_sva (
     .i_start_ctx    (i_start_ctx),
     .i_end_valid    (i_end_valid),
     .i_end_ctx      (i_end_ctx),
+    .i_boundary     (i_boundary),
     .deficit_r      (deficit_r),
     .pending_r      (pending_r),
     .rr_r           (rr_r),
