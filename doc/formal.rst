@@ -24,9 +24,9 @@ trace from its start state up to its depth in cycles. An unbounded proof holds
 in every reachable state. The make target of a proof is ``formal-`` followed by
 its name.
 
-==========================  =========  ===========================  =====================  ========  ============  ======
+==========================  =========  ===========================  =====================  ========  ============  =======
 Proof                       Unit       Obligation                   Size                   Engine    Kind          Result
-==========================  =========  ===========================  =====================  ========  ============  ======
+==========================  =========  ===========================  =====================  ========  ============  =======
 seg_refs.bmc                saw_seg    no free while referenced,    256 segments, 2 sites  abc bmc3  bounded, 7    pass
                                        no leak
 seg_refs.prove8             saw_seg    as above                     8 segments, 2 sites    smtbmc    unbounded     pass
@@ -43,10 +43,13 @@ sched_wait.steady3          saw_sched  as above                     3 sites, 16-
                                                                     pulses                 yices     k-induction
 sched_wait.steady4          saw_sched  as above                     4 sites, 16-cycle      smtbmc    unbounded     pass
                                                                     pulses                 yices     k-induction
-sched_wait.borrow2          saw_sched  wait bound and debt limit    2 sites, 8-cycle       abc bmc3  bounded, 80   pass
+sched_wait.borrow2          saw_sched  wait bound and debt limit    2 sites, 8-cycle       abc bmc3  bounded, 80   stopped
                                        with real-time borrowing     pulses, Q of 16
-sched_wait.                 saw_sched  as above                     as above               smtbmc    unbounded     pass
+sched_wait.                 saw_sched  as above                     as above               smtbmc    unbounded     stopped
 borrow2_induct                                                                             yices     k-induction
+sched_wait.borrow2_cover    saw_sched  hold count restarted by a    as borrow2             smtbmc    cover, 40     pass
+                                       group end behind a waiting                          yices
+                                       real-time job
 tc_lru.prove                saw_tc     LRU equivalence without      1 set, 8 ways,         smtbmc    unbounded     pass
                                        preemption                   1 context, 16 lines    yices     k-induction
 tc_preempt.lemma to         saw_tc     extra misses after a         1 set, 8 ways,         smtbmc    unbounded     pass
@@ -58,7 +61,7 @@ tc_preempt.prove4           saw_tc     as above                     1 set, 4 way
 tc_owner.prove              saw_tc     exclusive ownership,         2 sets, 8 ways,        abc pdr   unbounded     pass
                                        replacement state            4 contexts, 8 lines
                                                                     each
-tc_exclusive.bmc            saw_tc     exclusive ownership, whole   32 sets, 8 ways,       abc bmc3  bounded, 16   pass
+tc_exclusive.bmc            saw_tc     exclusive ownership, whole   32 sets, 8 ways,       abc bmc3  bounded, 16   timeout
                                        cache                        4 contexts, 4 MSHRs
 tc_exclusive.cover          saw_tc     reachability of the          as above               smtbmc    cover, 16     pass
                                        ownership cases                                     yices
@@ -77,7 +80,7 @@ xcor_slot.large             saw_xcor   as above                     8 ports, 32 
 rr_arb.n4                   common     round-robin grant order      4 requesters           abc pdr   unbounded     pass
 rr_arb.n16                  common     as above                     16 requesters          abc pdr   unbounded     pass
 rr_arb.n32                  common     as above                     32 requesters          abc pdr   unbounded     pass
-==========================  =========  ===========================  =====================  ========  ============  ======
+==========================  =========  ===========================  =====================  ========  ============  =======
 
 2. Running
 ==========
@@ -140,6 +143,37 @@ induction step and had checked 40 of its 56 base-case steps without a
 failure when it was stopped after 1,541 s of wall time. Their rows give the
 last complete runs.
 
+The group-end input of the scheduler harness was made free afterwards
+(section 4.1). Without ``BORROW`` it changes no state of saw_sched, so the
+proofs without borrowing are not affected. The runs of the borrowing
+proofs on this harness are described in section 4.6. SITES2_DROPS
+
+``tc_exclusive.bmc`` passed its 2,400 s wall-time limit in its last run, on
+a machine at a load average of 16 to 21 on six cores, where its processes
+were given 10 to 13 % of a core. Yosys took 585 s of wall time to read the
+design and write the model, and abc had finished frames 0 to 13 of the 16
+when the limit was reached. The frames are listed in the following table,
+with the wall time from the start of abc at which each ended and the CPU
+time of abc, sampled every 15 s. Frames 0 to 7 ended within 33 s, and frames
+8 and 9 at 108 s and 260 s.
+
+=========  ============  ============
+Frames     Ended at      CPU time
+=========  ============  ============
+0 to 10    512 s         about 56 s
+11         713 s         about 24 s
+12         1,096 s       about 43 s
+13         1,429 s       about 55 s
+14         not finished  over 57 s
+=========  ============  ============
+
+The model was built with 136 s of CPU time. Each frame takes about a quarter
+more CPU time than the one before, so the whole run needs about 480 s of CPU
+time, within the 779 s of its last pass. The run was held up by the small
+share of the CPU it was given and not by its model or depth, and at that
+share it needs about an hour of wall time. Its row below still gives the
+last pass. It has not been run again with ``FORMAL_TIMEOUT=7200``.
+
 ==========================  =====  ===============  ===========  =========  =======  ===========
 Proof                       Set    Engine           Kind         Depth      Result   CPU time
 ==========================  =====  ===============  ===========  =========  =======  ===========
@@ -151,20 +185,21 @@ tc_exclusive_small.prove8   quick  smtbmc bitwuzla  k-induction  unbounded  pass
 tc_exclusive_small.cover    quick  smtbmc           cover        24         pass     46 s
 xcor_slot.small to large    quick  abc pdr          PDR          unbounded  pass     under 2 min \*
 rr_arb.n4 to n32            quick  abc pdr          PDR          unbounded  pass     under 2 min \*
+sched_wait.borrow2_cover    quick  smtbmc yices     cover        40         pass     7 s
 seg_refs.bmc                CI     abc bmc3         bounded      7          pass     328 s \*
 seg_refs.prove8             CI     smtbmc yices     k-induction  unbounded  pass     500 s \*
 sched_wait.sites2           CI     smtbmc yices     k-induction  unbounded  pass     590 s \*
 sched_wait.steady2          CI     smtbmc yices     k-induction  unbounded  pass     533 s \*
 tc_lru.prove                CI     smtbmc yices     k-induction  unbounded  pass     280 s
 tc_preempt.lemma            CI     smtbmc bitwuzla  k-induction  unbounded  pass     205 s
-tc_exclusive.bmc            CI     abc bmc3         bounded      16         pass     779 s
+tc_exclusive.bmc            CI     abc bmc3         bounded      -          timeout  138 s
 tc_exclusive.cover          CI     smtbmc yices     cover        16         pass     237 s
 sched_wait.sites2_alone     slow   smtbmc yices     k-induction  -          fail     stopped
 sched_wait.sites2_drops     slow   smtbmc yices     k-induction  unbounded  pass     1,066 s
 sched_wait.steady3          slow   smtbmc yices     k-induction  unbounded  pass     525 s \*
 sched_wait.steady4          slow   smtbmc yices     k-induction  unbounded  pass     348 s \*
-sched_wait.borrow2          slow   abc bmc3         bounded      80         pass     565 s \*
-sched_wait.borrow2_induct   slow   smtbmc yices     k-induction  unbounded  pass     883 s \*
+sched_wait.borrow2          slow   abc bmc3         bounded      -          stopped  142 s
+sched_wait.borrow2_induct   slow   smtbmc yices     k-induction  -          stopped  -
 tc_exclusive.prove          slow   smtbmc yices     k-induction  -          unknown  725 s \*
 tc_exclusive.pdr            slow   abc pdr          PDR          -          stopped  - \*
 ==========================  =====  ===============  ===========  =========  =======  ===========
@@ -294,7 +329,14 @@ segments was not tried. The bounded proof of section 3.3 checks the full size.
 ``saw_fv_sched_wait`` drives ``saw_sched`` with a correlator model of one
 next slot and one running pulse. A pulse occupies the correlator for exactly
 its nominal work and starts in the cycle after the previous one ends, so
-stalls, switch cycles and preemption are left out. Every context may become
+stalls, switch cycles and preemption are left out. The group ends that
+saw_xcor reports (``i_boundary``) are free in every cycle in which a pulse
+occupies the correlator, because a stalled group can end in any later cycle.
+A group end restarts the hold count of a real-time job that waits behind a
+background pulse, and the model never preempts at it, so that pulse runs
+whole unless the count runs out and the pulse is rewound. Without ``BORROW``
+no job is real-time, the hold count stays at zero and the group ends change
+nothing. Every context may become
 ready in any cycle, and every pulse may be exhaustive or coarse-then-fine. A
 ready context stops being ready on its own in the cycle after its pick, or
 together with every context of its site (ring room, enable). With
@@ -500,7 +542,7 @@ tasks were removed once the induction closed.
 In the unit testbench ``a_watch_floor`` is checked for every site that has had
 no real-time job since reset, with the cycles charged beyond the pending work
 added, and the held-work and flight checks run only until the first rewind,
-abandon or stall. In ``make test-unit-sched`` that leaves 729 cycles in which
+abandon or stall. In ``make test-unit-sched`` that leaves 829 cycles in which
 they are checked with real-time work present.
 
 4.5 Ready Flags Dropped Alone
@@ -575,6 +617,43 @@ cycle of its second pulse, while another context of its site stays
 backlogged. The harness does not model the abort that follows a poisoned
 fill or a watchdog expiry, whose abandon is not preceded by a rewind, nor a
 flag that drops for ring or record room and returns in the next cycle.
+
+4.6 Hold Restart
+----------------
+
+A background pulse that holds a waiting real-time job for HOLD_MAX cycles
+without a group end is rewound (specification, section 8.3), and every group
+end restarts the count. HOLD_MAX is 32 cycles, or Q/4 in the short-quantum
+builds, which makes it 4 cycles in the build of borrow2. The harness tied
+the group-end input low before, so every such pulse was rewound once the
+count ran out. With the input free, ``borrow2_cover`` reaches a group end
+that restarts a running count at step 17 (``c_hold_restart``) and one in the
+cycle in which the count has run out, where it holds the rewind off, at step
+20 (``c_hold_limit_restart``).
+
+In the build of borrow2 each site has one context and only the site that is
+not watched has real-time jobs, so the only background pulse that a real-time
+job can wait behind is one of the watched site, which is served while that
+pulse runs. A group end then decides only whether that pulse runs whole or is
+rewound. It changes nothing while the watched site waits, only the state in
+which its next wait begins.
+
+The runs on this harness were made on a machine at a load average of 15 to
+21 on six cores, where each solver process was given 10 to 17 % of a core.
+``borrow2_cover`` passed in 7 s of CPU time. ``borrow2`` was stopped at
+frame 52 of 80 without a failure, after 1,127 s of wall time. ``make
+formal-sched_wait.borrow2_induct`` with ``FORMAL_JOBS=1``, which runs the
+base case first, was stopped in its base case at step 35 of 56 without a
+failure, after 2,273 s of wall time. Its two halves were then run apart on
+scratch copies of its configuration. The induction step alone (option
+``--induction`` of the smtbmc engine) passed in 215 s of CPU time and 1,300 s
+of wall time, and the base case was run with ``abc bmc3`` to a depth of 56
+cycles and passed in 252 s of CPU time and 1,525 s of wall time. Together
+they prove ``a_wait_bound`` and ``a_debt_bound`` unbounded with free group
+ends on this build, and no bound failed, but the make target itself has not
+passed on this harness. The unit testbench checks the assumption on the group
+ends as ``a_env_boundary_occupied`` of ``saw_sched_wait_sva``, and ``make
+test-unit-sched`` passed with it (39,459 checks, none failed).
 
 5. Template Cache
 =================
@@ -1076,8 +1155,9 @@ it for 4, 16 and 32 requesters with free requests and advances.
 
 The proofs do not cover the items below.
 
-- Stalls, switch cycles and the recomputed work of preempted pulses, which
-  the correlator model of the scheduler proofs leaves out (section 4.1). With
+- Stalls, switch cycles, preemption at a group end and the recomputed work
+  of preempted pulses, which the correlator model of the scheduler proofs
+  leaves out (section 4.1). Its group ends only restart the hold count. With
   them a site is charged more than the nominal work of its pulses.
 - Sites whose credit is smaller than one exhaustive pulse (section 4.1).
 - The wait bound and the debt limit with real-time borrowing in builds with

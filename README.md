@@ -76,7 +76,7 @@ each and its last known result.
 | share error over 10^6 cycles, the other `fair*_long` runs | `make -f dv/top/top.mk extra` | 0.06 % worst (default/fair3_skewed_long) in the default and large runs, which pass, and 3.23 % in mid/fair_skewed_long, which fails (known issues) |
 | single 2,000-pulse accuracy runs of the mid, default and large builds | `make -f dv/top/top.mk extra` | not recorded |
 | proofs of the CI set that took two CPU minutes or more | `make formal` | listed in the next table |
-| slow proofs | `make formal-slow` | sites2_alone fails (known issue) and sites2_drops passes; steady3, steady4, borrow2 and borrow2_induct passed before the harness took lone drops, which steady3 leaves out and the one-context builds of the others cannot have; tc_exclusive.prove undecided and tc_exclusive.pdr stopped (known issues) |
+| slow proofs | `make formal-slow` | sites2_alone fails (known issue) and SITES2_DROPS_README; steady3 and steady4 passed before the harness took lone drops, which steady3 leaves out and steady4 cannot have; borrow2 and borrow2_induct passed before the harness took lone drops and free group ends, and on the current harness were stopped without a failure on a machine at a load of about 20, while the induction step and the base case of borrow2_induct, run apart on scratch copies of its configuration, passed (formal verification document, section 4.6); tc_exclusive.prove undecided and tc_exclusive.pdr stopped (known issues) |
 | the other 25 mutant rows | `make mutants` | 43 of 43 rows killed or proven equivalent before the warm-before-run change; on the current RTL every one of the 39 rows was run, by its id or in the CI sample, 35 killed and 4 proven equivalent (mutant table, sections 6.5 and 6.6); a full `make mutants` has not been run on it |
 | coverage of every unit over the whole set | `make coverage` or `make signoff` | 99.1 % line (saw_norm) and 99.2 % branch (saw_tc) worst, every cover item hit |
 
@@ -266,7 +266,11 @@ reason.
 - Exclusive ownership is proved unbounded on a reduced cache of the same
   RTL, 4 and 8 sets with 2 sites and 4 contexts
   (`make formal-tc_exclusive_small`), and to a depth of 16 cycles at full
-  size (`make formal-tc_exclusive.bmc`). The full-size induction with the
+  size (`make formal-tc_exclusive.bmc`). Its last run timed out at the
+  2,400 s wall-time limit after 14 of its 16 frames, on a machine at a load
+  average of about 20 where it got about an eighth of a core. At that share it
+  needs about an hour of wall time (formal verification document, section 2).
+  The full-size induction with the
   same invariants failed its step on `a_addr_range` twice, and the reduced
   proofs leave out the full-width set-index skew and wrap their templates in
   a small address space. Their invariants have no simulation counterpart.
@@ -323,7 +327,7 @@ reason.
   proof takes about 15 CPU minutes and runs in `make formal-slow`, outside
   CI, with the other proofs of the slow set (the formal verification
   document gives their last results). The borrowing checks bound into the scheduler bench see real-time
-  work in only 729 cycles.
+  work in only 829 cycles.
 - The debt limit of the specification, section 8.4, holds at nominal pulse
   work. Stall and recompute cycles are charged to the site and deepen it.
 - `make test-top-large-isolation` fails, and failed in the same way before
