@@ -146,7 +146,10 @@ last complete runs.
 The group-end input of the scheduler harness was made free afterwards
 (section 4.1). Without ``BORROW`` it changes no state of saw_sched, so the
 proofs without borrowing are not affected. The runs of the borrowing
-proofs on this harness are described in section 4.6. SITES2_DROPS
+proofs on this harness are described in section 4.6. ``make
+formal-sched_wait.sites2_drops`` was run on it with ``FORMAL_JOBS=1`` and
+``FORMAL_TIMEOUT=7200`` on a machine at a load average of about 20, and
+passed in 1,050 s of CPU time and 4,852 s of wall time.
 
 ``tc_exclusive.bmc`` passed its 2,400 s wall-time limit in its last run, on
 a machine at a load average of 16 to 21 on six cores, where its processes
@@ -195,7 +198,7 @@ tc_preempt.lemma            CI     smtbmc bitwuzla  k-induction  unbounded  pass
 tc_exclusive.bmc            CI     abc bmc3         bounded      -          timeout  138 s
 tc_exclusive.cover          CI     smtbmc yices     cover        16         pass     237 s
 sched_wait.sites2_alone     slow   smtbmc yices     k-induction  -          fail     stopped
-sched_wait.sites2_drops     slow   smtbmc yices     k-induction  unbounded  pass     1,066 s
+sched_wait.sites2_drops     slow   smtbmc yices     k-induction  unbounded  pass     1,050 s
 sched_wait.steady3          slow   smtbmc yices     k-induction  unbounded  pass     525 s \*
 sched_wait.steady4          slow   smtbmc yices     k-induction  unbounded  pass     348 s \*
 sched_wait.borrow2          slow   abc bmc3         bounded      -          stopped  142 s

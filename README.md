@@ -76,7 +76,7 @@ each and its last known result.
 | share error over 10^6 cycles, the other `fair*_long` runs | `make -f dv/top/top.mk extra` | 0.06 % worst (default/fair3_skewed_long) in the default and large runs, which pass, and 3.23 % in mid/fair_skewed_long, which fails (known issues) |
 | single 2,000-pulse accuracy runs of the mid, default and large builds | `make -f dv/top/top.mk extra` | not recorded |
 | proofs of the CI set that took two CPU minutes or more | `make formal` | listed in the next table |
-| slow proofs | `make formal-slow` | sites2_alone fails (known issue) and SITES2_DROPS_README; steady3 and steady4 passed before the harness took lone drops, which steady3 leaves out and steady4 cannot have; borrow2 and borrow2_induct passed before the harness took lone drops and free group ends, and on the current harness were stopped without a failure on a machine at a load of about 20, while the induction step and the base case of borrow2_induct, run apart on scratch copies of its configuration, passed (formal verification document, section 4.6); tc_exclusive.prove undecided and tc_exclusive.pdr stopped (known issues) |
+| slow proofs | `make formal-slow` | sites2_alone fails (known issue) and sites2_drops passes (1,050 s CPU, 4,852 s wall at a load of about 20, with `FORMAL_TIMEOUT=7200`); steady3 and steady4 passed before the harness took lone drops, which steady3 leaves out and steady4 cannot have; borrow2 and borrow2_induct passed before the harness took lone drops and free group ends, and on the current harness were stopped without a failure on a machine at a load of about 20, while the induction step and the base case of borrow2_induct, run apart on scratch copies of its configuration, passed (formal verification document, section 4.6); tc_exclusive.prove undecided and tc_exclusive.pdr stopped (known issues) |
 | the other 25 mutant rows | `make mutants` | 43 of 43 rows killed or proven equivalent before the warm-before-run change; on the current RTL every one of the 39 rows was run, by its id or in the CI sample, 35 killed and 4 proven equivalent (mutant table, sections 6.5 and 6.6); a full `make mutants` has not been run on it |
 | coverage of every unit over the whole set | `make coverage` or `make signoff` | 99.1 % line (saw_norm) and 99.2 % branch (saw_tc) worst, every cover item hit |
 
