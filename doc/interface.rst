@@ -678,6 +678,15 @@ take all four. When a pulse is
 abandoned, its reads that have not been answered are withdrawn, and a fill
 already requested for it stays on the bus and is installed.
 
+Reads of the running pulse go first in the cache. While the running pulse
+has no read waiting for a fill, its reads are looked up ahead of the installs,
+replays and register fetches of other pulses. An install holds the lookup for
+three cycles and starts only in a cycle in which the running pulse offers no
+read, so a running pulse whose lines are resident and which reads every cycle
+is never stalled by the misses of other pulses. A fill whose install waits
+keeps its data in its miss status register, and purge probes take turns with
+the reads of the running pulse.
+
 9.4 Template Replacement
 ------------------------
 

@@ -655,6 +655,49 @@ A miss register holds one line of one context, so a request matches a register
 only on both. The set index travels with the operation, so no later stage
 recomputes it.
 
+The issue stage (saw_tc_issue) sends one operation into the lookup each
+cycle, the first that applies in the order of the following table. A new read
+is the read at the head of the two-entry input buffer, which holds the reads
+of every slot in the order saw_frac sent them.
+
+=====  ===================================================================
+Order  Operation
+=====  ===================================================================
+1      second and third cycle of an install already started
+2      replay of the running slot
+3      new read, while neither the running slot nor the read's own slot
+       has a read queued, or a purge probe in its turn with such reads
+4      install of a completed fill
+5      replay of another slot, round robin over the slots
+6      register fetch, the running slot first
+7      new read or purge probe, taking turns
+8      touch line, in a cycle that offers no new read and no probe
+=====  ===================================================================
+
+An install takes three cycles of the issue stage. A read issued in its
+second cycle would meet the write of the line's upper half in the data
+array, and one issued in its third would meet its tag write. A running pulse whose
+lines are resident has no read queued, so its reads go ahead of the installs,
+replays and fetches of other slots and never lose a cycle to them. An install
+starts only in a cycle without such a read, and a pulse that reads every
+cycle, as a fine pass does, leaves completed fills in their miss registers
+until it pauses. A read of another slot at the head of the buffer takes the
+same turn when its own slot has no read queued, because it would otherwise
+hold back the running slot's reads queued behind it. A purge probe alternates
+with these reads, so a purge costs a running pulse one cycle per probe and is
+never starved.
+
+A fill that waits for its install keeps its four beats in its miss register,
+so RREADY stays high and the template master never back-pressures the read
+data channel. Waiting installs cannot deadlock the running pulse. Once one of
+its reads misses, it has a read queued and its new reads lose their turn, so
+the completed fills install in the order of their registers, its own among
+them, and its replays, which are finite, then answer its queue in order.
+Other slots lose only cycles in which the running slot reads. Their reads
+keep their per-slot order, because the order queue of each slot is replayed
+in order and a new read of a slot with a read queued is pushed behind it.
+Touches wait as before for cycles in which no read is offered.
+
 3.10 Register Outputs
 ---------------------
 

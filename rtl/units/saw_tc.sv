@@ -218,6 +218,7 @@ module saw_tc
       .i_cancel       (i_cancel),
       .i_order_count  (order_count),
       .i_read_flight  (read_flight),
+      .i_order_empty  (order_empty),
       .i_install_phase(install_phase_r),
       .i_install_line (install_line_r),
       .i_install_ctx  (install_ctx_r),

@@ -16,6 +16,7 @@ module saw_tc_issue
     input  logic    [     SLOTS-1:0]                i_cancel,
     input  logic    [TC_STREAMS-1:0][ORDER_IDX_W:0] i_order_count,
     input  logic    [TC_STREAMS-1:0][          1:0] i_read_flight,
+    input  logic    [TC_STREAMS-1:0]                i_order_empty,
 
     // Install pair
     input  install_phase_e i_install_phase,
@@ -90,6 +91,14 @@ module saw_tc_issue
   logic                                     prefer_maint_r;
   logic                                     pick_probe;
   logic                                     pick_touch;
+  logic                                     probe_turn;
+  logic                                     run_replay;
+  logic                                     read_slot;
+  stream_id_t                               replay_pick;
+  tc_op_t                                   replay_op;
+  tc_op_t                                   read_op;
+  logic                                     read_first;
+  logic                                     probe_first;
 
   // ---------------------------------------------------------------------------
   // Read request buffer
@@ -166,7 +175,7 @@ module saw_tc_issue
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (replay_valid),
-      .i_advance  (|issue_take),
+      .i_advance  (|(issue_take & replay_grant)),
       .o_grant    (replay_grant),
       .o_grant_idx(replay_idx),
       .o_valid    (replay_any)
@@ -192,12 +201,49 @@ module saw_tc_issue
   // ---------------------------------------------------------------------------
   // Operation pick
   // ---------------------------------------------------------------------------
-  // Priority: the install pair and its empty slot, a completed fill, queued
-  // replays, register fetches, then new reads and purge probes in turn, and
-  // touch lines only in a cycle that offers neither.
+  // Priority: the install pair and its empty slot, a replay of the running
+  // slot, a new read while neither the running slot nor its own slot has a
+  // read queued, a completed fill, other replays, register fetches, then new
+  // reads and purge probes in turn, and touch lines only in a cycle that
+  // offers neither.
+  assign probe_turn = i_maint_valid && (i_maint_op.kind == OP_PROBE) && prefer_maint_r;
   assign pick_probe = i_maint_valid && (i_maint_op.kind == OP_PROBE) &&
       (!read_ok || prefer_maint_r);
   assign pick_touch = i_maint_valid && (i_maint_op.kind == OP_TOUCH) && !read_ok;
+
+  // A read of another slot is let through with the running slot's reads
+  // when its own slot has nothing queued, because it sits at the head of the
+  // one read buffer and would hold the running slot's reads behind it. An
+  // install starts only in a cycle without such a read, so a running pulse
+  // that reads every cycle leaves completed fills waiting in their registers.
+  // Purge probes keep their turns with these reads.
+  assign run_replay = i_run_valid && replay_valid[i_run_slot];
+  assign read_slot = read_ok && i_run_valid && i_order_empty[i_run_slot] && i_order_empty[req.slot];
+  assign read_first = read_slot && !probe_turn;
+  assign probe_first = read_slot && probe_turn;
+
+  // Replay and read operations
+  assign replay_pick = run_replay ? stream_id_t'(i_run_slot) : stream_id_t'(replay_idx);
+
+  always_comb begin
+    replay_op             = '0;
+    replay_op.kind        = i_issue_error[replay_pick] ? OP_ERROR : OP_REPLAY;
+    replay_op.stream      = replay_pick;
+    replay_op.ctx         = i_issue_ctx[replay_pick];
+    replay_op.line        = tc_line_t'(i_issue_addr[replay_pick][$bits(beat_addr_t)-1:1]);
+    replay_op.half        = i_issue_addr[replay_pick][0];
+    replay_op.entry       = i_issue_entry[replay_pick];
+    replay_op.epoch       = i_order_epoch[replay_pick];
+    replay_op.pulse_epoch = i_issue_epoch[replay_pick];
+
+    read_op               = '0;
+    read_op.kind          = OP_READ;
+    read_op.stream        = stream_id_t'(req.slot);
+    read_op.ctx           = req.ctx;
+    read_op.line          = tc_line_t'(req.addr[$bits(beat_addr_t)-1:1]);
+    read_op.half          = req.addr[0];
+    read_op.pulse_epoch   = req.epoch;
+  end
 
   always_comb begin
     op           = '0;
@@ -215,6 +261,15 @@ module saw_tc_issue
       op.mshr = i_install_mshr;
     end else if (i_install_phase == INSTALL_BUBBLE) begin
       op.kind = OP_NONE;
+    end else if (run_replay) begin
+      op                      = replay_op;
+      issue_take[replay_pick] = 1'b1;
+    end else if (read_first) begin
+      op         = read_op;
+      read_issue = 1'b1;
+    end else if (probe_first) begin
+      op         = i_maint_op;
+      maint_take = 1'b1;
     end else if (i_resolve_valid) begin
       op.kind      = OP_INSTALL;
       op.line      = tc_line_t'(i_resolve_line);
@@ -222,14 +277,7 @@ module saw_tc_issue
       op.mshr      = i_resolve_idx;
       resolve_take = 1'b1;
     end else if (replay_any) begin
-      op.kind   = i_issue_error[replay_idx] ? OP_ERROR : OP_REPLAY;
-      op.stream = stream_id_t'(replay_idx);
-      op.ctx    = i_issue_ctx[replay_idx];
-      op.line   = tc_line_t'(i_issue_addr[replay_idx][$bits(beat_addr_t)-1:1]);
-      op.half   = i_issue_addr[replay_idx][0];
-      op.entry  = i_issue_entry[replay_idx];
-      op.epoch  = i_order_epoch[replay_idx];
-      op.pulse_epoch = i_issue_epoch[replay_idx];
+      op         = replay_op;
       issue_take = replay_grant;
     end else if (fetch_any) begin
       op.kind                = OP_FETCH;
@@ -243,12 +291,7 @@ module saw_tc_issue
       op         = i_maint_op;
       maint_take = 1'b1;
     end else if (read_ok) begin
-      op.kind   = OP_READ;
-      op.stream = stream_id_t'(req.slot);
-      op.ctx    = req.ctx;
-      op.line   = tc_line_t'(req.addr[$bits(beat_addr_t)-1:1]);
-      op.half   = req.addr[0];
-      op.pulse_epoch = req.epoch;
+      op         = read_op;
       read_issue = 1'b1;
     end
   end
@@ -259,7 +302,7 @@ module saw_tc_issue
       prefer_maint_r <= 1'b0;
     end else if (read_issue) begin
       prefer_maint_r <= 1'b1;
-    end else if (pick_probe) begin
+    end else if (maint_take && (i_maint_op.kind == OP_PROBE)) begin
       prefer_maint_r <= 1'b0;
     end
   end

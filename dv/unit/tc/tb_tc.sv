@@ -273,6 +273,11 @@ module tb_tc;
   // ---------------------------------------------------------------------------
   // Response checker
   // ---------------------------------------------------------------------------
+  // Timed streams record the cycle each read was taken and its latency
+  bit              timed_on      [TC_STREAMS];
+  longint unsigned timed_accept  [TC_STREAMS] [$];
+  longint unsigned timed_latency [TC_STREAMS] [$];
+
   always @(posedge clk) begin
     if (rst_n && rsp_valid) begin
       read_t want;
@@ -299,6 +304,10 @@ module tb_tc;
       end
       if (want.trace) begin
         set_open[set_of(want)]--;
+      end
+      if (timed_on[rsp.slot]) begin
+        timed_accept[rsp.slot].push_back(want.accepted);
+        timed_latency[rsp.slot].push_back(cycle - want.accepted);
       end
       responses[rsp.slot]++;
     end
@@ -1368,6 +1377,7 @@ module tb_tc;
     case_reset_in_traffic();
     case_prefetch_share();
     case_fetch_together();
+    case_run_first();
     case_cancel_stages();
     case_cancel_at_fill();
     case_cancel_fill_on_bus();

@@ -124,6 +124,140 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Running reads ahead of other streams
+  // ---------------------------------------------------------------------------
+  // Slot 1 runs with twelve reads waiting on one held fill, and the misses of
+  // slot 2 find no register while it waits. When that fill installs, slot 0
+  // starts to run and reads its resident template one beat every cycle. The
+  // replays of slot 1, the register fetches of slot 2 and the install of a
+  // second fill of slot 1 are then pending, and every running read must
+  // still be taken in the cycle it is offered and answered with the latency
+  // of a lone hit in an idle cache.
+  int unsigned run_first_install;
+  int unsigned run_first_replay;
+  int unsigned run_first_fetch;
+  int unsigned run_first_refused;
+
+  always @(posedge clk) begin
+    if (rst_n && timed_on[0]) begin
+      if (rd_valid && !rd_ready && (current.stream == stream_id_t'(0))) begin
+        run_first_refused++;
+      end
+      if (dut.u_issue.read_issue && (dut.u_issue.req.slot == slot_t'(0))) begin
+        run_first_install += int'(dut.u_issue.i_resolve_valid);
+        run_first_replay  += int'(dut.u_issue.replay_valid[1]);
+        run_first_fetch   += int'(dut.u_issue.fetch_ok[2]);
+      end
+    end
+  end
+
+  task automatic case_run_first();
+    localparam int unsigned TEMPLATE = 16;
+    localparam int unsigned BURST = 4 * TEMPLATE;
+    localparam int unsigned WAITING = 12;
+    line_addr_t      template[TEMPLATE];
+    line_addr_t      held;
+    line_addr_t      second;
+    line_addr_t      ahead[2];
+    longint unsigned lone;
+    int unsigned     answered;
+    int unsigned     waited;
+    $display("tb_tc: running reads ahead of installs, replays and fetches of other slots");
+    reset_dut(1'b0);
+    issue_pct = 100;
+    run_valid = 1'b1;
+    run_slot  = 2'd0;
+    for (int k = 0; k < TEMPLATE; k++) begin
+      template[k] = spread_line(12'h6a0 + k, 90 + k);
+      read_line(1, 0, template[k], 1'b0, 1'b0);
+    end
+    held     = spread_line(12'h6c0, 110);
+    second   = spread_line(12'h6c1, 111);
+    ahead[0] = spread_line(12'h6c2, 112);
+    ahead[1] = spread_line(12'h6c3, 113);
+    wait_quiet("template of the running slot");
+
+    // Latency of a lone hit
+    timed_on[0] = 1'b1;
+    timed_accept[0].delete();
+    timed_latency[0].delete();
+    read_line(1, 0, template[0], 1'b1, 1'b0);
+    wait_quiet("lone hit");
+    check(timed_latency[0].size() == 1, "lone hit not answered once");
+    lone = timed_latency[0].pop_front();
+    void'(timed_accept[0].pop_front());
+
+    // Slot 1 runs and waits, slot 2 misses without a register
+    run_slot = 2'd1;
+    hold_line[u64_t'(held)] = 1'b1;
+    hold_line[u64_t'(second)] = 1'b1;
+    for (int k = 0; k < WAITING; k++) begin
+      read_line(6, 1, held, k[0], 1'b0);
+    end
+    read_line(6, 1, second, 1'b0, 1'b0);
+    read_line(10, 2, ahead[0], 1'b0, 1'b0);
+    read_line(10, 2, ahead[1], 1'b1, 1'b0);
+    wait_cycles(40);
+    check(fills_of(held) == 1 && fills_of(second) == 1, "misses of the running slot not fetched");
+    check(fills_of(ahead[0]) == 0 && fills_of(ahead[1]) == 0,
+          "prefetch fetched while the running slot waits");
+
+    // Burst of slot 0, released when the held fill installs
+    issue_pct = 0;
+    for (int k = 0; k < BURST; k++) begin
+      read_line(1, 0, template[(k/2)%TEMPLATE], k[0], 1'b0);
+    end
+    run_first_install = 0;
+    run_first_replay  = 0;
+    run_first_fetch   = 0;
+    run_first_refused = 0;
+    answered          = responses[0];
+    release_line(held);
+    waited = 0;
+    while (!(dut.u_lookup.install && (line_addr_t'(dut.u_lookup.s2_r.line) == held))) begin
+      @(negedge clk);
+      waited++;
+      if (waited > WAIT_LIMIT) begin
+        check(1'b0, "timed out waiting for the held fill to install");
+      end
+    end
+    run_slot  = 2'd0;
+    issue_pct = 100;
+    wait_cycles(4);
+    release_line(second);
+    wait_responses(0, answered + BURST, "burst of the running slot");
+
+    // Every running read taken at once and answered like a lone hit
+    check(run_first_refused == 0, $sformatf(
+          "running slot refused %0d times", run_first_refused));
+    check(timed_latency[0].size() == BURST, "burst not answered once per read");
+    check(timed_accept[0][BURST-1] - timed_accept[0][0] == BURST - 1,
+          "burst reads not taken in consecutive cycles");
+    for (int k = 0; k < BURST; k++) begin
+      check(timed_latency[0][k] == lone, $sformatf(
+            "running read %0d answered in %0d cycles against %0d", k, timed_latency[0][k], lone));
+    end
+    check(run_first_install > 0 && run_first_replay > 0 && run_first_fetch > 0, $sformatf(
+          "burst passed %0d installs, %0d replays and %0d fetches, not all three kinds",
+          run_first_install,
+          run_first_replay,
+          run_first_fetch
+          ));
+    timed_on[0] = 1'b0;
+
+    // The other slots complete
+    wait_quiet("other slots after the burst");
+    check(responses[1] == WAITING + 1 && responses[2] == 2, "reads of other slots not answered");
+    check(fills_of(held) == 1 && fills_of(second) == 1 && fills_of(ahead[0]) == 1 &&
+          fills_of(ahead[1]) == 1, "lines of other slots not fetched once");
+    $display("tb_tc: burst of %0d reads in %0d cycles, hit latency %0d", BURST,
+             timed_accept[0][BURST-1] - timed_accept[0][0] + 1, lone);
+    $display("tb_tc: burst passed %0d install, %0d replay and %0d fetch cycles",
+             run_first_install, run_first_replay, run_first_fetch);
+    run_valid = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Cancel by slot and epoch
   // ---------------------------------------------------------------------------
   // A cancel is raised for one cycle together with the epoch flip of its
