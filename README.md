@@ -237,11 +237,17 @@ reason.
   and here no other site has any, so the RTL disagrees with it. The job's 128
   template lines are filled by its touch alone, but the fine pass reads one
   template beat every cycle and has no read cycle to spare. The cache lookup
-  serves installs (three cycles each), replays and register fetches of other
-  streams ahead of a new read of the running pulse, so pulses 2 to 5 stall by
-  15 to 23 cycles each and take 347 to 355 cycles of occupancy against 332
-  for the first. The 32 cycles of admission margin are spent in the fourth
-  pulse, and the job reaches Q 310 cycles into its sixth. In the same run
+  served installs (three cycles each), replays and register fetches of other
+  streams ahead of a new read of the running pulse, so pulses 2 to 5 stalled
+  by 15 to 23 cycles each and took 347 to 355 cycles of occupancy against 332
+  for the first. The 32 cycles of admission margin were spent in the fourth
+  pulse, and the job reached Q 310 cycles into its sixth. Reads of the
+  running pulse now go first in the cache (specification, section 9.3). The
+  unit bench (`make test-unit-tc`) reads a resident template 64 beats in 64
+  cycles, each at the latency of a lone hit, past pending installs, replays
+  and fetches of other slots, and `make test-top-large-four_ports` passed
+  with this order (458 checks, 105 pulse records). The occupancy of its
+  pulses was not measured again. In the earlier run
   every real-time pulse takes the correlator by the 32-cycle hold and not by
   a preemption, because in the large build a pulse in the next slot is not
   ready to switch until about 35 cycles after its dispatch. The background
