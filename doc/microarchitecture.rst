@@ -676,27 +676,30 @@ Order  Operation
 
 An install takes three cycles of the issue stage. A read issued in its
 second cycle would meet the write of the line's upper half in the data
-array, and one issued in its third would meet its tag write. A running pulse whose
-lines are resident has no read queued, so its reads go ahead of the installs,
-replays and fetches of other slots and never lose a cycle to them. An install
-starts only in a cycle without such a read, and a pulse that reads every
-cycle, as a fine pass does, leaves completed fills in their miss registers
-until it pauses. A read of another slot at the head of the buffer takes the
-same turn when its own slot has no read queued, because it would otherwise
-hold back the running slot's reads queued behind it. A purge probe alternates
-with these reads, so a purge costs a running pulse one cycle per probe and is
-never starved.
+array, and one issued in its third would meet its tag write. A running pulse
+whose lines are resident has no read queued, so its reads go ahead of the
+installs, replays and fetches of other slots. An install starts only in a
+cycle without such a read and then holds the next two, so a pulse that reads
+every cycle, as a fine pass does, leaves completed fills in their miss
+registers until it pauses, and loses at most two cycles to an install that
+starts in a one-cycle or two-cycle pause. A read of another slot at the head
+of the buffer takes the same turn when its own slot has no read queued,
+because it would otherwise hold back the running slot's reads behind it. A
+purge probe alternates with these reads, so a purge costs a running pulse
+one cycle per probe and is never starved.
 
 A fill that waits for its install keeps its four beats in its miss register,
 so RREADY stays high and the template master never back-pressures the read
 data channel. Waiting installs cannot deadlock the running pulse. Once one of
 its reads misses, it has a read queued and its new reads lose their turn, so
-the completed fills install in the order of their registers, its own among
-them, and its replays, which are finite, then answer its queue in order.
-Other slots lose only cycles in which the running slot reads. Their reads
-keep their per-slot order, because the order queue of each slot is replayed
-in order and a new read of a slot with a read queued is pushed behind it.
-Touches wait as before for cycles in which no read is offered.
+the completed fills install in the order of their register index, its own
+among them. Its replays go ahead of installs, but there are no more of them
+than reads in its queue, and each one either answers its read or sends it
+back to wait for a register or a fill. Other slots lose only the cycles in
+which the running slot reads or replays. Their reads keep their per-slot
+order, because the order queue of each slot is replayed in order and a new
+read of a slot with a read queued is pushed behind it. Touches wait as
+before for cycles in which no read is offered.
 
 3.10 Register Outputs
 ---------------------

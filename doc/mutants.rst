@@ -580,3 +580,14 @@ of section 6.5, every one of the 39 rows has now been run on the current
 RTL, 35 killed and 4 proven equivalent. The figures of this section were
 measured with ``make mutants`` and the options above, and a full
 ``make mutants`` has not been run on this tree.
+
+6.9 Runs on the Running-Read Order
+----------------------------------
+
+The template cache gives reads of the running pulse precedence over installs,
+replays and fetches of other slots (microarchitecture document, section 3.9).
+The issue stage gained an input, which moved M38 from line 270 to line 271 of
+``saw_tc.sv`` with its statement unchanged. The other rows of saw_tc lie in
+files that the change left alone. M38 was run with
+``make mutants MUTANT_FLAGS='--ids M38 --jobs 1'`` on a shared machine, after
+its baseline passed, and was killed by ``test-unit-tc`` in 823 s.
