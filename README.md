@@ -247,15 +247,19 @@ reason.
   site 2, admitted at exactly Q (32 + 6 x 336), was demoted with RT_OVERRUN,
   because pulses 2 to 5 stalled 15 to 23 cycles each while the cache lookup
   served installs, replays and register fetches of other streams ahead of
-  the fine pass, and the job reached Q in its sixth pulse. Why it now stays
-  within Q was not traced, and its margin is not known. The stimulus does
-  not keep the real-time templates resident between their acceptance touch
-  and first window, which the specification's promise requires (sections
-  8.3 and 9.5), because the templates of eight ports outgrow the cache and
-  the pulses of other ports install lines in between. The run checks
-  instead that the admitted template is filled by its touch alone, so a
-  lost line fails the run, and it can fail again when the cache timing
-  changes.
+  the fine pass, and the job reached Q in its sixth pulse. Reads of the
+  running pulse now go first in the cache (specification, section 9.3). The
+  cache bench (`make test-unit-tc`) reads a resident template 64 beats in 64
+  cycles, each at the latency of a lone hit, past pending installs, replays
+  and fetches of other slots, and the run passes with this order as well.
+  The occupancy of its pulses was not measured again, so its margin is not
+  known. The stimulus does not keep the real-time templates resident
+  between their acceptance touch and first window, which the
+  specification's promise requires (sections 8.3 and 9.5), because the
+  templates of eight ports outgrow the cache and the pulses of other ports
+  install lines in between. The run checks instead that the admitted
+  template is filled by its touch alone, so a lost line fails the run, and
+  it can fail again when the cache timing changes.
 - No top-level run places the abandon of a running, next or suspended pulse
   of the correlator on the last MAC cycle of a pulse. The correlator bench
   does (`make test-unit-xcor`): the switch in that cycle passes over the
