@@ -160,6 +160,10 @@ module saw_top
   logic           [  NUM_SLOTS-1:0] slot_busy;
   logic                             abandoned_valid;
   logic           [      CTX_W-1:0] abandoned_ctx;
+  logic                             withdraw_valid;
+  logic           [      CTX_W-1:0] withdraw_ctx;
+  logic                             withdrawn_valid;
+  logic           [      CTX_W-1:0] withdrawn_ctx;
 
   // Scheduler and job table
   logic           [    NUM_CTX-1:0] sched_ready;
@@ -343,6 +347,8 @@ module saw_top
       .i_disp              (disp),
       .i_abandon_valid     (abandon_valid),
       .i_abandon_ctx       (abandon_ctx),
+      .i_withdraw_valid    (withdraw_valid),
+      .i_withdraw_ctx      (withdraw_ctx),
       .o_occ_valid         (occ_valid),
       .o_occ_ctx           (occ_ctx),
       .o_start_valid       (start_valid),
@@ -353,6 +359,8 @@ module saw_top
       .o_slot_busy         (slot_busy),
       .o_abandoned_valid   (abandoned_valid),
       .o_abandoned_ctx     (abandoned_ctx),
+      .o_withdrawn_valid   (withdrawn_valid),
+      .o_withdrawn_ctx     (withdrawn_ctx),
       .o_ld_valid          (ld_valid),
       .o_ld                (ld),
       .i_ld_data_valid     (ld_data_valid),
@@ -547,6 +555,8 @@ module saw_top
       .o_abandon_ctx     (abandon_ctx),
       .i_abandoned_valid (abandoned_valid),
       .i_abandoned_ctx   (abandoned_ctx),
+      .i_withdrawn_valid (withdrawn_valid),
+      .i_withdrawn_ctx   (withdrawn_ctx),
       .i_res_valid       (stat_res_valid),
       .i_res             (stat_res),
       .o_maint_valid     (maint_valid),
@@ -575,36 +585,40 @@ module saw_top
   );
 
   saw_sched u_sched (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_global_enable(global_enable),
-      .i_weight       (weight),
-      .i_site_rst     (site_abort),
-      .i_ready        (sched_ready),
-      .i_rt           (sched_rt),
-      .i_last         (sched_last),
-      .i_pulse        (sched_pulse),
-      .i_job_end      (sched_job_end),
-      .i_abandon_valid(abandon_valid),
-      .i_abandon_ctx  (abandon_ctx),
-      .o_pick_valid   (pick_valid),
-      .o_pick_ctx     (pick_ctx),
-      .o_offer_valid  (offer_valid),
-      .o_offer_ctx    (offer_ctx),
-      .o_demote_valid (demote_valid),
-      .o_demote_ctx   (demote_ctx),
-      .o_rewind_valid (rewind_valid),
-      .o_rewind_ctx   (rewind_ctx),
-      .o_disp_valid   (disp_valid),
-      .i_disp_ready   (disp_ready),
-      .o_disp         (disp),
-      .i_occ_valid    (occ_valid),
-      .i_occ_ctx      (occ_ctx),
-      .i_start_valid  (start_valid),
-      .i_start_ctx    (start_ctx),
-      .i_end_valid    (end_valid),
-      .i_end_ctx      (end_ctx),
-      .i_boundary     (boundary)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_global_enable  (global_enable),
+      .i_weight         (weight),
+      .i_site_rst       (site_abort),
+      .i_ready          (sched_ready),
+      .i_rt             (sched_rt),
+      .i_last           (sched_last),
+      .i_pulse          (sched_pulse),
+      .i_job_end        (sched_job_end),
+      .i_abandon_valid  (abandon_valid),
+      .i_abandon_ctx    (abandon_ctx),
+      .o_pick_valid     (pick_valid),
+      .o_pick_ctx       (pick_ctx),
+      .o_offer_valid    (offer_valid),
+      .o_offer_ctx      (offer_ctx),
+      .o_demote_valid   (demote_valid),
+      .o_demote_ctx     (demote_ctx),
+      .o_rewind_valid   (rewind_valid),
+      .o_rewind_ctx     (rewind_ctx),
+      .o_withdraw_valid (withdraw_valid),
+      .o_withdraw_ctx   (withdraw_ctx),
+      .o_disp_valid     (disp_valid),
+      .i_disp_ready     (disp_ready),
+      .o_disp           (disp),
+      .i_occ_valid      (occ_valid),
+      .i_occ_ctx        (occ_ctx),
+      .i_start_valid    (start_valid),
+      .i_start_ctx      (start_ctx),
+      .i_end_valid      (end_valid),
+      .i_end_ctx        (end_ctx),
+      .i_boundary       (boundary),
+      .i_withdrawn_valid(withdrawn_valid),
+      .i_withdrawn_ctx  (withdrawn_ctx)
   );
 
   // ===========================================================================

@@ -49,6 +49,8 @@ module saw_ctx
     output logic    [CTX_W-1:0] o_abandon_ctx,
     input  logic                i_abandoned_valid,
     input  logic    [CTX_W-1:0] i_abandoned_ctx,
+    input  logic                i_withdrawn_valid,
+    input  logic    [CTX_W-1:0] i_withdrawn_ctx,
     input  logic                i_res_valid,
     input  result_t             i_res,
 
@@ -90,6 +92,7 @@ module saw_ctx
   logic        [    NUM_CTX-1:0] ctx_claim;
   logic        [    NUM_CTX-1:0] ctx_dispatch;
   logic        [    NUM_CTX-1:0] ctx_rewind;
+  logic        [    NUM_CTX-1:0] ctx_withdraw;
   logic        [    NUM_CTX-1:0] ctx_demote;
   logic        [    NUM_CTX-1:0] ctx_poison;
   logic        [    NUM_CTX-1:0] ctx_abandon_req;
@@ -208,6 +211,7 @@ module saw_ctx
         .o_claim          (ctx_claim[c]),
         .i_dispatch       (ctx_dispatch[c]),
         .i_rewind         (ctx_rewind[c]),
+        .i_withdraw       (ctx_withdraw[c]),
         .i_demote         (ctx_demote[c]),
         .i_poison         (ctx_poison[c]),
         .o_abandon_req    (ctx_abandon_req[c]),
@@ -263,6 +267,7 @@ module saw_ctx
     assign ctx_dispatch[c] = i_pick_valid && (i_pick_ctx == CTX_W'(c));
     assign ctx_rewind[c] = (i_rewind_valid && (i_rewind_ctx == CTX_W'(c))) ||
                            (i_abandoned_valid && (i_abandoned_ctx == CTX_W'(c)));
+    assign ctx_withdraw[c] = i_withdrawn_valid && (i_withdrawn_ctx == CTX_W'(c));
     assign ctx_demote[c] = i_demote_valid && (i_demote_ctx == CTX_W'(c));
     assign ctx_poison[c] = i_poison_valid && i_poison_ctx[c];
     assign ctx_retire[c] = (res_normal || res_discard) && (res_ctx == CTX_W'(c));

@@ -35,6 +35,7 @@ module saw_ctx_context
 
     // Abandon, demotion and abort
     input  logic i_rewind,
+    input  logic i_withdraw,
     input  logic i_demote,
     input  logic i_poison,
     output logic o_abandon_req,
@@ -290,6 +291,15 @@ module saw_ctx_context
       dispatch_nxt       = dispatch_r + 1'b1;
       dispatched_nxt     = dispatched_nxt + 1'b1;
       dispatch_index_nxt = dispatch_index_r + 1'b1;
+    end
+
+    // A withdrawn pulse is the newest one dispatched, so the dispatch pointer
+    // steps back onto its claim and its record reservation stays with it. A
+    // context that went down meanwhile has cleared its pointers already.
+    if (i_withdraw && up) begin
+      dispatch_nxt       = dispatch_nxt - 1'b1;
+      dispatched_nxt     = dispatched_nxt - 1'b1;
+      dispatch_index_nxt = dispatch_index_nxt - 1'b1;
     end
 
     // Result retires the head entry
@@ -634,6 +644,10 @@ module saw_ctx_context
 
   a_dispatch_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dispatch |-> ready_r);
+
+  a_withdraw_dispatched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_withdraw && up |-> (dispatched_r != '0) && !i_dispatch);
 
   a_retire_dispatched :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> dispatched_r != '0);

@@ -17,7 +17,7 @@ module saw_sched
     input  logic   [NUM_CTX-1:0] i_ready,
     input  logic   [NUM_CTX-1:0] i_rt,
     input  logic   [NUM_CTX-1:0] i_last,
-    input  pulse_t               i_pulse        [NUM_CTX],
+    input  pulse_t               i_pulse         [NUM_CTX],
     input  logic   [NUM_CTX-1:0] i_job_end,
     input  logic                 i_abandon_valid,
     input  logic   [  CTX_W-1:0] i_abandon_ctx,
@@ -29,6 +29,8 @@ module saw_sched
     output logic   [  CTX_W-1:0] o_demote_ctx,
     output logic                 o_rewind_valid,
     output logic   [  CTX_W-1:0] o_rewind_ctx,
+    output logic                 o_withdraw_valid,
+    output logic   [  CTX_W-1:0] o_withdraw_ctx,
 
     // Correlator
     output logic               o_disp_valid,
@@ -40,7 +42,9 @@ module saw_sched
     input  logic   [CTX_W-1:0] i_start_ctx,
     input  logic               i_end_valid,
     input  logic   [CTX_W-1:0] i_end_ctx,
-    input  logic               i_boundary
+    input  logic               i_boundary,
+    input  logic               i_withdrawn_valid,
+    input  logic   [CTX_W-1:0] i_withdrawn_ctx
 );
 
   localparam int unsigned DEFICIT_W = 20;
@@ -139,6 +143,7 @@ module saw_sched
   // ---------------------------------------------------------------------------
   // Candidates
   // ---------------------------------------------------------------------------
+  logic      [  NUM_CTX-1:0] withdraw_mask;
   logic      [  NUM_CTX-1:0] ready_v;
   logic      [  NUM_CTX-1:0] is_cur;
   logic      [  NUM_CTX-1:0] rt_elig;
@@ -155,7 +160,7 @@ module saw_sched
       is_cur[c]  = cur_valid_r && (cur_ctx_r == CTX_W'(c));
       rt_elig[c] = i_rt[c] && may_borrow_r[ctx_site(CTX_W'(c))] && (flight_bg_r[c] == '0);
       rt_cand[c] = ready_v[c] && rt_elig[c] && !is_cur[c] && room[c];
-      bg_cand[c] = ready_v[c] && !rt_elig[c] && !is_cur[c];
+      bg_cand[c] = ready_v[c] && !rt_elig[c] && !is_cur[c] && !withdraw_mask[c];
     end
     for (int s = 0; s < NUM_SITES; s++) begin
       bg_any[s]      = |bg_cand[s*CTX_PER_SITE+:CTX_PER_SITE];
@@ -424,7 +429,8 @@ module saw_sched
         next_valid_r <= 1'b1;
         next_rt_r    <= disp_r.rt;
         next_ctx_r   <= disp_r.ctx;
-      end else if (i_disp_ready || (i_abandon_valid && (i_abandon_ctx == next_ctx_r))) begin
+      end else if (i_disp_ready || (i_abandon_valid && (i_abandon_ctx == next_ctx_r)) ||
+                   (i_withdrawn_valid && (i_withdrawn_ctx == next_ctx_r))) begin
         next_valid_r <= 1'b0;
       end
       if (evict) begin
@@ -475,6 +481,56 @@ module saw_sched
       hold_r <= hold_r + 1'b1;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Next-slot withdraw
+  // ---------------------------------------------------------------------------
+  // A background pulse in the next slot whose context has another pulse in
+  // the correlator cannot be evicted by an abandon, which would drop the
+  // running or suspended pulse too. The correlator withdraws it alone and
+  // reports it, and its context offers it again. The context is kept from
+  // the pick until the job table has stepped back, because its offer still
+  // names the pulse after the withdrawn one. The report also clears the copy
+  // of the next slot, because the released slot may keep the correlator from
+  // taking a dispatch for a few cycles, and an eviction decided on the stale
+  // copy would abandon the running pulse of the context.
+  localparam int unsigned WITHDRAW_TURN = 3;
+
+  logic             withdraw;
+  logic             withdraw_valid_r;
+  logic [CTX_W-1:0] withdraw_ctx_r;
+  logic [      1:0] withdraw_wait_r;
+
+  assign withdraw = rt_wants_slot && !disp_valid_r && !i_disp_ready && next_valid_r &&
+                    !next_rt_r && !evict_wait_r && (withdraw_wait_r == '0) && !trigger &&
+                    !stall_drop &&
+                    ((32'(flight_rt_r[next_ctx_r]) + 32'(flight_bg_r[next_ctx_r])) > 1) &&
+                    !(sel_cur && (cur_ctx_r == next_ctx_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      withdraw_valid_r <= 1'b0;
+      withdraw_ctx_r   <= '0;
+      withdraw_wait_r  <= '0;
+    end else begin
+      withdraw_valid_r <= withdraw;
+      if (withdraw) begin
+        withdraw_ctx_r  <= next_ctx_r;
+        withdraw_wait_r <= 2'(WITHDRAW_TURN);
+      end else if (withdraw_wait_r != '0) begin
+        withdraw_wait_r <= withdraw_wait_r - 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      withdraw_mask[c] = (withdraw_wait_r != '0) && (withdraw_ctx_r == CTX_W'(c));
+    end
+  end
+
+  assign o_withdraw_valid = withdraw_valid_r;
+  assign o_withdraw_ctx   = withdraw_ctx_r;
 
   // Rewind and demote strobes
   // Both are registered, so the job table acts on them one cycle after the
@@ -593,6 +649,11 @@ module saw_sched
       settle_nxt = 2'(SETTLE);
     end
 
+    // A withdrawn pulse has left the correlator unstarted
+    if (i_withdrawn_valid && (flight_bg_nxt[i_withdrawn_ctx] != '0)) begin
+      flight_bg_nxt[i_withdrawn_ctx] = flight_bg_nxt[i_withdrawn_ctx] - 1'b1;
+    end
+
     // Abandoned contexts hold no pulse in the correlator
     if (i_abandon_valid) begin
       flight_rt_nxt[i_abandon_ctx] = '0;
@@ -640,8 +701,11 @@ module saw_sched
       logic     charge;
       deficit_t value;
       pending_t add;
+      pending_t refund;
       charge = i_occ_valid && (ctx_site(i_occ_ctx) == SITE_W'(s));
-      add    = (load && (pick_site == SITE_W'(s))) ? pulse_work(i_pulse[pick].mode) : '0;
+      add = (load && (pick_site == SITE_W'(s))) ? pulse_work(i_pulse[pick].mode) : '0;
+      refund = (i_withdrawn_valid && (ctx_site(i_withdrawn_ctx) == SITE_W'(s))) ?
+          pulse_work(i_pulse[i_withdrawn_ctx].mode) : '0;
 
       // A visit never leaves more than one credit, so a site that is visited
       // again while the others are idle does not bank credit ahead of them.
@@ -661,6 +725,8 @@ module saw_sched
       if (charge && (pending_r[s] != '0)) begin
         pending_nxt[s] = pending_nxt[s] - 1'b1;
       end
+      // A withdrawn pulse is never charged
+      pending_nxt[s] = (pending_nxt[s] > refund) ? pending_nxt[s] - refund : '0;
       if (!site_flight[s] && (add == '0)) begin
         pending_nxt[s] = '0;
       end
@@ -776,6 +842,9 @@ module saw_sched
         wait_work_r[s] <= '0;
       end else if (load) begin
         wait_work_r[s] <= wait_work_r[s] + WAIT_W'(pulse_work(i_pulse[pick].mode));
+      end else if (i_withdrawn_valid && (ctx_site(i_withdrawn_ctx) != SITE_W'(s))) begin
+        wait_work_r[s] <= (32'(wait_work_r[s]) > pulse_work(i_pulse[i_withdrawn_ctx].mode)) ?
+            wait_work_r[s] - WAIT_W'(pulse_work(i_pulse[i_withdrawn_ctx].mode)) : '0;
       end
     end
   end
@@ -845,6 +914,15 @@ module saw_sched
   a_blocker_holds_work :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    trigger |-> ready_v[blocker] || (flight_rt_r[blocker] != '0));
+
+  // The job table steps back before the withdrawn context can be picked
+  a_withdraw_masked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_withdrawn_valid |-> !(load && (pick == i_withdrawn_ctx)));
+
+  a_withdraw_background :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   withdraw |-> !evict && !trigger && !stall_drop && !next_rt_r);
 
   a_rt_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load && pick_rt_r |-> room[pick_ctx_r]);

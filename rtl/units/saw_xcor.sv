@@ -16,6 +16,8 @@ module saw_xcor
     input  pulse_t                 i_disp,
     input  logic                   i_abandon_valid,
     input  logic   [    CTX_W-1:0] i_abandon_ctx,
+    input  logic                   i_withdraw_valid,
+    input  logic   [    CTX_W-1:0] i_withdraw_ctx,
     output logic                   o_occ_valid,
     output logic   [    CTX_W-1:0] o_occ_ctx,
     output logic                   o_start_valid,
@@ -26,6 +28,8 @@ module saw_xcor
     output logic   [NUM_SLOTS-1:0] o_slot_busy,
     output logic                   o_abandoned_valid,
     output logic   [    CTX_W-1:0] o_abandoned_ctx,
+    output logic                   o_withdrawn_valid,
+    output logic   [    CTX_W-1:0] o_withdrawn_ctx,
 
     // Window loader
     output logic    o_ld_valid,
@@ -106,6 +110,7 @@ module saw_xcor
   logic                        end_valid_raw;
   logic                        boundary_raw;
   logic                        abandoned_valid_raw;
+  logic                        withdrawn_valid_raw;
   logic                        norm_abandon_valid_raw;
   logic                        frac_target_valid_raw;
   logic                        frac_switch_valid_raw;
@@ -120,6 +125,7 @@ module saw_xcor
   assign o_end_valid = end_valid_raw && i_rst_n;
   assign o_boundary = boundary_raw && i_rst_n;
   assign o_abandoned_valid = abandoned_valid_raw && i_rst_n;
+  assign o_withdrawn_valid = withdrawn_valid_raw && i_rst_n;
   assign o_norm_abandon_valid = norm_abandon_valid_raw && i_rst_n;
   assign o_frac_target_valid = frac_target_valid_raw && i_rst_n;
   assign o_frac_switch_valid = frac_switch_valid_raw && i_rst_n;
@@ -140,6 +146,8 @@ module saw_xcor
       .i_disp              (i_disp),
       .i_abandon_valid     (i_abandon_valid),
       .i_abandon_ctx       (i_abandon_ctx),
+      .i_withdraw_valid    (i_withdraw_valid),
+      .i_withdraw_ctx      (i_withdraw_ctx),
       .i_lc_valid          (i_lc_valid),
       .i_lc_slot           (i_lc_slot),
       .i_lc                (i_lc),
@@ -153,6 +161,8 @@ module saw_xcor
       .o_slot_busy         (o_slot_busy),
       .o_abandoned_valid   (abandoned_valid_raw),
       .o_abandoned_ctx     (o_abandoned_ctx),
+      .o_withdrawn_valid   (withdrawn_valid_raw),
+      .o_withdrawn_ctx     (o_withdrawn_ctx),
       .o_norm_abandon_valid(norm_abandon_valid_raw),
       .o_norm_abandon_slot (o_norm_abandon_slot),
       .o_slot_active       (slot_active),

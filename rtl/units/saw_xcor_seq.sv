@@ -17,6 +17,8 @@ module saw_xcor_seq
     input  pulse_t             i_disp,
     input  logic               i_abandon_valid,
     input  logic   [CTX_W-1:0] i_abandon_ctx,
+    input  logic               i_withdraw_valid,
+    input  logic   [CTX_W-1:0] i_withdraw_ctx,
 
     // Coarse peak from the normalizer
     input logic  i_lc_valid,
@@ -34,6 +36,8 @@ module saw_xcor_seq
     output logic  [NUM_SLOTS-1:0] o_slot_busy,
     output logic                  o_abandoned_valid,
     output logic  [    CTX_W-1:0] o_abandoned_ctx,
+    output logic                  o_withdrawn_valid,
+    output logic  [    CTX_W-1:0] o_withdrawn_ctx,
     output logic                  o_norm_abandon_valid,
     output slot_t                 o_norm_abandon_slot,
 
@@ -203,6 +207,22 @@ module saw_xcor_seq
   assign disp_take = i_disp_valid && o_disp_ready
       && !(i_abandon_valid && i_disp.ctx == i_abandon_ctx);
 
+  // Withdraw request, registered
+  // The request is taken one cycle after it arrives, so the scheduler's
+  // strobe reaches no output of the unit in its own cycle.
+  logic             withdraw_r;
+  logic [CTX_W-1:0] withdraw_ctx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      withdraw_r     <= 1'b0;
+      withdraw_ctx_r <= '0;
+    end else begin
+      withdraw_r     <= i_withdraw_valid;
+      withdraw_ctx_r <= i_withdraw_ctx;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Sequencer position
   // ---------------------------------------------------------------------------
@@ -319,6 +339,21 @@ module saw_xcor_seq
 
   assign displace = preempt && suspended_valid_r;
 
+  // Withdraw of the next slot
+  // A background pulse in the next slot has run no MAC cycle, so it can be
+  // dropped alone and dispatched again later. The withdraw is refused when the
+  // running pulse may hand over to the next slot in this cycle, which is
+  // decided from registers only so that no array stall reaches it.
+  logic                 handover_possible;
+  logic                 withdraw_take;
+  logic [NUM_SLOTS-1:0] withdraw_vec;
+
+  assign handover_possible = !run_valid_r || run_drop ||
+      (last_block && group_last && last_phase && (fine || run_exhaustive));
+  assign withdraw_take = withdraw_r && next_live && !next_rt &&
+      (pulse_r[next_slot_r].ctx == withdraw_ctx_r) && !(handover_possible && !suspended_live);
+  assign withdraw_vec = withdraw_take ? next_vec : '0;
+
   // An exhaustive pulse resumes at the first group of the phase it was in, a
   // coarse-fine pulse restarts its coarse pass.
   assign resume_phase = run_exhaustive ? phase_nxt : '0;
@@ -365,7 +400,7 @@ module saw_xcor_seq
       lag0_r            <= lag_t'(LAG_MIN);
       wait_lc_r         <= 1'b0;
     end else begin
-      drop_r <= (drop_r & ~drop_send) | hit | (displace ? run_vec : '0);
+      drop_r <= (drop_r & ~drop_send) | hit | withdraw_vec | (displace ? run_vec : '0);
 
       if (switch_now) begin
         run_valid_r <= 1'b1;
@@ -396,7 +431,7 @@ module saw_xcor_seq
         wait_lc_r <= wait_lc_nxt;
       end
 
-      if (next_valid_r && hit[next_slot_r]) begin
+      if (next_valid_r && (hit[next_slot_r] || withdraw_take)) begin
         next_valid_r <= 1'b0;
       end
       if (suspended_valid_r && hit[suspended_slot_r]) begin
@@ -431,8 +466,8 @@ module saw_xcor_seq
   // Slot and presenter control
   // ---------------------------------------------------------------------------
   assign o_slot_active  = occupied;
-  assign o_slot_release = hit | ((pulse_done || displace) ? run_vec : '0);
-  assign o_kill         = hit | (displace ? run_vec : '0);
+  assign o_slot_release = hit | withdraw_vec | ((pulse_done || displace) ? run_vec : '0);
+  assign o_kill         = hit | withdraw_vec | (displace ? run_vec : '0);
   assign o_slot_pulse   = pulse_r;
 
   assign o_run_slot     = run_slot_r;
@@ -480,6 +515,8 @@ module saw_xcor_seq
   logic  [CTX_W-1:0] event_ctx_r;
   logic              boundary_r;
   logic              abandoned_r;
+  logic              withdrawn_r;
+  logic  [CTX_W-1:0] withdrawn_ctx_r;
   logic              norm_abandon_r;
   slot_t             norm_abandon_slot_r;
 
@@ -491,14 +528,20 @@ module saw_xcor_seq
       event_ctx_r         <= '0;
       boundary_r          <= 1'b0;
       abandoned_r         <= 1'b0;
+      withdrawn_r         <= 1'b0;
+      withdrawn_ctx_r     <= '0;
       norm_abandon_r      <= 1'b0;
       norm_abandon_slot_r <= '0;
     end else begin
-      occ_r          <= run_valid_r;
-      start_r        <= issue && !started_r[run_slot_r];
-      end_r          <= pulse_done;
-      boundary_r     <= group_end;
-      abandoned_r    <= displace;
+      occ_r       <= run_valid_r;
+      start_r     <= issue && !started_r[run_slot_r];
+      end_r       <= pulse_done;
+      boundary_r  <= group_end;
+      abandoned_r <= displace;
+      withdrawn_r <= withdraw_take;
+      if (withdraw_take) begin
+        withdrawn_ctx_r <= withdraw_ctx_r;
+      end
       norm_abandon_r <= |drop_r;
       if (run_valid_r) begin
         event_ctx_r <= run_ctx;
@@ -521,6 +564,8 @@ module saw_xcor_seq
   assign o_slot_busy          = {suspended_valid_r, next_valid_r, run_valid_r};
   assign o_abandoned_valid    = abandoned_r;
   assign o_abandoned_ctx      = event_ctx_r;
+  assign o_withdrawn_valid    = withdrawn_r;
+  assign o_withdrawn_ctx      = withdrawn_ctx_r;
   assign o_norm_abandon_valid = norm_abandon_r;
   assign o_norm_abandon_slot  = norm_abandon_slot_r;
 
@@ -564,6 +609,13 @@ module saw_xcor_seq
 
   a_no_displace :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !displace);
+
+  // Only a background pulse that has run no MAC cycle is withdrawn, and never
+  // in a cycle in which the correlator switches to it
+  a_withdraw_unstarted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   withdraw_take |-> !started_r[next_slot_r] && !next_rt
+                   && !(switch_now && switch_from_next));
 
   a_lc_only_coarse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

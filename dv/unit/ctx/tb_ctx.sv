@@ -57,6 +57,8 @@ module tb_ctx;
   logic      [    CTX_W-1:0] abandon_ctx;
   logic                      abandoned_valid;
   logic      [    CTX_W-1:0] abandoned_ctx;
+  logic                      withdrawn_valid;
+  logic      [    CTX_W-1:0] withdrawn_ctx;
   logic                      res_valid;
   result_t                   res;
   logic                      maint_valid;
@@ -122,6 +124,8 @@ module tb_ctx;
       .o_abandon_ctx     (abandon_ctx),
       .i_abandoned_valid (abandoned_valid),
       .i_abandoned_ctx   (abandoned_ctx),
+      .i_withdrawn_valid (withdrawn_valid),
+      .i_withdrawn_ctx   (withdrawn_ctx),
       .i_res_valid       (res_valid),
       .i_res             (res),
       .o_maint_valid     (maint_valid),
@@ -594,6 +598,8 @@ module tb_ctx;
   int rewind_req;
   int demote_req;
   int abandoned_req;
+  int withdrawn_req;
+  int withdrawn_seg;
   int flush_seen[NUM_SITES];
   bit released_after_flush;
 
@@ -618,6 +624,7 @@ module tb_ctx;
       rewind_valid <= 1'b0;
       demote_valid <= 1'b0;
       abandoned_valid <= 1'b0;
+      withdrawn_valid <= 1'b0;
       site_err_valid <= 1'b0;
       touch_done_valid <= 1'b0;
       prev_maint_valid <= 1'b0;
@@ -831,6 +838,25 @@ module tb_ctx;
         foreach (flight[i]) if (flight[i].c == c) last_ctx_res[c] = flight[i].res_time;
       end
 
+      // Withdraw of the newest pulse of a context, which has run no MAC cycle
+      if (withdrawn_valid) begin
+        automatic int c = int'(withdrawn_ctx);
+        automatic int newest = -1;
+        foreach (flight[i]) if (flight[i].c == c) newest = i;
+        check(newest >= 0 && flight[newest].mac_done > now, "withdraw of a started pulse");
+        withdrawn_seg = flight[newest].seg;
+        flight.delete(newest);
+        mdisp[c]--;
+        last_ctx_mac[c] = 0;
+        last_ctx_res[c] = 0;
+        foreach (flight[i]) begin
+          if (flight[i].c == c) begin
+            last_ctx_mac[c] = flight[i].mac_done;
+            last_ctx_res[c] = flight[i].res_time;
+          end
+        end
+      end
+
       // Next result, at least four cycles apart
       begin
         automatic int best = -1;
@@ -963,6 +989,9 @@ module tb_ctx;
       abandoned_valid <= abandoned_req >= 0;
       abandoned_ctx   <= CTX_W'(abandoned_req < 0 ? 0 : abandoned_req);
       abandoned_req = -1;
+      withdrawn_valid <= withdrawn_req >= 0;
+      withdrawn_ctx   <= CTX_W'(withdrawn_req < 0 ? 0 : withdrawn_req);
+      withdrawn_req = -1;
     end
   end
 
@@ -1089,6 +1118,7 @@ module tb_ctx;
     rewind_req = -1;
     demote_req = -1;
     abandoned_req = -1;
+    withdrawn_req = -1;
     poison_req = 0;
     poison_req_mask = 0;
     cpl_ready_pct = 100;

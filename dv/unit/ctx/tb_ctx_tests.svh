@@ -297,6 +297,54 @@ task automatic test_rewind();
 endtask
 
 // ---------------------------------------------------------------------------
+// Withdraw of the newest pulse from the correlator's next slot
+// ---------------------------------------------------------------------------
+// The context steps back onto the withdrawn window and offers it again, the
+// pulse in front is untouched, and the withdrawn pulse takes no second ring
+// entry when it is dispatched again.
+task automatic test_withdraw();
+  int c;
+  int in_flight;
+  int released;
+  reset_all();
+  $display("tb_ctx: case withdraw from cycle %0d", cyc);
+  c = CPS + 1;
+  work_min = 300;
+  work_max = 320;
+  post(1, make_desc(1, 4, 0, 1, 0, 32'hAB00_0003));
+  run(4);
+  commits(1, 4);
+  in_flight = 0;
+  while (in_flight < 2) begin
+    run(1);
+    in_flight = 0;
+    foreach (flight[i]) if (flight[i].c == c) in_flight++;
+  end
+  allow[c] = 0;
+  run(2);
+  check(mdisp[c] == 2 && !offer_valid_r, "two pulses of the context dispatched");
+  released = n_records;
+  withdrawn_req = c;
+  run(4);
+  check(sched_ready[c] && int'(sched_pulse[c].seg) == withdrawn_seg &&
+          int'(sched_pulse[c].ticket) == 1, $sformatf(
+        "withdrawn window offered again: ready %0d segment %0d ticket %0d, expected %0d",
+        sched_ready[c], sched_pulse[c].seg, sched_pulse[c].ticket, withdrawn_seg));
+  check(!sched_last[c], "last flag after the withdraw");
+  in_flight = 0;
+  foreach (flight[i]) if (flight[i].c == c) in_flight++;
+  check(in_flight == 1 && n_records == released, "pulse in front of the withdrawn one untouched");
+  allow[c] = 1;
+  settle(20000);
+  check(!job_active[c], "job with a withdrawn pulse closed");
+  check(ring_unused[1] == 0, $sformatf("%0d ring entries reserved and never used", ring_unused[1]));
+  work_min = 8;
+  work_max = 60;
+  expect_drained("withdraw");
+  expect_no_leak("withdraw");
+endtask
+
+// ---------------------------------------------------------------------------
 // Site reset and site error in mid-traffic
 // ---------------------------------------------------------------------------
 task automatic test_site_reset(input bit by_error);
@@ -542,6 +590,7 @@ initial begin
   test_watchdog();
   test_poison();
   test_rewind();
+  test_withdraw();
   test_site_reset(0);
   test_site_reset(1);
   test_first_cycle();

@@ -13,7 +13,7 @@ module saw_sched_wait_sva
     input logic                        i_clk,
     input logic                        i_rst_n,
     input logic                        i_global_enable,
-    input logic        [          7:0] i_weight       [NUM_SITES],
+    input logic        [          7:0] i_weight        [NUM_SITES],
     input logic        [NUM_SITES-1:0] i_site_rst,
     input logic        [  NUM_CTX-1:0] i_ready,
     input logic        [  NUM_CTX-1:0] i_rt,
@@ -28,6 +28,7 @@ module saw_sched_wait_sva
     input logic        [    CTX_W-1:0] o_demote_ctx,
     input logic                        o_rewind_valid,
     input logic        [    CTX_W-1:0] o_rewind_ctx,
+    input logic                        o_withdraw_valid,
     input logic                        o_disp_valid,
     input logic                        i_disp_ready,
     input pulse_t                      o_disp,
@@ -37,16 +38,16 @@ module saw_sched_wait_sva
     input logic        [    CTX_W-1:0] i_start_ctx,
     input logic                        i_end_valid,
     input logic        [    CTX_W-1:0] i_end_ctx,
-    input logic signed [DEFICIT_W-1:0] deficit_r      [NUM_SITES],
-    input logic        [PENDING_W-1:0] pending_r      [NUM_SITES],
-    input logic        [   LCTX_W-1:0] rr_r           [NUM_SITES],
+    input logic signed [DEFICIT_W-1:0] deficit_r       [NUM_SITES],
+    input logic        [PENDING_W-1:0] pending_r       [NUM_SITES],
+    input logic        [   LCTX_W-1:0] rr_r            [NUM_SITES],
     input logic        [   SITE_W-1:0] turn_r,
     input logic        [          1:0] settle_r,
     input logic                        cur_valid_r,
-    input logic        [          1:0] flight_rt_r    [  NUM_CTX],
-    input logic        [          1:0] flight_bg_r    [  NUM_CTX],
-    input logic        [ RT_CNT_W-1:0] occ_r          [  NUM_CTX],
-    input logic        [ RT_CNT_W-1:0] wait_r         [  NUM_CTX]
+    input logic        [          1:0] flight_rt_r     [  NUM_CTX],
+    input logic        [          1:0] flight_bg_r     [  NUM_CTX],
+    input logic        [ RT_CNT_W-1:0] occ_r           [  NUM_CTX],
+    input logic        [ RT_CNT_W-1:0] wait_r          [  NUM_CTX]
 );
 
   localparam int unsigned WAIT_W = 16;
@@ -439,8 +440,8 @@ module saw_sched_wait_sva
   // ---------------------------------------------------------------------------
   // A site that has never had a real-time job keeps its projected deficit
   // above -W_EXH, less the cycles charged beyond its pending work. The held
-  // work and flight checks need a run without rewinds, abandons or stalls,
-  // which a cleared steady_r records. Real-time jobs are allowed.
+  // work and flight checks need a run without rewinds, withdraws, abandons or
+  // stalls, which a cleared steady_r records. Real-time jobs are allowed.
   logic [NUM_SITES-1:0] rt_seen_r;
   logic                 steady_r;
   logic [NUM_SITES-1:0] site_flight;
@@ -455,7 +456,8 @@ module saw_sched_wait_sva
           rt_seen_r[ctx_site(ctx_t'(c))] <= 1'b1;
         end
       end
-      if (o_rewind_valid || i_abandon_valid || over_nominal || !weights_ok) begin
+      if (o_rewind_valid || o_withdraw_valid || i_abandon_valid || over_nominal || !weights_ok)
+      begin
         steady_r <= 1'b0;
       end
     end
@@ -528,41 +530,42 @@ module saw_sched_wait_sva
 endmodule
 
 bind saw_sched saw_sched_wait_sva u_wait_sva (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_global_enable(i_global_enable),
-    .i_weight       (i_weight),
-    .i_site_rst     (i_site_rst),
-    .i_ready        (i_ready),
-    .i_rt           (i_rt),
-    .i_job_end      (i_job_end),
-    .i_abandon_valid(i_abandon_valid),
-    .i_abandon_ctx  (i_abandon_ctx),
-    .o_pick_valid   (o_pick_valid),
-    .o_pick_ctx     (o_pick_ctx),
-    .o_offer_valid  (o_offer_valid),
-    .o_offer_ctx    (o_offer_ctx),
-    .o_demote_valid (o_demote_valid),
-    .o_demote_ctx   (o_demote_ctx),
-    .o_rewind_valid (o_rewind_valid),
-    .o_rewind_ctx   (o_rewind_ctx),
-    .o_disp_valid   (o_disp_valid),
-    .i_disp_ready   (i_disp_ready),
-    .o_disp         (o_disp),
-    .i_occ_valid    (i_occ_valid),
-    .i_occ_ctx      (i_occ_ctx),
-    .i_start_valid  (i_start_valid),
-    .i_start_ctx    (i_start_ctx),
-    .i_end_valid    (i_end_valid),
-    .i_end_ctx      (i_end_ctx),
-    .deficit_r      (deficit_r),
-    .pending_r      (pending_r),
-    .rr_r           (rr_r),
-    .turn_r         (turn_r),
-    .settle_r       (settle_r),
-    .cur_valid_r    (cur_valid_r),
-    .flight_rt_r    (flight_rt_r),
-    .flight_bg_r    (flight_bg_r),
-    .occ_r          (occ_r),
-    .wait_r         (wait_r)
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_global_enable (i_global_enable),
+    .i_weight        (i_weight),
+    .i_site_rst      (i_site_rst),
+    .i_ready         (i_ready),
+    .i_rt            (i_rt),
+    .i_job_end       (i_job_end),
+    .i_abandon_valid (i_abandon_valid),
+    .i_abandon_ctx   (i_abandon_ctx),
+    .o_pick_valid    (o_pick_valid),
+    .o_pick_ctx      (o_pick_ctx),
+    .o_offer_valid   (o_offer_valid),
+    .o_offer_ctx     (o_offer_ctx),
+    .o_demote_valid  (o_demote_valid),
+    .o_demote_ctx    (o_demote_ctx),
+    .o_rewind_valid  (o_rewind_valid),
+    .o_rewind_ctx    (o_rewind_ctx),
+    .o_withdraw_valid(o_withdraw_valid),
+    .o_disp_valid    (o_disp_valid),
+    .i_disp_ready    (i_disp_ready),
+    .o_disp          (o_disp),
+    .i_occ_valid     (i_occ_valid),
+    .i_occ_ctx       (i_occ_ctx),
+    .i_start_valid   (i_start_valid),
+    .i_start_ctx     (i_start_ctx),
+    .i_end_valid     (i_end_valid),
+    .i_end_ctx       (i_end_ctx),
+    .deficit_r       (deficit_r),
+    .pending_r       (pending_r),
+    .rr_r            (rr_r),
+    .turn_r          (turn_r),
+    .settle_r        (settle_r),
+    .cur_valid_r     (cur_valid_r),
+    .flight_rt_r     (flight_rt_r),
+    .flight_bg_r     (flight_bg_r),
+    .occ_r           (occ_r),
+    .wait_r          (wait_r)
 );

@@ -9,6 +9,8 @@ module tb_sched;
   localparam int LOAD_CYCLES = 16;
   localparam int SLOW_LOAD = 56;
   localparam int PREEMPT_SWITCH = 8;
+  localparam int HOLD = 32;
+  localparam int SPARSE_BOUND = LOAD_CYCLES + HOLD + GROUP_CYCLES + PREEMPT_SWITCH + 16;
   localparam int DRAIN = 56;
   localparam int FLUSH = DRAIN_MAX + 8;
   localparam int SHARE_WINDOW = 1000000;
@@ -22,12 +24,12 @@ module tb_sched;
   logic                   clk = 1'b0;
   logic                   rst_n;
   logic                   global_enable;
-  logic   [          7:0] weight        [NUM_SITES];
+  logic   [          7:0] weight          [NUM_SITES];
   logic   [NUM_SITES-1:0] site_rst;
   logic   [  NUM_CTX-1:0] ready = '0;
   logic   [  NUM_CTX-1:0] rt = '0;
   logic   [  NUM_CTX-1:0] last = '0;
-  pulse_t                 pulse         [  NUM_CTX];
+  pulse_t                 pulse           [  NUM_CTX];
   logic   [  NUM_CTX-1:0] job_end;
   logic                   abandon_valid;
   logic   [    CTX_W-1:0] abandon_ctx;
@@ -39,6 +41,10 @@ module tb_sched;
   logic   [    CTX_W-1:0] demote_ctx;
   logic                   rewind_valid;
   logic   [    CTX_W-1:0] rewind_ctx;
+  logic                   withdraw_valid;
+  logic   [    CTX_W-1:0] withdraw_ctx;
+  logic                   withdrawn_valid;
+  logic   [    CTX_W-1:0] withdrawn_ctx;
   logic                   disp_valid;
   logic                   disp_ready;
   pulse_t                 disp;
@@ -53,36 +59,40 @@ module tb_sched;
   always #CLK_HALF clk = ~clk;
 
   saw_sched dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_global_enable(global_enable),
-      .i_weight       (weight),
-      .i_site_rst     (site_rst),
-      .i_ready        (ready),
-      .i_rt           (rt),
-      .i_last         (last),
-      .i_pulse        (pulse),
-      .i_job_end      (job_end),
-      .i_abandon_valid(abandon_valid),
-      .i_abandon_ctx  (abandon_ctx),
-      .o_pick_valid   (pick_valid),
-      .o_pick_ctx     (pick_ctx),
-      .o_offer_valid  (offer_valid),
-      .o_offer_ctx    (offer_ctx),
-      .o_demote_valid (demote_valid),
-      .o_demote_ctx   (demote_ctx),
-      .o_rewind_valid (rewind_valid),
-      .o_rewind_ctx   (rewind_ctx),
-      .o_disp_valid   (disp_valid),
-      .i_disp_ready   (disp_ready),
-      .o_disp         (disp),
-      .i_occ_valid    (occ_valid),
-      .i_occ_ctx      (occ_ctx),
-      .i_start_valid  (start_valid),
-      .i_start_ctx    (start_ctx),
-      .i_end_valid    (end_valid),
-      .i_end_ctx      (end_ctx),
-      .i_boundary     (boundary)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_global_enable  (global_enable),
+      .i_weight         (weight),
+      .i_site_rst       (site_rst),
+      .i_ready          (ready),
+      .i_rt             (rt),
+      .i_last           (last),
+      .i_pulse          (pulse),
+      .i_job_end        (job_end),
+      .i_abandon_valid  (abandon_valid),
+      .i_abandon_ctx    (abandon_ctx),
+      .o_pick_valid     (pick_valid),
+      .o_pick_ctx       (pick_ctx),
+      .o_offer_valid    (offer_valid),
+      .o_offer_ctx      (offer_ctx),
+      .o_demote_valid   (demote_valid),
+      .o_demote_ctx     (demote_ctx),
+      .o_rewind_valid   (rewind_valid),
+      .o_rewind_ctx     (rewind_ctx),
+      .o_withdraw_valid (withdraw_valid),
+      .o_withdraw_ctx   (withdraw_ctx),
+      .o_disp_valid     (disp_valid),
+      .i_disp_ready     (disp_ready),
+      .o_disp           (disp),
+      .i_occ_valid      (occ_valid),
+      .i_occ_ctx        (occ_ctx),
+      .i_start_valid    (start_valid),
+      .i_start_ctx      (start_ctx),
+      .i_end_valid      (end_valid),
+      .i_end_ctx        (end_ctx),
+      .i_boundary       (boundary),
+      .i_withdrawn_valid(withdrawn_valid),
+      .i_withdrawn_ctx  (withdrawn_ctx)
   );
 
   // ---------------------------------------------------------------------------
@@ -145,6 +155,7 @@ module tb_sched;
   int        t_first_mac      [  NUM_CTX];
   int        t_demote         [  NUM_CTX];
   int        n_rewind         [  NUM_CTX];
+  int        n_withdraw       [  NUM_CTX];
   int        rt_occ           [  NUM_CTX];
   int        rt_occ_at_demote [  NUM_CTX];
   int        rt_disp_at_demote[  NUM_CTX];
@@ -248,6 +259,9 @@ module tb_sched;
   slot_model_t run_slot;
   slot_model_t susp_slot;
   int          load_cycles;
+  int          withdraw_req;
+  int          withdraw_hold;
+  int          release_hold;
 
   function automatic int work_of(input mode_e mode);
     return (mode == MODE_COARSE_FINE) ? PULSE_WORK_CF : PULSE_WORK_EXH;
@@ -279,6 +293,8 @@ module tb_sched;
     int oc;
     int sc;
     int ec;
+    bit wd;
+    int wc;
     occ = 0;
     st  = 0;
     en  = 0;
@@ -286,6 +302,19 @@ module tb_sched;
     oc  = 0;
     sc  = 0;
     ec  = 0;
+
+    // Withdraw of an unstarted background pulse in the next slot, taken one
+    // cycle after the strobe and refused while the next slot may be switched in
+    wd  = 0;
+    wc  = 0;
+    if (withdraw_req >= 0 && next_slot.valid && next_slot.ctx == withdraw_req && !next_slot.rt &&
+        !(susp_slot.valid == 0 && (!run_slot.valid || run_slot.progress + 1 >= run_slot.work))) begin
+      next_slot.valid = 0;
+      wd = 1;
+      wc = withdraw_req;
+      release_hold = withdraw_hold;
+    end
+    withdraw_req = withdraw_valid ? int'(withdraw_ctx) : -1;
 
     // Dispatch taken
     if (disp_valid && disp_ready) begin
@@ -354,14 +383,19 @@ module tb_sched;
       end
     end
 
-    occ_valid   <= occ;
-    occ_ctx     <= CTX_W'(oc);
-    start_valid <= st;
-    start_ctx   <= CTX_W'(sc);
-    end_valid   <= en;
-    end_ctx     <= CTX_W'(ec);
-    boundary    <= bd;
-    disp_ready  <= !next_slot.valid;
+    occ_valid       <= occ;
+    occ_ctx         <= CTX_W'(oc);
+    start_valid     <= st;
+    start_ctx       <= CTX_W'(sc);
+    end_valid       <= en;
+    end_ctx         <= CTX_W'(ec);
+    boundary        <= bd;
+    // A released slot stays busy for a while, so the correlator may take no
+    // dispatch for some cycles after a withdraw
+    disp_ready      <= !next_slot.valid && release_hold == 0;
+    withdrawn_valid <= wd;
+    if (release_hold > 0) release_hold--;
+    withdrawn_ctx <= CTX_W'(wc);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -370,15 +404,17 @@ module tb_sched;
   always @(posedge clk) begin
     if (!rst_n) begin
       next_slot.valid = 0;
-      run_slot.valid  = 0;
+      run_slot.valid = 0;
       susp_slot.valid = 0;
-      occ_valid     <= 0;
-      start_valid   <= 0;
-      end_valid     <= 0;
-      boundary      <= 0;
-      disp_ready    <= 1;
-      abandon_valid <= 0;
-      job_end       <= '0;
+      withdraw_req = -1;
+      withdrawn_valid <= 0;
+      occ_valid       <= 0;
+      start_valid     <= 0;
+      end_valid       <= 0;
+      boundary        <= 0;
+      disp_ready      <= 1;
+      abandon_valid   <= 0;
+      job_end         <= '0;
     end else begin
       automatic logic [NUM_CTX-1:0] job_end_v = '0;
       automatic bit abandon_v = 0;
@@ -391,6 +427,16 @@ module tb_sched;
         left[c] += n;
         avail[c] += n;
         drain[c] = FLUSH;
+      end
+
+      // A withdrawn pulse is offered again, from the same window
+      if (withdrawn_valid) begin
+        automatic int c = int'(withdrawn_ctx);
+        left[c]++;
+        avail[c]++;
+        ticket[c]--;
+        n_withdraw[c]++;
+        bg_dispatch_count[c]--;
       end
 
       // Events of the previous cycle
@@ -510,6 +556,8 @@ module tb_sched;
     rst_n = 0;
     global_enable = 1;
     load_cycles = LOAD_CYCLES;
+    withdraw_hold = 0;
+    release_hold = 0;
     site_rst = '0;
     measuring = 0;
     ahead_on = 0;
@@ -534,6 +582,7 @@ module tb_sched;
       t_first_mac[c] = -1;
       t_demote[c] = -1;
       n_rewind[c] = 0;
+      n_withdraw[c] = 0;
       rt_occ[c] = 0;
       job_started[c] = 0;
       rt_dispatch_count[c] = 0;
@@ -817,6 +866,65 @@ module tb_sched;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Later real-time pulse behind the running context's own next pulse
+  // ---------------------------------------------------------------------------
+  // Site 0 runs one backlogged context, so the next slot holds a pulse of the
+  // running context. The second window of a real-time job of site 1 arrives
+  // early in such a pulse. The next pulse is withdrawn alone, the running
+  // pulse is preempted at a boundary, and both background pulses run later.
+  // With a hold, the correlator takes no dispatch for that many cycles after
+  // the withdraw, as when the released slot and the slot of a pulse that just
+  // ended are both still held.
+  task automatic test_rt_withdraw(input int offset, input int hold);
+    int bg;
+    int c;
+    int rewinds;
+    int withdraws;
+    int t_window;
+    int wait_rt;
+    int ended;
+    int pending_after;
+    if (NUM_SITES < 2) return;
+    reset_all();
+    withdraw_hold = hold;
+    bg = 0;
+    c = 1 * CTX_PER_SITE + 2 % CTX_PER_SITE;
+    backlog(bg);
+    run(3000);
+    add_job(c, 2, 1, 0, 0);
+    avail[c] = 1;
+    wait (done_count[c] == 1);
+    to_falling_edge();
+    wait (run_slot.valid && run_slot.ctx == bg && run_slot.progress >= offset &&
+          run_slot.progress < offset + 48 && next_slot.valid && next_slot.ctx == bg);
+    to_falling_edge();
+    rewinds   = n_rewind[bg];
+    withdraws = n_withdraw[bg];
+    ended     = done_count[bg];
+    t_window  = cycle;
+    avail[c]  = 1;
+    wait (withdrawn_valid);
+    @(posedge clk);
+    #2;
+    pending_after = int'(dut.pending_r[0]);
+    run(2000);
+    check(start_log[c].size() == 2, "second real-time pulse started");
+    wait_rt = start_log[c][1] - t_window;
+    $display(
+        "tb_sched: withdraw at progress %0d, hold %0d: first MAC %0d cycles after the window, %0d cycles of site 0 work pending after it",
+        offset, hold, wait_rt, pending_after);
+    check(wait_rt <= LOAD_CYCLES + GROUP_CYCLES + PREEMPT_SWITCH + 16,
+          "later real-time pulse preempts at the first boundary after its load");
+    check(n_withdraw[bg] == withdraws + 1, "next-slot pulse withdrawn once");
+    check(n_rewind[bg] == rewinds && n_rewind[c] == 0, "no context abandoned");
+    check(pending_after < PULSE_WORK_EXH, "withdrawn pulse left no work pending for its site");
+    check(t_demote[c] < 0, "admitted job not demoted");
+    check(done_count[c] == 2 && rt_dispatch_count[c] == 2, "real-time job ran as real-time");
+    check(done_count[bg] >= ended + 2,
+          "preempted and withdrawn pulses ran after the real-time pulse");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Two real-time sites: the second waits at most Q
   // ---------------------------------------------------------------------------
   task automatic test_rt_two_sites(input int stall_a, input bit expect_abandon);
@@ -895,6 +1003,7 @@ module tb_sched;
     int wait_cycles;
     int window_a[$];
     int window_b[$];
+    int worst;
     reset_all();
     for (int s = 0; s < NUM_SITES; s++) backlog(s * CTX_PER_SITE);
     run(2000);
@@ -918,11 +1027,14 @@ module tb_sched;
     check(start_log[a].size() == PULSES_A && start_log[b].size() == PULSES_B,
           "every sparse pulse started once");
 
-    // A pulse waits for at most one running pulse, real-time or background,
-    // after its window arrives.
+    // A pulse preempts background work at the first boundary after its load,
+    // or after the hold when that work stalls, and never waits for the rest of
+    // a background pulse. The two jobs never overlap.
+    worst = 0;
     for (int i = 0; i < PULSES_A; i++) begin
       wait_cycles = start_log[a][i] - window_a[i];
-      check(wait_cycles <= PULSE_WORK_EXH + stall_b + 64, $sformatf(
+      worst = (wait_cycles > worst) ? wait_cycles : worst;
+      check(wait_cycles <= SPARSE_BOUND, $sformatf(
             "first sparse job pulse %0d waited %0d cycles", i, wait_cycles));
     end
     if (!expect_demote) begin
@@ -930,9 +1042,13 @@ module tb_sched;
       check(rt_dispatch_count[b] == PULSES_B, "second sparse job ran every pulse as real-time");
       for (int i = 0; i < PULSES_B; i++) begin
         wait_cycles = start_log[b][i] - window_b[i];
-        check(wait_cycles <= PULSE_WORK_EXH + stall_b + 64, $sformatf(
+        worst = (wait_cycles > worst) ? wait_cycles : worst;
+        check(wait_cycles <= SPARSE_BOUND, $sformatf(
               "second sparse job pulse %0d waited %0d cycles", i, wait_cycles));
       end
+      $display(
+          "tb_sched: sparse windows (stall %0d): worst pulse start %0d cycles after its window",
+          stall_b, worst);
     end else begin
       // By then the job has existed for far longer than Q
       check(t_demote[b] >= 0, "stalled sparse job demoted");
@@ -1708,10 +1824,12 @@ module tb_sched;
     test_idle_clamp();
     test_alone_then_backlogged();
     test_rt_preempt(0, 64, "next slot evicted");
-    test_rt_preempt(128, PULSE_WORK_EXH + 64, "same context in next slot");
+    test_rt_preempt(128, 64, "same context in next slot");
     test_evict_at_once();
     test_rt_behind_stall();
     test_rt_slow_load();
+    test_rt_withdraw(16, 0);
+    test_rt_withdraw(200, 6);
     test_rt_two_sites(0, 0);
     test_rt_two_sites(400, 1);
     test_rt_three_sites();

@@ -166,6 +166,10 @@ module xcor_bench
   logic        [          2:0] slot_busy;
   logic                        abandoned_valid;
   logic        [    CTX_W-1:0] abandoned_ctx;
+  logic                        withdraw_valid;
+  logic        [    CTX_W-1:0] withdraw_ctx;
+  logic                        withdrawn_valid;
+  logic        [    CTX_W-1:0] withdrawn_ctx;
   logic                        ld_valid;
   seg_rd_t                     ld;
   logic                        ld_data_valid;
@@ -225,6 +229,8 @@ module xcor_bench
       .i_disp              (disp),
       .i_abandon_valid     (abandon_valid),
       .i_abandon_ctx       (abandon_ctx),
+      .i_withdraw_valid    (withdraw_valid),
+      .i_withdraw_ctx      (withdraw_ctx),
       .o_occ_valid         (occ_valid),
       .o_occ_ctx           (occ_ctx),
       .o_start_valid       (start_valid),
@@ -235,6 +241,8 @@ module xcor_bench
       .o_slot_busy         (slot_busy),
       .o_abandoned_valid   (abandoned_valid),
       .o_abandoned_ctx     (abandoned_ctx),
+      .o_withdrawn_valid   (withdrawn_valid),
+      .o_withdrawn_ctx     (withdrawn_ctx),
       .o_ld_valid          (ld_valid),
       .o_ld                (ld),
       .i_ld_data_valid     (ld_data_valid),
@@ -1082,6 +1090,37 @@ module xcor_bench
     at_rise       = 1'b0;
   endtask
 
+  // Asks for the withdraw of the next-slot pulse id for one cycle and watches
+  // the six cycles after it. A withdrawn pulse is marked dropped, so the
+  // normalizer abandon of its slot is expected.
+  task automatic withdraw(int id, output int seen, output logic [NUM_SLOTS-1:0] released,
+                          output logic [NUM_SLOTS-1:0] cancelled);
+    @(negedge clk);
+    withdraw_valid = 1'b1;
+    withdraw_ctx   = ctx_of_tmpl(tmpl_of(id));
+    @(negedge clk);
+    withdraw_valid = 1'b0;
+    seen           = 0;
+    released       = '0;
+    cancelled      = '0;
+    for (int k = 0; k < 6; k++) begin
+      released  = released | frac_slot_release;
+      cancelled = cancelled | frac_cancel;
+      if (withdrawn_valid) begin
+        seen++;
+        check(withdrawn_ctx == ctx_of_tmpl(tmpl_of(id)), "withdraw reported for another context");
+        for (int s = 0; s < NUM_SLOTS; s++) begin
+          if (slot_pulse[s] == id && !slot_ended[s]) begin
+            slot_abort[s] = 1'b1;
+          end
+        end
+        dropped[id]++;
+      end
+      @(negedge clk);
+    end
+    at_rise = 1'b0;
+  endtask
+
   task automatic do_reset(int n);
     rst_n <= @(posedge clk) 1'b0;
     tick(n);
@@ -1100,12 +1139,17 @@ module xcor_bench
   bit     switched   [2];
   longint switch_gap [2];
   longint last_mac;
+  int     withdraw_seen;
+  logic [NUM_SLOTS-1:0] withdraw_released;
+  logic [NUM_SLOTS-1:0] withdraw_cancelled;
 
   initial begin
     rst_n         = 1'b0;
     disp_valid    = 1'b0;
     abandon_valid = 1'b0;
     abandon_ctx   = '0;
+    withdraw_valid = 1'b0;
+    withdraw_ctx  = '0;
     disp          = '0;
     for (int t = 0; t < NT; t++) begin
       tmpl_copy[t] = 1'b0;
@@ -1411,6 +1455,51 @@ module xcor_bench
     dispatch(46, 1'b0);
     dispatch(47, 1'b0);
     wait_done(47);
+    wait_quiet();
+
+    // Withdraw of a background pulse of the running context from the next
+    // slot: the slot is released and its reads cancelled, the running pulse
+    // runs on untouched, and the withdrawn pulse runs again later
+    cache_mode(100, 4, 4, 0);
+    pick = completions[40];
+    dispatch(40, 1'b0);
+    while (pulse_issues[40] < WORK_EXH / 4) tick();
+    roll = stream1_requests;
+    dispatch(44, 1'b0);
+    tick(16);
+    check(slot_busy == 3'b011 && stream1_requests > roll, "withdrawn pulse had no reads");
+    withdraw(44, withdraw_seen, withdraw_released, withdraw_cancelled);
+    check(withdraw_seen == 1, $sformatf("withdraw reported %0d times", withdraw_seen));
+    check($countones(withdraw_released) == 1 && withdraw_cancelled == withdraw_released
+          && !(frac_run_valid && withdraw_released[frac_run_slot]), $sformatf(
+          "withdraw released slots %b and cancelled %b", withdraw_released, withdraw_cancelled));
+    check(slot_busy == 3'b001, "withdrawn next slot still busy");
+    wait_done(40, pick + 1);
+    check(resume_count[40] == 0 && last_issue[40] - first_issue[40] + 1 == WORK_EXH,
+          "running pulse disturbed by the withdraw of the next slot");
+    pick = completions[44];
+    dispatch(44, 1'b0);
+    wait_done(44, pick + 1);
+    wait_quiet();
+    $display("%s: withdraw of the next slot: released %b, running pulse ran %0d MAC cycles", NAME,
+             withdraw_released, last_issue[40] - first_issue[40] + 1);
+
+    // A withdraw that meets the last MAC cycle of the running pulse is
+    // refused, because that cycle switches to the next slot
+    pick = completions[44];
+    dispatch(40, 1'b0);
+    dispatch(44, 1'b0);
+    @(negedge clk);
+    while (pulse_issues[40] < WORK_EXH - 2) @(negedge clk);
+    at_rise = 1'b0;
+    withdraw(44, withdraw_seen, withdraw_released, withdraw_cancelled);
+    check(withdraw_seen == 0 && withdraw_released == '0, $sformatf(
+          "withdraw in the last MAC cycle taken: %0d, released %b", withdraw_seen,
+          withdraw_released));
+    wait_done(44, pick + 1);
+    check(first_issue[44] - last_issue[40] == 1, $sformatf(
+          "pulse after a refused withdraw started %0d cycles after the last MAC cycle",
+          first_issue[44] - last_issue[40]));
     wait_quiet();
 
     // Reference read error
