@@ -543,7 +543,10 @@ its site's deficit, less the work the site has dispatched and not yet been
 charged for, is above -Q. The preempted pulse is suspended and later
 resumes at the first lag group of the phase it was in (exhaustive) or at the
 start of its coarse pass (coarse-then-fine), and produces the result of an
-unpreempted run. A background pulse that has held a waiting real-time job for
+unpreempted run. A background pulse that waits in the correlator's next slot
+never holds a real-time pulse back. It is withdrawn without being charged and
+is dispatched again later from the same window, and the other pulses of its
+context are not affected. A background pulse that has held a waiting real-time job for
 32 cycles without reaching a boundary, for example because it stalls on a
 fill, is abandoned instead. Its partial pulse is discarded and rerun later,
 and the cycles it has run stay charged to its own site. While dispatch is

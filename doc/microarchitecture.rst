@@ -162,6 +162,8 @@ i_disp                   pulse_t      in      context, segment, mode, limits,
                                                  template base and generation
 i_abandon_valid          logic        in      strobe, drop every pulse of a context
 i_abandon_ctx            ctx id       in      context to drop
+i_withdraw_valid         logic        in      strobe, withdraw the next-slot pulse
+i_withdraw_ctx           ctx id       in      of this context
 o_occ_valid              logic        out     correlator occupied this cycle
 o_occ_ctx                ctx id       out     context charged for this cycle
 o_start_valid            logic        out     strobe, first MAC cycle of a pulse
@@ -170,6 +172,8 @@ o_end_valid              logic        out     strobe, last MAC cycle of a pulse
 o_end_ctx                ctx id       out     its context
 o_boundary               logic        out     strobe, a lag group has ended
 o_slot_busy              [2:0]        out     running, next and suspended slots
+o_withdrawn_valid        logic        out     strobe, the next-slot pulse was withdrawn
+o_withdrawn_ctx          ctx id       out     its context
 =======================  ===========  ======  ======================================
 
 A pulse carries the template base and generation on which its context was
@@ -209,6 +213,26 @@ drops, so an abandon never delays the pulse of another context.
 an occupied next slot and a suspended slot in the last MAC cycle of another
 site's pulse, and checks that the following pulse starts on the same cycle as
 in the run without the abandon.
+
+A withdraw drops the background pulse in the next slot alone. It is taken
+one cycle after ``i_withdraw_valid``, from a register, when the next slot
+still holds a background pulse of the named context and no abandon hits it.
+It is refused in a cycle in which the running pulse may hand over to the
+next slot, that is when no pulse runs, the running pulse is dropped or it
+issues its last block, unless a suspended pulse takes the switch. The
+refusal is decided from registers, so no array stall reaches the withdraw.
+The slot is then released as for an abandon. saw_frac cancels its reads,
+its window load is killed and the normalizer drops its staged begin token.
+The running and suspended slots are left alone, and ``o_withdrawn_valid``
+reports the withdraw one cycle later. A pulse in the next slot has never
+issued a MAC cycle, so it has occupied nothing and is charged nothing.
+``make test-unit-xcor`` withdraws the next pulse of the running context and
+checks the release, the cancel, the running pulse run whole and the
+withdrawn pulse run later with the reference result, and asks for a withdraw
+in the last MAC cycle of the running pulse, which is refused. The proof
+``xcor_slot`` leaves the withdraw inputs free, and ``a_withdraw_unstarted``
+shows that only an unstarted background pulse is withdrawn and never in the
+cycle in which the correlator switches to it.
 
 ``o_occ_valid`` is high from the first MAC cycle of a pulse to its last,
 including stall cycles and the switch cycles before its first MAC cycle.
@@ -255,6 +279,8 @@ i_demote_valid         logic        in      strobe, the real-time job is demoted
 i_demote_ctx           ctx id       in      its context
 i_rewind_valid         logic        in      strobe, abandon the context's pulses
 i_rewind_ctx           ctx id       in      and replay them from its oldest claim
+i_withdrawn_valid      logic        in      strobe, the context's newest pulse was
+i_withdrawn_ctx        ctx id       in      withdrawn unstarted from the correlator
 =====================  ===========  ======  ======================================
 
 The offers of saw_ctx come from registers. Ring room and the site enables
@@ -278,8 +304,30 @@ on the old template and counts as its user.
 A rewind is carried to saw_xcor as an abandon. saw_ctx releases claims,
 replays pulses or raises a site flush 72 cycles (DRAIN_MAX plus 8) after an
 abandon, so every pulse of the context has left the datapath by then. A
-background pulse in the next slot is evicted, abandoned and replayed, when a
-real-time pulse needs the slot. A blocking real-time job is abandoned when the
+background pulse in the next slot is evicted when a real-time pulse needs
+the slot. When it is its context's only pulse in the correlator, it is
+abandoned and replayed. When its context also owns the running or the
+suspended pulse, an abandon would drop that pulse too, so saw_sched asks
+saw_xcor to withdraw the next-slot pulse alone (``o_withdraw_valid``,
+registered). saw_xcor reports the withdraw, and on that strobe saw_ctx steps
+its dispatch pointer, dispatched count and pulse index of the context back
+by one, so the window of the withdrawn pulse, the newest one dispatched, is
+offered again with its ticket. The claim is kept, and so is the ring entry
+reserved for its pulse record, so the pulse takes no second reservation when
+it is dispatched again. saw_sched takes the pulse out of its flight count and
+its nominal work out of the site's work dispatched and not yet charged, and
+keeps the context from the pick for three cycles after the request, until
+the job table shows the step back. A withdraw that saw_xcor refuses is asked
+again once those cycles have passed, and none is asked while dispatch is
+disabled. The withdraw needs no further correlator slot. A fourth slot that
+admits the real-time pulse beside the background one would need a fourth
+phase buffer in saw_frac and a fourth read stream in saw_tc, and the
+background pulse would still have to give way before the real-time pulse
+could run. A later real-time pulse therefore takes the next slot within a
+few cycles and preempts at the first boundary after its load.
+``make test-unit-sched`` measures this against the correlator model of the
+bench, and ``make test-unit-ctx`` checks the step back, the window offered
+again and the ring entry kept. A blocking real-time job is abandoned when the
 waiting job has waited Q - 24 cycles with its pulse already in the correlator,
 or Q - 64 cycles when it is not yet dispatched.
 
@@ -840,6 +888,7 @@ saw_xcor   o_frac_target_valid,      i_rst_n                   1,618   held low 
            o_begin_valid,
            o_ld_valid,
            o_abandoned_valid,
+           o_withdrawn_valid,
            o_boundary, o_end_valid,
            o_start_valid,
            o_occ_valid

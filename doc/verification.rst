@@ -476,13 +476,14 @@ before the second window, which left the new template's lines to the
 second pulse. The swap now makes the context cold, and the touch of the new
 template took the slow fill before the pulse could run, so the job stayed
 far below Q and the run failed. The eviction by other sites' contexts gives
-the stall to a warm context instead. In the measured runs the second pulse
-did not preempt site 1's running pulse but started when that pulse had
-ended, about 470 cycles after its window committed, which is listed in the
-known issues of the README, and the third window of the second run is placed
-for that start. A second
-pulse that starts earlier ends before the third window, and the check of
-its record against the commit then fails.
+the stall to a warm context instead. The second window commits while a
+pulse of site 1 runs and the next pulse of the same context waits in the
+correlator's next slot. That next pulse is withdrawn, so the second pulse is
+dispatched a few cycles after it becomes ready and preempts site 1 once the
+first phase of its evicted copy has been filled. The third window of the
+second run is placed for that start (beat 5,640 of the stream), and a
+second pulse that started later, or a third window placed earlier, would
+fail the check of its record against the commit.
 
 cpl_stall holds AWREADY and WREADY of the ring master low for 10,000 cycles
 from about 2,500 cycles after the streams start, while every site runs ten
@@ -939,8 +940,10 @@ dispatch_bg_pulse     pass     223 checks, each running pulse written 550 to
                                passing from a job ready in the stop to one
                                dispatched before it
 rt_room_return        pass     727 checks, occupancy after two pulses
-                               bounded to 1,754 to 1,959 cycles, and at least
-                               1,585 at the third commit of the second run
+                               bounded to 1,706 to 1,909 cycles, at least
+                               1,548 at the third commit of the second run,
+                               site 1 at most 536 and 512 cycles later than
+                               without the third window (limit 576)
 cache_preempt         pass     244 checks, each of the 64 evicted lines of the
                                preempted copy refilled once, at most one fill
                                per set, real-time job 577 cycles against 2,624

@@ -409,7 +409,7 @@ def test_rt_room_return(sc):
     rt_site, busy = 0, 1
     weights = (8, 232, 8, 8)
     split = ROOM_SPLIT
-    rt_beats = {IN_FLIGHT: (400, split + 3600, split + 5290),
+    rt_beats = {IN_FLIGHT: (400, split + 3600, split + 4840),
                 IDLE: (400, split + 3600, split + 7000)}
     room_wait = 2800
     commit_limit = 4000

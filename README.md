@@ -170,6 +170,7 @@ started once every template is warm (test plan, section 8.3).
 | coarse-then-fine pulse | 160 + T_CF, T_CF at most 16 | 172 (T_CF 13) | `make test-unit-xnorm` |
 | last MAC to records | 64 | 45 (41 to the result) | `make test-unit-xnorm` |
 | preemption point to first MAC | 16 | 1 | `make test-unit-xcor` |
+| later real-time pulse behind a background pulse of the running context in the next slot, ready or window to first MAC, bench model with a 16-cycle load, 8-cycle lag groups and an 8-cycle switch | load, one lag group and the switch | 29 to 35 (was up to 399), 33 and 41 in the withdraw cases (the second with no dispatch taken for 6 cycles after the withdraw), 37 worst over the sparse real-time windows | `make test-unit-sched` |
 | worst setup slack at the slow corner before placement, every unit | 0 ps | 734 ps (saw_ctx, 114,347 cells, on the warm-before-run RTL); saw_tc was not synthesized again after its touch walks | `make synth-unit-<name>`, then `make synth-summary` |
 | chains between saw_frac and saw_xcor, before placement | 0 ps | 1,047 and 959 ps | `make chain-timing` |
 | layout of saw_fault, saw_sched, saw_regs, saw_q, saw_frac, the miss registers of saw_tc, the sequencer and window rows of saw_xcor, and one of the 16 lag rows of its MAC array (43,051 cells, setup 1,211 ps at WC): worst setup and hold slack at WC and BC, DRC, unrouted nets | 0 ps, 0, 0 | setup 456 ps, hold 3 ps, 0 DRC, 0 unrouted (implementation document, section 6) | `make pnr-<entry>`, then `make pnr-summary` |
@@ -207,28 +208,6 @@ are far past 40,000 cells.
 Each line names a missing feature, a failing test or a missed target, with its
 reason.
 
-- A later pulse of a real-time job is not dispatched while the correlator's
-  next slot holds a background pulse of the running context, so it does not
-  preempt that context's running pulse at its next lag-group boundary, as the
-  specification, section 8.3, requires. Such a next pulse cannot be evicted
-  alone, because an abandon drops every slot of its context, and the 32-cycle
-  hold of saw_sched counts only for a job's first pulse or a real-time pulse
-  already in the next slot. The pulse therefore waits for the rest of the
-  running pulse. In `make test-top-default-rt_room_return` the second
-  real-time pulse is ready at cycle 15,611, about 40 cycles into a pulse of
-  site 1 whose next pulse fills the next slot, and is dispatched only at
-  16,083, when that pulse ends. It then waits in the next slot for the first
-  phase of its evicted template, which the sequencer needs before it
-  preempts, and the site 1 pulse that started at 16,084 is abandoned by the
-  hold at 16,117 although it reached boundaries at 16,098, 16,106 and 16,114.
-  No check fails on the delay, and the test's third window is placed for the
-  late start. Extending the hold to the blocked pulse was tried and makes the
-  test's disturbance check fail (site 1 records 590 cycles late against 576),
-  because an abandon loses more of the site 1 pulse than a preemption.
-  Two cases of the scheduler bench (`make test-unit-sched`, the real-time
-  preemption case with the same context in the next slot, and the sparse
-  real-time case) accept a wait of up to one pulse here, which section 8.3
-  does not allow.
 - `make test-top-large-four_ports` fails since the warm-before-run change.
   A coarse-then-fine real-time job of site 2 in the large build, admitted at
   exactly Q (32 + 6 x 336), is demoted with RT_OVERRUN where the test
