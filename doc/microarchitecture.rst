@@ -230,9 +230,11 @@ issued a MAC cycle, so it has occupied nothing and is charged nothing.
 checks the release, the cancel, the running pulse run whole and the
 withdrawn pulse run later with the reference result, and asks for a withdraw
 in the last MAC cycle of the running pulse, which is refused. The proof
-``xcor_slot`` leaves the withdraw inputs free, and ``a_withdraw_unstarted``
-shows that only an unstarted background pulse is withdrawn and never in the
-cycle in which the correlator switches to it.
+``xcor_slot`` leaves the withdraw inputs free, so ``a_no_displace`` is
+proved with withdraws in every input sequence. The assertion
+``a_withdraw_unstarted`` checks in simulation that only an unstarted
+background pulse is withdrawn and never in the cycle in which the correlator
+switches to it.
 
 ``o_occ_valid`` is high from the first MAC cycle of a pulse to its last,
 including stall cycles and the switch cycles before its first MAC cycle.
