@@ -900,7 +900,7 @@ large/four_ports      fail     458 checks, 1 failed: the admitted real-time
 large/site_reset      pass     157 checks
 large/accuracy*       pass     2,048 pulses, worst error 3.05e-5 (2^-15.0), lag
                                and phase exact
-default/isolation     pass     1,474 checks, 120 real-time jobs, worst 468 cycles
+default/isolation     pass     1,482 checks, 120 real-time jobs, worst 454 cycles
                                over own work against 2,112, none abandoned
 default/rt_sites      pass     693 checks, worst 1,592, 2,616 and 3,128 cycles
                                over own work with k of 1, 2 and 3
