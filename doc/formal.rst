@@ -660,6 +660,14 @@ passed on this harness. The unit testbench checks the assumption on the group
 ends as ``a_env_boundary_occupied`` of ``saw_sched_wait_sva``, and ``make
 test-unit-sched`` passed with it (39,459 checks, none failed).
 
+The withdraw of a next-slot pulse (specification, section 8.3) came after
+these runs. The harness leaves the withdraw request of ``saw_sched`` open and
+ties the correlator's withdraw report low, so its correlator never takes a
+pulse back from the next slot and a real-time job that would withdraw one
+waits for the hold count instead. No proof covers the withdraw, which the
+scheduler and correlator benches check (``make test-unit-sched``, ``make
+test-unit-xcor``).
+
 5. Template Cache
 =================
 
