@@ -61,7 +61,7 @@ tc_preempt.prove4           saw_tc     as above                     1 set, 4 way
 tc_owner.prove              saw_tc     exclusive ownership,         2 sets, 8 ways,        abc pdr   unbounded     pass
                                        replacement state            4 contexts, 8 lines
                                                                     each
-tc_exclusive.bmc            saw_tc     exclusive ownership, whole   32 sets, 8 ways,       abc bmc3  bounded, 16   timeout
+tc_exclusive.bmc            saw_tc     exclusive ownership, whole   32 sets, 8 ways,       abc bmc3  bounded, 16   pass
                                        cache                        4 contexts, 4 MSHRs
 tc_exclusive.cover          saw_tc     reachability of the          as above               smtbmc    cover, 16     pass
                                        ownership cases                                     yices
@@ -151,31 +151,12 @@ formal-sched_wait.sites2_drops`` was run on it with ``FORMAL_JOBS=1`` and
 ``FORMAL_TIMEOUT=7200`` on a machine at a load average of about 20, and
 passed in 1,050 s of CPU time and 4,852 s of wall time.
 
-``tc_exclusive.bmc`` passed its 2,400 s wall-time limit in its last run, on
-a machine at a load average of 16 to 21 on six cores, where its processes
-were given 10 to 13 % of a core. Yosys took 585 s of wall time to read the
-design and write the model, and abc had finished frames 0 to 13 of the 16
-when the limit was reached. The frames are listed in the following table,
-with the wall time from the start of abc at which each ended and the CPU
-time of abc, sampled every 15 s. Frames 0 to 7 ended within 33 s, and frames
-8 and 9 at 108 s and 260 s.
-
-=========  ============  ============
-Frames     Ended at      CPU time
-=========  ============  ============
-0 to 10    512 s         about 56 s
-11         713 s         about 24 s
-12         1,096 s       about 43 s
-13         1,429 s       about 55 s
-14         not finished  over 57 s
-=========  ============  ============
-
-The model was built with 136 s of CPU time. Each frame takes about a quarter
-more CPU time than the one before, so the whole run needs about 480 s of CPU
-time, within the 779 s of its last pass. The run was held up by the small
-share of the CPU it was given and not by its model or depth, and at that
-share it needs about an hour of wall time. Its row below still gives the
-last pass. It has not been run again with ``FORMAL_TIMEOUT=7200``.
+``tc_exclusive.bmc`` was run again with ``FORMAL_JOBS=1`` and
+``FORMAL_TIMEOUT=7200`` on the cache that gives the reads of the running
+pulse precedence (specification, section 9.3), with one core to itself, and
+passed to its depth of 16 in 570 s of CPU time and 550 s of wall time. The run
+before it, on a machine at a load average of 16 to 21, reached the 2,400 s
+wall-time limit after 14 of its 16 frames, with about an eighth of a core.
 
 ==========================  =====  ===============  ===========  =========  =======  ===========
 Proof                       Set    Engine           Kind         Depth      Result   CPU time
@@ -195,7 +176,7 @@ sched_wait.sites2           CI     smtbmc yices     k-induction  unbounded  pass
 sched_wait.steady2          CI     smtbmc yices     k-induction  unbounded  pass     533 s \*
 tc_lru.prove                CI     smtbmc yices     k-induction  unbounded  pass     280 s
 tc_preempt.lemma            CI     smtbmc bitwuzla  k-induction  unbounded  pass     205 s
-tc_exclusive.bmc            CI     abc bmc3         bounded      -          timeout  138 s
+tc_exclusive.bmc            CI     abc bmc3         bounded      16         pass     570 s
 tc_exclusive.cover          CI     smtbmc yices     cover        16         pass     237 s
 sched_wait.sites2_alone     slow   smtbmc yices     k-induction  -          fail     stopped
 sched_wait.sites2_drops     slow   smtbmc yices     k-induction  unbounded  pass     1,050 s

@@ -112,7 +112,7 @@ on the shared build machine.
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 Unit       Copies  Cells      Area (um2)   Macros  Slack    Reg-reg  Time      Memory
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
-saw_sched  1       10,950     1,245        0       887      1,518    0.7 min   0.2 GB
+saw_sched  1       13,226     1,487        0       786      1,458    1.6 min   0.2 GB
 saw_q      1       18,891     2,653        0       1,145    1,595    0.6 min   0.2 GB
 saw_regs   1       17,838     2,336        0       1,452    1,907    0.7 min   0.2 GB
 saw_fault  1       416        57           0       1,450    2,374    0.1 min   0.2 GB
@@ -126,7 +126,7 @@ saw_ctx    1       114,347    15,032       0       734      1,189    41 min    n
 saw_tc     1       312,789    63,696       8       846      846      19 min    3.0 GB
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 
-The units hold 1,993,511 cells and 357,361 um2, with ``saw_cap`` counted
+The units hold 1,995,787 cells and 357,603 um2, with ``saw_cap`` counted
 four times and the 40 macros included, and the worst setup slack of the block
 is 734 ps in ``saw_ctx``. ``make synth-summary`` prints these totals when the
 reports of every unit are present. The rows of ``saw_sched``, ``saw_q``,
@@ -142,9 +142,12 @@ with ``make synth-unit-cap`` after TREADY and the committed count were gated
 by the site reset, and the row of ``saw_ctx`` with ``make synth-unit-ctx``
 on the warm-before-run RTL, on a machine at a load of about 20, so its time
 is not comparable and its memory was not recorded. The rows of ``saw_tc``,
-``saw_xcor``, ``saw_frac`` and ``saw_sched`` predate the warm-before-run
-change, and their synthesis on it was not finished. The other rows are
-older.
+``saw_xcor`` and ``saw_frac`` predate the warm-before-run
+change, and their synthesis on it was not finished. The row of
+``saw_sched`` was taken once more by ``make gate-sched``, which synthesizes
+the unit again when its sources change, on the RTL with the hold restart,
+the next-slot withdraw and the visit rule of deficit round robin. The other
+rows are older.
 
 No synthesized unit has a failing path, and every one keeps more than 400 ps.
 The area of ``saw_seg`` includes its 32 macros (2,752 um2 each). The figures

@@ -136,6 +136,8 @@ def state_copy(name, netlist_text):
     """The register named in the testbench, rebuilt from the netlist's bit wires."""
     bits = re.findall(rf"^\s*(?:wire|reg)\s+\\{re.escape(name)}((?:\[\d+\])+)\s*;", netlist_text, re.M)
     if not bits:
+        if re.search(rf"^\s*(?:wire|reg)\s+{re.escape(name)}\s*;", netlist_text, re.M):
+            return [f"  logic {name};", f"  assign {name} = netlist.{name};"]
         fail(f"the testbench reads {name}, which the netlist does not keep as bit wires")
     index = [tuple(int(i) for i in re.findall(r"\d+", b)) for b in bits]
     if len({len(i) for i in index}) != 1 or len(index[0]) > 2:

@@ -195,8 +195,8 @@ below. It has not been measured on the current RTL.
 | common | 12/12 | 32/32 | | | |
 
 Synthesis of the default build, unit by unit because the whole block does
-not fit one run in 24 GiB (`make synth-unit-<name>`), gives 1,993,511 cells
-and 357,361 um2, with saw_cap counted four times and the 40 RAM macros
+not fit one run in 24 GiB (`make synth-unit-<name>`), gives 1,995,787 cells
+and 357,603 um2, with saw_cap counted four times and the 40 RAM macros
 (fakeram7_256x256, 32 in the window buffer and 8 in the template cache)
 included. The figures per unit are in
 `doc/implementation.rst`. Layout (`make pnr`) takes the units one at a time
@@ -235,10 +235,8 @@ reason.
 - Exclusive ownership is proved unbounded on a reduced cache of the same
   RTL, 4 and 8 sets with 2 sites and 4 contexts
   (`make formal-tc_exclusive_small`), and to a depth of 16 cycles at full
-  size (`make formal-tc_exclusive.bmc`). Its last run timed out at the
-  2,400 s wall-time limit after 14 of its 16 frames, on a machine at a load
-  average of about 20 where it got about an eighth of a core. At that share it
-  needs about an hour of wall time (formal verification document, section 2).
+  size (`make formal-tc_exclusive.bmc`, which passed in 570 s of CPU time
+  on the current cache).
   The full-size induction with the
   same invariants failed its step on `a_addr_range` twice, and the reduced
   proofs leave out the full-width set-index skew and wrap their templates in
@@ -247,8 +245,10 @@ reason.
   waiting job only while its context is ready) and saw_xcor_seq (the pulse
   switch after an abandon) after their last layouts and the last gate-level
   run of saw_sched, and so did the restart of the scheduler's hold count at
-  every lag-group end. saw_tc was not synthesized again after its touch
-  walks. The synthesis of saw_tc_lookup alone
+  every lag-group end, the withdraw of a next-slot pulse (saw_sched,
+  saw_xcor_seq, saw_ctx) and the visit rule of deficit round robin
+  (saw_sched). saw_tc was not synthesized again after its touch walks and
+  the precedence of the running pulse's reads in saw_tc_issue. The synthesis of saw_tc_lookup alone
   (`make synth-pnr-tc_lookup@default`) has not been finished. A chain of
   1,024 multiplexers in the per-site line flags of saw_tc_repl kept the
   first run in ABC for more than 1 hour 45 minutes. The flags are now an OR
@@ -256,6 +256,20 @@ reason.
   ABC area script, but the rerun on a machine at a load of about 20 was
   still in ABC after 20 CPU minutes (implementation document, section 6), so
   its cells, slack and floorplan are not known.
+- The wait bound of the specification, section 8.4, is stated only for
+  weights that give every site a credit of at least W_EXH. A visit that
+  follows a site with a smaller credit and ready work tests the projected
+  deficit (section 8.2), which keeps the shares (`make
+  test-top-mid-fair_skewed_long`, 0.00 %), but a waiting site can then wait
+  up to one more pulse. No proof reaches that visit, because every proof
+  build gives each site a credit of at least W_EXH, and only the scheduler
+  bench and the mid-build share runs exercise it. A site whose deficit is
+  lowered by stall or real-time cycles still gets the deficit test when the
+  turn passes over such a site, so the site after it can lose the credit of
+  its running pulse.
+- The scheduler proofs tie the correlator's withdraw report low, so no proof
+  covers the withdraw of a next-slot pulse (formal verification document,
+  section 4.6). The scheduler, correlator and job-table benches check it.
 - A ready flag that drops alone while another context of its site stays
   ready (a TMPL_BASE write, a poisoned fill or a watchdog expiry) can make
   the registered pick of saw_sched stale and cost one cycle of dispatch,
