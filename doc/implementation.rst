@@ -496,8 +496,12 @@ some 2,900 endpoints, all fed from inputs, and the first attempt at
 above, and the second attempt at ``saw_frac`` passed. ``tc_repl`` synthesizes
 to 77,172 cells, above the size that routes in an hour here, and its first
 attempt was stopped in clock tree synthesis for lack of machine time.
-``norm_peak@small`` (56,678 cells) was stopped in detailed routing once. The
-entries ``seg``, ``cap``, ``stat``, ``ctx@small`` and ``norm_finish@small``
+``norm_peak@small`` (56,678 cells) was stopped in detailed routing once.
+``ctx@small`` (42,768 cells after synthesis) was started with ``make
+pnr-ctx@small`` on two cores and was in its detailed routing, with 965
+violations left in its second iteration after about 3 hours 20 minutes,
+when this document was last changed, so it has no figures yet. The
+entries ``seg``, ``cap``, ``stat`` and ``norm_finish@small``
 were not run, so the routing, hold and DRC of these units are not known. The
 routing time of ``saw_seg`` with its 32 macros, ``saw_cap`` and ``saw_stat``,
 each near 60,000 cells, is expected to be two hours or more.

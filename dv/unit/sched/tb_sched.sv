@@ -263,6 +263,12 @@ module tb_sched;
   int          withdraw_hold;
   int          release_hold;
 
+  // The registered pick loads in this cycle, from the ports and the settle
+  // count, so the gate-level shell can rebuild it from the netlist's flops
+  function automatic bit can_load();
+    return !disp_valid && disp_ready && global_enable && (dut.settle_r == '0);
+  endfunction
+
   function automatic int work_of(input mode_e mode);
     return (mode == MODE_COARSE_FINE) ? PULSE_WORK_CF : PULSE_WORK_EXH;
   endfunction
@@ -1679,7 +1685,7 @@ module tb_sched;
       cold_expire();
 
       // The registered background pick goes cold in its load cycle
-      if (dut.pick_valid_r && dut.can_load && !dut.pick_cur_r && !dut.pick_rt_r) begin
+      if (dut.pick_valid_r && can_load() && !dut.pick_cur_r && !dut.pick_rt_r) begin
         c = int'(dut.pick_ctx_r);
         if (ready[c] && !cold[c] && warm_beside(c) > 0 && $urandom_range(1, 0) == 1) begin
           cold[c] = 1;
@@ -1757,10 +1763,10 @@ module tb_sched;
     avail[a] = PULSES;
     if (at_load) begin
       for (int i = 0; i < 5000; i++) begin
-        if (dut.pick_valid_r && dut.pick_cur_r && int'(dut.pick_ctx_r) == a && dut.can_load) break;
+        if (dut.pick_valid_r && dut.pick_cur_r && int'(dut.pick_ctx_r) == a && can_load()) break;
         run(1);
       end
-      check(dut.pick_valid_r && dut.pick_cur_r && int'(dut.pick_ctx_r) == a && dut.can_load,
+      check(dut.pick_valid_r && dut.pick_cur_r && int'(dut.pick_ctx_r) == a && can_load(),
             "second pulse of the turn about to load");
     end else begin
       wait (rt_dispatch_count[a] == 1);

@@ -152,7 +152,7 @@ started once every template is warm (test plan, section 8.3).
 | cycles a preempted background pulse takes after the real-time pulses beyond its work from the first lag group of its phase, default isolation runs | 16 (one switch) | 0 worst over 116 preemptions in each run, at most 24 cycles of work done twice | `make test-top-default-isolation`, `make test-top-default-isolation_shared` |
 | the same in the large build | 16 | 0 worst over 116 preemptions, at most 60 cycles of work done twice | `make test-top-large-isolation` |
 | records of other sites later than without the fault, after a poisoned job and a watchdog expiry, with and without real-time jobs of another site | one lag group (8 cycles) | none later | `make test-top-default-site_abort`, `make test-top-default-site_abort_rt` |
-| the same, with every job of one site ending by watchdog or poisoned touch, three sites backlogged, one with real-time jobs | one lag group, 2 % shares, L_RT | every record on its fault-free cycle, real-time jobs at most 75 cycles over their own work | `make test-top-default-bad_device` |
+| the same, with every job of one site ending by watchdog or poisoned touch, three sites backlogged, one with real-time jobs | one lag group, 2 % shares, L_RT | at most 8 cycles later (site 2), shares within 0.41 % over 250,000 cycles, real-time jobs at most 75 cycles over their own work | `make test-top-default-bad_device` |
 | real-time latency of an idle warm context after another site's swap with a full cache | L_RT | 2,105, 3,127 and 571 cycles against 3,648 and 2,624 | `make test-top-default-warm_rt_idle` |
 | cold context of another site during a site reset, job issue to ready | 19,456 (touch bound of the specification, section 9.5) | 5,533, with 62 lines of the reset site filled during that touch | `make test-top-default-warm_site_reset` |
 | share error at the top, 10^6 cycles, flooding port, skewed weights | 2 % | 0.00 % over 1,015,830 cycles | `make test-top-default-fair4_skewed_long` |
@@ -177,6 +177,7 @@ started once every template is warm (test plan, section 8.3).
 | gate-level netlist of saw_fault (416 cells, 72 flops) under its unit testbench, 1,884,896 checks over 63,747 cycles, replayed from unknown start values: cycles with an unknown output after reset, outputs that differ from the RTL | 0 | 0 and 0 | `make gate` |
 | the same for saw_sched (10,950 cells, 755 flops), 36,218 checks over 3,449,171 cycles | 0 | 0 and 0 | `make gate` |
 | the same for saw_q (18,891 cells, 3,178 flops), 1,796,699 checks over 86,348 cycles | 0 | 0 and 0 | `make gate` |
+| line and branch coverage of the unit benches, every unit, current RTL without the failing small correlator bench | 90 % | 98.5 % line (saw_tc) and 94.3 % branch (saw_sched) worst | `make ci` (its `coverage-unit-report` step) |
 | line and branch coverage, every unit, on the RTL before the warm-before-run change | 90 % | 99.1 % line (saw_norm) and 99.2 % branch (saw_tc) worst, every cover item of the test plan hit | `make signoff` (or `make coverage`), which ends with `make coverage-report` |
 | mutants killed or proven equivalent | every row | 39 of 39 on the current RTL (35 killed, 4 proven equivalent); the four rows whose lines the touch walks removed left the table (mutant table, section 6.1) | `make mutants-ci` and `make mutants MUTANT_FLAGS='--jobs 2 --threads 2 --ids ...'`, by groups of rows (mutant table, sections 6.5 and 6.6) |
 
@@ -208,6 +209,28 @@ are far past 40,000 cells.
 Each line names a missing feature, a failing test or a missed target, with its
 reason.
 
+- `make test-unit-xcor_small` fails since the withdraw of a next-slot pulse
+  (specification, section 8.3), with 44,342 checks passed and 2 failed. In
+  the case that runs one context on two template copies, the check two
+  cycles after the dispatch of the third pulse does not find the running
+  real-time pulse on the new copy with the suspended and the next pulse on
+  the old one, and the order check of the three pulses then fails. The
+  default, mid and large correlator benches pass (`make test-unit-xcor`,
+  `test-unit-xcor_mid`, `test-unit-xcor_large`), and so does the new
+  withdraw case in the small build. The cause was not traced. The unit
+  coverage report leaves the run out as a known failure.
+- `make test-top-default-touch_poison` fails since the precedence of the
+  running pulse's reads in the cache and the withdraw were merged, with 134
+  checks passed and 1 failed: the check that times the job 0x73000002 finds
+  no record of it. The run passed on the tree before those changes, and
+  its cause was not traced.
+- `make gate-sched` stops before it simulates. The scheduler bench reads
+  registers inside saw_sched (`pick_ctx_r` among them) that the netlist no
+  longer keeps as bit wires, so the shell cannot rebuild them. The shell now
+  takes single-bit registers, and the bench computes the load condition
+  from the ports, but the last gate-level run of saw_sched predates the
+  warm-before-run change. The unit was synthesized on its current RTL by
+  that target (13,226 cells, 786 ps worst setup slack at the slow corner).
 - `make test-top-large-four_ports` passes (458 checks) since the restart of
   the scheduler's hold count at every lag-group end, and failed from the
   warm-before-run change until then. Its coarse-then-fine real-time job of
@@ -392,7 +415,9 @@ reason.
   indices were rewritten and its payload registers given a reset. saw_seg
   with its macros, saw_cap, saw_stat, saw_ctx, the cache lookup with its
   macros (`tc_lookup`) and the other submodules of saw_tc and saw_norm were
-  not laid out for lack of machine time. The replacement state of saw_tc (`tc_repl`, 77,172 cells)
+  not laid out for lack of machine time. The layout of saw_ctx from the
+  small build (`make pnr-ctx@small`, 42,768 cells) was still in detailed
+  routing when this tree landed. The replacement state of saw_tc (`tc_repl`, 77,172 cells)
   and the peak search of saw_norm (`norm_peak@small`) were each stopped once
   before routing finished (implementation document, section 6).
 - Verilator 5.052 does not count an `if` arm that leaves a function through
@@ -413,27 +438,17 @@ reason.
 - The reference-energy order of the normalizer is checked by the assertions
   `a_energy_ready` and `a_energy_latency` only. Probes on copies showed that
   they fire, but no bench case sends the tokens out of order.
-- A clean-clone `.ci/run` with an empty HOME took 71 minutes 8 seconds and
-  136.6 CPU minutes (7,835 s user, 362 s system) at commit c03ad26, on two
-  cores (taskset -c 0,1) of an eight-core machine that ran a layout and other
-  work beside it, within CI's 90-minute mark but against the aim of half an
-  hour. The mutant sample was the longest step (2,383 s, against 1,297 s in
-  a run of the same sample on a less loaded machine). That run reported 96
-  steps passed and 4 failed. Later commits changed only tests and documents:
-  errors and site_capture follow the amended specification and pass,
-  rt_room_return passed on new stimulus until the restart of the hold
-  count (listed above), and large four_ports passes since that restart.
-  The tree with the RTL changes of saw_xcor_seq, saw_ctx and saw_tc
-  (commit 61fc924) was measured again the same way at a heavier load, and
-  its run had not finished when the tree landed. Its first 56 steps, among
-  them lint, elab, comb-paths, `make formal-quick`, `make mutants-ci` and
-  every unit bench, passed in 72 minutes, so the whole run is expected past
-  the 90-minute mark on such a machine. The OR reduction of saw_tc_repl
-  came after that commit. On the landed tree `make lint`,
-  `make test-unit-tc`, `make formal-quick` and the top-level CI set
-  (`make test-top`, on six cores) were run, and each passed except large
-  four_ports, which passes since the restart of the hold count
-  (`make test-top-large-four_ports`).
-  The whole set, which CI ran before `make signoff` took it over, took 41
-  minutes and 289 CPU minutes on eight cores, and `make signoff` has not
-  been timed.
+- A clean-clone `.ci/run` with an empty HOME, on two cores (taskset -c 0,1)
+  of a six-core machine that ran a layout and other work beside it, took 66
+  minutes 24 seconds and 131.0 CPU minutes (7,541 s user, 317 s system) at
+  commit efa9906, the tree with the restart of the hold count. It reported
+  99 steps passed and 1 failed (rt_room_return, which the withdraw of a
+  next-slot pulse later fixed), and the mutant sample was its longest step
+  (1,774 s). The landed tree was not measured on two cores. Its RTL, with
+  the withdraw, the cache order and the visit rule (commit 95fe3a3), was
+  run the same way on three cores and took 46 minutes 33 seconds and 137.6
+  CPU minutes, with 97 steps passed and 3 failed: the two runs listed above
+  and the unit coverage report, which then counted the failing small
+  correlator bench. Later commits changed documents, the gate-level shell
+  and the scheduler bench, whose `make test-unit-sched` passed. The whole
+  set of `make signoff` has not been timed.
