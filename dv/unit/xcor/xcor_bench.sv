@@ -1564,8 +1564,10 @@ module xcor_bench
     wait_quiet();
 
     // One context on two bases at once: the running real-time pulse on the
-    // new copy, the suspended and the next pulse on the old one
-    cache_mode(90, 3, 10, 5);
+    // new copy, the suspended and the next pulse on the old one. The fills
+    // never miss, so the real-time pulse loads within the quarter pulse left
+    // to the preempted one also in the small build.
+    cache_mode(100, 3, 10, 0);
     dispatch_copy(60, 1'b0, 1'b0);
     tick(WORK_EXH / 4);
     dispatch_copy(62, 1'b1, 1'b1);

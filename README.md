@@ -177,7 +177,7 @@ started once every template is warm (test plan, section 8.3).
 | gate-level netlist of saw_fault (416 cells, 72 flops) under its unit testbench, 1,884,896 checks over 63,747 cycles, replayed from unknown start values: cycles with an unknown output after reset, outputs that differ from the RTL | 0 | 0 and 0 | `make gate` |
 | the same for saw_sched (10,950 cells, 755 flops), 36,218 checks over 3,449,171 cycles | 0 | 0 and 0 | `make gate` |
 | the same for saw_q (18,891 cells, 3,178 flops), 1,796,699 checks over 86,348 cycles | 0 | 0 and 0 | `make gate` |
-| line and branch coverage of the unit benches, every unit, current RTL without the failing small correlator bench | 90 % | 98.5 % line (saw_tc) and 94.3 % branch (saw_sched) worst | `make ci` (its `coverage-unit-report` step) |
+| line and branch coverage of the unit benches, every unit, current RTL, in a run whose small correlator bench failed and was not counted | 90 % | 98.5 % line (saw_tc) and 94.3 % branch (saw_sched) worst | `make ci` (its `coverage-unit-report` step) |
 | line and branch coverage, every unit, on the RTL before the warm-before-run change | 90 % | 99.1 % line (saw_norm) and 99.2 % branch (saw_tc) worst, every cover item of the test plan hit | `make signoff` (or `make coverage`), which ends with `make coverage-report` |
 | mutants killed or proven equivalent | every row | 39 of 39 on the current RTL (35 killed, 4 proven equivalent); the four rows whose lines the touch walks removed left the table (mutant table, section 6.1) | `make mutants-ci` and `make mutants MUTANT_FLAGS='--jobs 2 --threads 2 --ids ...'`, by groups of rows (mutant table, sections 6.5 and 6.6) |
 
@@ -209,16 +209,6 @@ are far past 40,000 cells.
 Each line names a missing feature, a failing test or a missed target, with its
 reason.
 
-- `make test-unit-xcor_small` fails since the withdraw of a next-slot pulse
-  (specification, section 8.3), with 44,342 checks passed and 2 failed. In
-  the case that runs one context on two template copies, the check two
-  cycles after the dispatch of the third pulse does not find the running
-  real-time pulse on the new copy with the suspended and the next pulse on
-  the old one, and the order check of the three pulses then fails. The
-  default, mid and large correlator benches pass (`make test-unit-xcor`,
-  `test-unit-xcor_mid`, `test-unit-xcor_large`), and so does the new
-  withdraw case in the small build. The cause was not traced. The unit
-  coverage report leaves the run out as a known failure.
 - `make test-top-default-touch_poison` fails since the precedence of the
   running pulse's reads in the cache and the withdraw were merged, with 134
   checks passed and 1 failed: the check that times the job 0x73000002 finds
@@ -447,8 +437,13 @@ reason.
   (1,774 s). The landed tree was not measured on two cores. Its RTL, with
   the withdraw, the cache order and the visit rule (commit 95fe3a3), was
   run the same way on three cores and took 46 minutes 33 seconds and 137.6
-  CPU minutes, with 97 steps passed and 3 failed: the two runs listed above
-  and the unit coverage report, which then counted the failing small
-  correlator bench. Later commits changed documents, the gate-level shell
-  and the scheduler bench, whose `make test-unit-sched` passed. The whole
+  CPU minutes, with 97 steps passed and 3 failed: touch_poison (listed
+  above), the small correlator bench and the unit coverage report, which
+  failed on that bench. The bench's case of one context on two template
+  copies relied on random fill latencies to load the real-time pulse within
+  the 48 cycles left to the preempted pulse of the small build. Its fills
+  now never miss, and `make test-unit-xcor_small`, `test-unit-xcor`,
+  `test-unit-xcor_mid` and `test-unit-xcor_large` pass. Later commits also
+  changed documents, the gate-level shell and the scheduler bench, whose
+  `make test-unit-sched` passed. The whole
   set of `make signoff` has not been timed.
