@@ -1008,9 +1008,9 @@ warm_swap_dispatch    pass     540 checks, 38 records of the new GEN at least
 touch_poison          pass     135 checks, the touch stopped after 44 of 64
                                lines with none read twice, TIMEOUT 2,448 cycles
                                after the touch (2,048 to 2,510), the busy site
-                               66 cycles later against 256, on the RTL before
-                               the cache order of section 9.3 and the withdraw
-                               of section 8.3, with which it fails (README)
+                               66 cycles later against 256, and 2,456 cycles
+                               on the current RTL, where the run waits for
+                               the job record before it times it
 ====================  =======  ===================================================
 
 The rows from default/isolation on are the default build and were measured

@@ -897,6 +897,8 @@ def test_touch_poison(sc):
     last_fill = SLOW_FILL + 30 + 4
     earliest = sm.watchdog_expiry(0, watchdog, [(0, 0)])
     latest = sm.watchdog_expiry(0, watchdog, [(0, last_fill)]) + 128
+    # The context goes idle before its record reaches the ring
+    sc.cmd("WAITTAG", "ffffffff", "%x" % timed.tag, TOUCH_LIMIT)
     sc.cmd("SPANFROM", "ffffffff", "%x" % timed.tag, 2, earliest, latest, 0)
     sc.read(sm.reg_site(0, "ERR_CAUSE"), sm.ERR_TIMEOUT)
     sc.write(sm.reg_site(0, "ERR_CAUSE"), sm.ERR_TIMEOUT)

@@ -209,11 +209,6 @@ are far past 40,000 cells.
 Each line names a missing feature, a failing test or a missed target, with its
 reason.
 
-- `make test-top-default-touch_poison` fails since the precedence of the
-  running pulse's reads in the cache and the withdraw were merged, with 134
-  checks passed and 1 failed: the check that times the job 0x73000002 finds
-  no record of it. The run passed on the tree before those changes, and
-  its cause was not traced.
 - `make gate-sched` stops before it simulates. The scheduler bench reads
   registers inside saw_sched (`pick_ctx_r` among them) that the netlist no
   longer keeps as bit wires, so the shell cannot rebuild them. The shell now
@@ -437,9 +432,13 @@ reason.
   (1,774 s). The landed tree was not measured on two cores. Its RTL, with
   the withdraw, the cache order and the visit rule (commit 95fe3a3), was
   run the same way on three cores and took 46 minutes 33 seconds and 137.6
-  CPU minutes, with 97 steps passed and 3 failed: touch_poison (listed
-  above), the small correlator bench and the unit coverage report, which
-  failed on that bench. The bench's case of one context on two template
+  CPU minutes, with 97 steps passed and 3 failed: touch_poison, the small
+  correlator bench and the unit coverage report, which failed on that
+  bench. touch_poison timed the job record of its watchdog case as soon as
+  the context went idle, before the record had reached the ring. It now
+  waits for the record first, and `make test-top-default-touch_poison`
+  passes (135 checks, the expiry 2,456 cycles after the touch against 2,048
+  to 2,510). The bench's case of one context on two template
   copies relied on random fill latencies to load the real-time pulse within
   the 48 cycles left to the preempted pulse of the small build. Its fills
   now never miss, and `make test-unit-xcor_small`, `test-unit-xcor`,
