@@ -136,7 +136,11 @@ The builds are listed below. Each file list sets the build parameters.
 Each figure below names the make target that measured it. The accuracy,
 throughput and top-level share figures were measured again on the
 warm-before-run RTL, the share figures with the streams of the fairness runs
-started once every template is warm (test plan, section 8.3).
+started once every template is warm (test plan, section 8.3). On the RTL
+with the withdraw of a next-slot pulse, the cache order and the visit rule,
+the accuracy runs of the mid and large builds (3.05e-5 in both), the
+`fair_skewed` runs of those builds (0.26 % and 0.24 % worst) and the CI set
+were run again, and the other long runs were not.
 
 | Figure | Target | Measured | Make target |
 |--------|--------|----------|-------------|
