@@ -498,9 +498,9 @@ to 77,172 cells, above the size that routes in an hour here, and its first
 attempt was stopped in clock tree synthesis for lack of machine time.
 ``norm_peak@small`` (56,678 cells) was stopped in detailed routing once.
 ``ctx@small`` (42,768 cells after synthesis) was started with ``make
-pnr-ctx@small`` on two cores and was in its detailed routing, with 965
-violations left in its second iteration after about 3 hours 20 minutes,
-when this document was last changed, so it has no figures yet. The
+pnr-ctx@small`` on two cores and was stopped in its detailed routing,
+with 491 violations left, after about 3 hours 40 minutes, so it has no
+figures. The
 entries ``seg``, ``cap``, ``stat`` and ``norm_finish@small``
 were not run, so the routing, hold and DRC of these units are not known. The
 routing time of ``saw_seg`` with its 32 macros, ``saw_cap`` and ``saw_stat``,

@@ -405,8 +405,9 @@ reason.
   with its macros, saw_cap, saw_stat, saw_ctx, the cache lookup with its
   macros (`tc_lookup`) and the other submodules of saw_tc and saw_norm were
   not laid out for lack of machine time. The layout of saw_ctx from the
-  small build (`make pnr-ctx@small`, 42,768 cells) was still in detailed
-  routing when this tree landed. The replacement state of saw_tc (`tc_repl`, 77,172 cells)
+  small build (`make pnr-ctx@small`, 42,768 cells) was stopped in detailed
+  routing, with 491 violations left, after 3 hours 40 minutes on two cores,
+  when this tree landed (its first attempt). The replacement state of saw_tc (`tc_repl`, 77,172 cells)
   and the peak search of saw_norm (`norm_peak@small`) were each stopped once
   before routing finished (implementation document, section 6).
 - Verilator 5.052 does not count an `if` arm that leaves a function through
