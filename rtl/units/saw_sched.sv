@@ -532,6 +532,11 @@ module saw_sched
   assign o_withdraw_valid = withdraw_valid_r;
   assign o_withdraw_ctx   = withdraw_ctx_r;
 
+  // Work of the pulse that the correlator reports withdrawn
+  pending_t withdrawn_work;
+
+  assign withdrawn_work = pulse_work(i_pulse[i_withdrawn_ctx].mode);
+
   // Rewind and demote strobes
   // Both are registered, so the job table acts on them one cycle after the
   // decision. A context picked in that cycle is still caught, because the job
@@ -718,8 +723,8 @@ module saw_sched
       pending_t refund;
       charge = i_occ_valid && (ctx_site(i_occ_ctx) == SITE_W'(s));
       add = (load && (pick_site == SITE_W'(s))) ? pulse_work(i_pulse[pick].mode) : '0;
-      refund = (i_withdrawn_valid && (ctx_site(i_withdrawn_ctx) == SITE_W'(s))) ?
-          pulse_work(i_pulse[i_withdrawn_ctx].mode) : '0;
+      refund = (i_withdrawn_valid && (ctx_site(i_withdrawn_ctx) == SITE_W'(s))) ? withdrawn_work :
+          '0;
 
       // A visit never leaves more than one credit, so a site that is visited
       // again while the others are idle does not bank credit ahead of them.
@@ -852,8 +857,8 @@ module saw_sched
       end else if (load) begin
         wait_work_r[s] <= wait_work_r[s] + WAIT_W'(pulse_work(i_pulse[pick].mode));
       end else if (i_withdrawn_valid && (ctx_site(i_withdrawn_ctx) != SITE_W'(s))) begin
-        wait_work_r[s] <= (32'(wait_work_r[s]) > pulse_work(i_pulse[i_withdrawn_ctx].mode)) ?
-            wait_work_r[s] - WAIT_W'(pulse_work(i_pulse[i_withdrawn_ctx].mode)) : '0;
+        wait_work_r[s] <= (32'(wait_work_r[s]) > 32'(withdrawn_work)) ?
+            wait_work_r[s] - WAIT_W'(withdrawn_work) : '0;
       end
     end
   end
