@@ -51,6 +51,15 @@ module saw_seg
   typedef logic [SITE_W-1:0] site_t;
   typedef logic [REFCNT_W-1:0] refcnt_t;
 
+  // The reserve sums hold up to eight sites
+  if (NUM_SITES > (1 << (OTHERS_W - SEG_CNT_W))) begin : g_bad_sites
+    $error(
+        "saw_seg: reserve sums sized for %0d sites, build has %0d",
+        1 << (OTHERS_W - SEG_CNT_W),
+        NUM_SITES
+    );
+  end
+
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
