@@ -449,7 +449,7 @@ def test_rt_sites(sc, period=None):
         period = int(math.ceil(1.3 * load / 1000)) * 1000
 
     sc.note("setup")
-    sc.cmd("MEMCFG", 10, 60, 5, 1)
+    sc.cmd("MEMCFG", *MEMORY)
     g.global_setup(sc)
     if build.ports != 4:
         set_weights(sc, [64 if site in sites else 0
@@ -483,8 +483,17 @@ def test_rt_sites(sc, period=None):
         sc.kick(site)
     for site in sites:
         sc.wait_accepted(site)
-    sc.note("real-time templates resident before the first window")
-    sc.cmd("WAIT", 8000)
+
+    # The eight 8 KiB templates of the large build take a touch time of
+    # several fixed waits, so the streams start once every line of every
+    # template has been filled. The cache is empty and the templates fit,
+    # so each line is filled exactly once.
+    sc.note("every template touched before the first window")
+    touching = [state for state in sc.contexts.values() if state.jobs]
+    queued = max(sum(1 for state in touching if state.site == site)
+                 for site in sites)
+    g.fill_wait_all(sc, touching,
+                    g.touch_bound(build, queued, latency_max=MEMORY[1]))
 
     sc.note("traffic")
     for site in sites:
