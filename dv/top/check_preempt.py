@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# check_preempt.py : cycles lost by preempted pulses, from record timing
+# check_preempt.py : preemption loss and real-time occupancy of a run
 # =============================================================================
 
 import argparse
@@ -10,6 +10,9 @@ import sys
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)),
                                 "..", "model"))
 import saw_model as sm  # noqa: E402
+
+# Last MAC cycle to the record handoff (specification, section 10.1)
+DRAIN_STAGES = 45
 
 
 class Pulse:
@@ -231,6 +234,61 @@ def check(rundir):
             name, judged, resumed,
             " (not judged: %s)" % reasons if reasons else "",
             "%d" % worst[0] if worst else "-", switch, redone, failures))
+    return lines, 1 if failures else 0
+
+
+def occupancy(rundir):
+    """Correlator occupancy of the listed real-time jobs against Q.
+
+    The pulses of a job occupy the correlator between its READY_CYCLE and
+    its last MAC cycle, and the job record is offered DRAIN_STAGES cycles
+    after that MAC, so the span of the record less the drain bounds the
+    occupancy from above and the margin against Q from below.
+    """
+    name = os.path.basename(os.path.normpath(rundir))
+    try:
+        wanted = [(int(fields[1]), int(fields[2], 16)) for fields in
+                  read_rows(os.path.join(rundir, "occupancy.txt"), 3)]
+        jobs = {}
+        for fields in read_rows(os.path.join(rundir, "record_cycles.txt"),
+                                12):
+            words = [int(f, 16) for f in fields[1:9]]
+            if words[0] & 0xFF == sm.REC_JOB:
+                record = sm.record_fields(words)
+                jobs[int(fields[0]), record["TAG"]] = record
+    except (OSError, ValueError, KeyError) as error:
+        return ["check_occupancy %s: FAIL cannot read the run: %s" % (
+            name, error)], 1
+    lines = []
+    failures = 0
+    least = None
+    if not wanted:
+        failures += 1
+        lines.append("check_occupancy %s: FAIL no job listed" % name)
+    for site, tag in wanted:
+        record = jobs.get((site, tag))
+        if record is None:
+            failures += 1
+            lines.append("check_occupancy %s: FAIL no job record of site %d "
+                         "tag %08x" % (name, site, tag))
+            continue
+        if not record["RT"] or record["RT_OVERRUN"]:
+            failures += 1
+            lines.append("check_occupancy %s: FAIL site %d tag %08x ran as "
+                         "background" % (name, site, tag))
+            continue
+        span = (record["DONE_CYCLE"] - record["READY_CYCLE"]) & 0xFFFFFFFF
+        most = span - DRAIN_STAGES
+        margin = sm.QUANTUM - most
+        least = margin if least is None else min(least, margin)
+        lines.append("check_occupancy %s: site %d tag %08x ready to job "
+                     "record %d cycles, occupancy at most %d, margin at "
+                     "least %d cycles against Q" % (name, site, tag, span,
+                                                   most, margin))
+    lines.append("check_occupancy %s: %d real-time jobs, least margin %s "
+                 "cycles against Q, %d failed" % (
+                     name, len(wanted), "-" if least is None else least,
+                     failures))
     return lines, 1 if failures else 0
 
 

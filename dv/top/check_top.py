@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# check_top.py : float64 accuracy and preemption checks of a run
+# check_top.py : float64 accuracy, preemption and occupancy checks
 # =============================================================================
 
 import argparse
@@ -132,6 +132,10 @@ def main():
         lines, preempt_status = check_preempt.check(args.rundir)
         print("\n".join(lines))
         status |= preempt_status
+    if os.path.exists(os.path.join(args.rundir, "occupancy.txt")):
+        lines, occupancy_status = check_preempt.occupancy(args.rundir)
+        print("\n".join(lines))
+        status |= occupancy_status
     return status
 
 

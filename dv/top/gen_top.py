@@ -90,6 +90,7 @@ class Scenario:
         self.cycles = 0
         self.pre = {}
         self.preempt_least = None
+        self.occupancy = []
 
     # -------------------------------------------------------------------------
     # Script
@@ -158,9 +159,7 @@ class Scenario:
                       base=None):
         state = self.context(site, ctx)
         if base is None:
-            region = TMPL_HIGH_REGION if high else TMPL_REGION
-            base = region + (site * self.build.ctx_per_site + ctx) * \
-                TMPL_STRIDE
+            base = self.template_base(site, ctx, high)
         self.put_template(base, template)
         state.template = template
         state.template_id = len(self.templates)
@@ -178,6 +177,10 @@ class Scenario:
         state.gen += 1
         self.poll(sm.reg_ctx(site, ctx, "CTX_STATUS"), state.gen << 8, 0xFF01)
         return state
+
+    def template_base(self, site, ctx, high=False):
+        region = TMPL_HIGH_REGION if high else TMPL_REGION
+        return region + (site * self.build.ctx_per_site + ctx) * TMPL_STRIDE
 
     def add_job(self, site, ctx, pulses, rt=False, pulse_records=True,
                 watchdog=0, tag=None, reserved=0):
@@ -200,6 +203,12 @@ class Scenario:
         preemptions judged.
         """
         self.preempt_least = least
+
+    def check_occupancy(self, job):
+        """Bound the correlator occupancy of a real-time job against Q
+        from its job record, after the run. The bound holds for any job,
+        but it is close only for one that never waits for a window."""
+        self.occupancy.append((job.site, job.tag))
 
     def kick(self, site):
         self.cmd("KICK", site)
@@ -397,6 +406,10 @@ class Scenario:
                 for site, pre in sorted(self.pre.items()):
                     handle.write("pre %d %d\n" % (site, pre))
                 handle.write("least %d\n" % self.preempt_least)
+        if self.occupancy:
+            with open(os.path.join(out, "occupancy.txt"), "w") as handle:
+                for site, tag in self.occupancy:
+                    handle.write("job %d %08x\n" % (site, tag))
         win = self.build.win
         count = len(self.post)
         keys = np.zeros((count, 5), dtype=np.int64)
@@ -536,12 +549,47 @@ def test_stats(sc):
     test_one_port(sc, with_stats=True)
 
 
+def templates_fit(build, owners):
+    """Whether the templates of (context, base) pairs leave no cache set
+    with more lines than ways, so that none is evicted once touched."""
+    lines = build.tmpl_bytes // 64
+    load = {}
+    for owner, base in owners:
+        for line in range(lines):
+            index = sm.cache_set(base // 64 + line, owner, build.contexts)
+            load[index] = load.get(index, 0) + 1
+    return max(load.values()) <= sm.CACHE_WAYS
+
+
 def test_four_ports(sc):
     """Every port at once with backpressure, gaps and ring wraps."""
     build = sc.build
     ports = list(range(build.ports))
     spacing = 3000
     count = 6
+    real_time_jobs = {1: (3, sm.MODE_EXHAUSTIVE, 6),
+                      2: (count, sm.MODE_COARSE_FINE, 1)}
+    real_time_jobs = {site: job for site, job in real_time_jobs.items()
+                      if site in ports}
+
+    # Where the templates outgrow the cache, the pulses of other contexts
+    # evict lines. The windows of each admitted real-time job then come
+    # first, in one burst, and the first window of every other port comes
+    # after the burst, so that only the background contexts of the job's
+    # own site can run between its touch and its last pulse.
+    owners = [(site, 0, bool(site & 1)) for site in ports] + \
+        [(site, 1, False) for site in ports] + \
+        [(site, 2, False) for site in real_time_jobs] + \
+        ([(3, 3, False)] if 3 in ports else [])
+    resident = templates_fit(build, [
+        (site * build.ctx_per_site + ctx, sc.template_base(site, ctx, high))
+        for site, ctx, high in owners])
+    bursts = set() if resident else {
+        site for site, (pulses, mode, _) in real_time_jobs.items()
+        if sm.rt_admitted(build, pulses, mode)}
+    burst_gap = 5 * (build.win // sm.LANES)
+    lead = count * burst_gap if bursts else 0
+
     sc.note("setup")
     sc.cmd("MEMCFG", 20, 150, 25, 1)
     global_setup(sc)
@@ -549,7 +597,11 @@ def test_four_ports(sc):
     real_time = []
     for site in ports:
         shape = SHAPES[site % len(SHAPES)]
-        centres = pulse_centres(count, spacing, offset_beats=750 * site)
+        if site in bursts:
+            centres = pulse_centres(count, burst_gap)
+        else:
+            centres = pulse_centres(count, spacing,
+                                    offset_beats=750 * site + lead)
         length = (centres[-1] // 8 + 400) * 8
         stream = sm.SampleStream(length)
         for centre in centres:
@@ -561,8 +613,11 @@ def test_four_ports(sc):
         sc.stream_file(site, stream)
         sc.cycles = max(sc.cycles, length // 8 + 60000)
 
+        # A burst site's completion ring holds all of its records, so that
+        # no real-time pulse waits for room and the job's pulses run back
+        # to back once its second window has committed
         sc.setup_site(site, threshold, holdoff, pre, dq_entries=4,
-                      cq_entries=8)
+                      cq_entries=32 if site in bursts else 8)
         exh = template_for(build, 24 + 5 * site, shape)
         cf = template_for(build, 36 - 3 * site, shape)
         limits = limits_between(sc, windows, exh, sm.MODE_EXHAUSTIVE, 3)
@@ -572,12 +627,11 @@ def test_four_ports(sc):
         sc.setup_context(site, 1, cf, sm.MODE_COARSE_FINE, 2, *limits)
         sc.add_job(site, 0, count)
         sc.add_job(site, 1, count)
-        if site == 1:
-            sc.setup_context(site, 2, exh, sm.MODE_EXHAUSTIVE, 6)
-            real_time.append((site, 2, 3))
-        if site == 2:
-            sc.setup_context(site, 2, cf, sm.MODE_COARSE_FINE, 1)
-            real_time.append((site, 2, count))
+        if site in real_time_jobs:
+            pulses, mode, span = real_time_jobs[site]
+            template = cf if mode == sm.MODE_COARSE_FINE else exh
+            sc.setup_context(site, 2, template, mode, span)
+            real_time.append((site, 2, pulses))
         if site == 3:
             sc.setup_context(site, 3, exh, sm.MODE_EXHAUSTIVE, 4)
             sc.add_job(site, 3, count, pulse_records=False)
@@ -585,15 +639,16 @@ def test_four_ports(sc):
     for site in ports:
         sc.wait_accepted(site)
 
-    # The templates of eight ports outgrow the cache, so a touch that ended
-    # earlier may lose lines to the touches after it. The real-time jobs are
-    # accepted after every other touch has been answered, which leaves their
-    # copies the youngest lines of their sets when the windows come.
+    # A touch that ended earlier may lose lines to the touches after it, so
+    # the real-time jobs are accepted after every other touch has been
+    # answered, which leaves their copies the youngest lines of their sets
     sc.note("every other template touched before the real-time jobs come")
     fill_wait_all(sc, [state for state in sc.contexts.values()
                        if state.jobs])
     for site, ctx, pulses in real_time:
-        sc.add_job(site, ctx, pulses, rt=True)
+        job = sc.add_job(site, ctx, pulses, rt=True)
+        if site in bursts:
+            sc.check_occupancy(job)
     for site in sorted({site for site, _, _ in real_time}):
         sc.kick(site)
         sc.wait_accepted(site)
