@@ -938,6 +938,8 @@ BAD_TIMEOUT_CTX = 1
 BAD_PERIOD = 6000
 BAD_WARMUP = 25000
 BAD_SPAN = 250000
+BAD_LONG_WARMUP = 100000
+BAD_LONG_SPAN = 1000000
 BAD_MARGIN = 0.015
 BAD_PRELOAD = 6
 BAD_WATCHDOG = 1
@@ -953,16 +955,19 @@ def bad_contexts(site):
     return [0, 1]
 
 
-def bad_plan(sc, site, end_beat):
+def bad_plan(sc, site, end_beat, rt_margin):
     """A stream that keeps the site's two contexts slightly ahead of a third
     of the correlator, after a few windows queued at the start.
 
     The real-time context takes one single-pulse job a window, and a job is
     accepted only when an earlier one of its context has finished, so the
-    queued windows of that site come one real-time pulse apart.
+    queued windows of that site come one real-time pulse apart. That
+    context is served first, so the site's background context falls behind
+    by the shortfall of both, and rt_margin sets the site's own margin.
     """
     build = sc.build
-    spacing = int(2 * (build.w_exh + 2) * 3 * (1 - BAD_MARGIN))
+    margin = rt_margin if site == BAD_RT_SITE else BAD_MARGIN
+    spacing = int(2 * (build.w_exh + 2) * 3 * (1 - margin))
     gap = BAD_RT_GAP if site == BAD_RT_SITE else isolation.BURST_GAP
     first = 64 + 97 * site
     centres = g.pulse_centres(BAD_PRELOAD, gap, first_beat=first)
@@ -973,7 +978,20 @@ def bad_plan(sc, site, end_beat):
     return site_tests.Plan(sc, site, centres)
 
 
-def test_bad_device(sc):
+def bad_ring(entries):
+    """Descriptor ring entries for every descriptor a site posts at once.
+
+    The host writes descriptors without waiting for room, and site 3 keeps
+    all of its jobs queued in the run without the fault.
+    """
+    for size in (128, 512):
+        if entries + 2 <= size:
+            return size
+    raise AssertionError("%d descriptors outgrow the ring" % entries)
+
+
+def test_bad_device(sc, warmup=BAD_WARMUP, span=BAD_SPAN,
+                    rt_margin=BAD_MARGIN):
     """Site 3's device is bad: each of its jobs ends by a poisoned touch or
     by its watchdog, over and over, while sites 0 to 2 are backlogged and
     site 2 runs a real-time job on every window. The same stimulus runs
@@ -983,8 +1001,9 @@ def test_bad_device(sc):
     build = sc.build
     assert build.ports == 4, "the bad device test needs four sites"
     observed = [0, 1, 2]
-    end_beat = BAD_WARMUP + BAD_SPAN + 20000
-    plans = {site: bad_plan(sc, site, end_beat) for site in observed}
+    end_beat = warmup + span + 20000
+    plans = {site: bad_plan(sc, site, end_beat, rt_margin)
+             for site in observed}
     for site in observed:
         for ctx in bad_contexts(site):
             plans[site].template(sc, ctx, 28 + 4 * ctx)
@@ -994,6 +1013,8 @@ def test_bad_device(sc):
     poisoned_base = site_tests.template_base(sc, BAD_SITE, BAD_POISON_CTX)
     bad_line = poisoned_base + 20 * LINE_BYTES
     rounds = (end_beat - 2000) // BAD_PERIOD
+    dq_entries = bad_ring(max(2 * rounds,
+                              len(plans[BAD_RT_SITE].windows) + 1))
     sc.cycles = end_beat + 60000
 
     for phase in (site_tests.CLEAN, site_tests.FAULTY):
@@ -1011,13 +1032,14 @@ def test_bad_device(sc):
         for site in observed:
             plan = plans[site]
             sc.setup_site(site, plan.threshold, plan.holdoff, plan.pre,
-                          dq_entries=128, cq_entries=256, ring_offset=offset)
+                          dq_entries=dq_entries, cq_entries=256,
+                          ring_offset=offset)
             for ctx in bad_contexts(site):
                 mode = sm.MODE_EXHAUSTIVE
                 sc.setup_context(site, ctx, plan.templates[ctx], mode, 3,
                                  base=isolation.spread_base(
                                      sc, site, ctx, site * 4 + ctx))
-        sc.setup_site(BAD_SITE, None, dq_entries=128, cq_entries=256,
+        sc.setup_site(BAD_SITE, None, dq_entries=dq_entries, cq_entries=256,
                       ring_offset=offset)
         for ctx in bad_contexts(BAD_SITE):
             sc.setup_context(BAD_SITE, ctx, victim_templates[ctx],
@@ -1064,7 +1086,7 @@ def test_bad_device(sc):
                 serial += 1
             sc.kick(BAD_SITE)
             if phase == site_tests.FAULTY and \
-                    len(victim_jobs) == 2 * (BAD_WARMUP // BAD_PERIOD):
+                    len(victim_jobs) == 2 * (warmup // BAD_PERIOD):
                 sc.cmd("MARK")
             sc.cmd("WAIT", BAD_PERIOD)
 
@@ -1108,7 +1130,7 @@ def test_bad_device(sc):
     parts = []
     for site in observed:
         parts += [site, 64, build.w_exh]
-    sc.cmd("SHARE", 0, BAD_SPAN, isolation.SHARE_PERMILLE, len(observed),
+    sc.cmd("SHARE", 0, span, isolation.SHARE_PERMILLE, len(observed),
            *parts)
     sc.note("every real-time job of both runs within L_RT")
     sc.cmd("RTBOUND", "%x" % BAD_MASK,
@@ -1126,4 +1148,6 @@ TESTS = {
     "warm_swap_dispatch": test_warm_swap_dispatch,
     "touch_poison": test_touch_poison,
     "bad_device": test_bad_device,
+    "bad_device_long": lambda sc: test_bad_device(
+        sc, BAD_LONG_WARMUP, BAD_LONG_SPAN, BAD_MARGIN / 2),
 }

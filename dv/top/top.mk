@@ -111,9 +111,10 @@ CI_RUNS        := $(ISOLATION_RUNS) $(CI_RUNS) $(CORNER_RUNS) $(SITE_RUNS) \
                   $(CACHE_RUNS) $(COVER_RUNS) $(SCHED_RUNS) $(WARM_RUNS)
 
 # Sign-off runs outside CI: the accuracy parts of the mid and large builds,
-# isolation and fairness in those builds, and the share run over the 10^6
-# cycles of the requirement
-LONG_RUNS      := default/fair4_skewed_long $(call ACCURACY_PARTS,large) \
+# isolation and fairness in those builds, and the share runs over the 10^6
+# cycles of the requirement, with a flooding port and with a bad device
+LONG_RUNS      := default/fair4_skewed_long default/bad_device_long \
+                  $(call ACCURACY_PARTS,large) \
                   large/isolation large/rt_sites large/fair_equal \
                   large/fair_skewed $(call ACCURACY_PARTS,mid) mid/fair_equal \
                   mid/fair_skewed
