@@ -146,7 +146,8 @@ testbench dumps beside the records: the first cycle in which each record
 write was offered on the write address channel of the ring master with the
 writes still open then (``record_cycles.txt``), the cycle of every template
 read (``template_reads.txt``), and the cycle of the first beat of every
-capture stream (``sources.txt``).
+capture stream (``sources.txt``). In large/four_ports it also bounds the
+occupancy of the admitted real-time job from its job record (section 4).
 
 A unit testbench in ``dv/unit`` must not change an input of its unit in the
 time step of the rising edge at which the unit samples it, because the order
@@ -179,9 +180,12 @@ stats                 as one_port                   the statistics registers of 
 four_ports            every port, six pulses each,  every record field, ring wraps      end to end
                       TVALID gaps, memory           under backpressure, admitted
                       backpressure, interleaving,   real-time templates filled by
-                      real-time jobs accepted once  their touch alone
-                      every other touch has been
-                      answered
+                      real-time jobs accepted once  their touch alone, the
+                      every other touch has been    occupancy of each admitted
+                      answered, in the large build  real-time job against Q
+                      the admitted job's windows
+                      in one burst ahead of every
+                      other port
 zero                  a threshold of zero on a      invalid results with zero fields,   corner case
                       zero stream, zero template    skipped zero phases
                       phases
@@ -230,7 +234,8 @@ fair4_skewed          as fair4_equal, weights 112,  as fair4_equal              
 rt_sites              real-time bursts on two,      L_RT with k of 1, 2 and 3, no       real-time bounds
                       three and four sites at       abandoned job while k is 1,
                       once, a background job on     every record, every preempted
-                      each                          pulse as in isolation
+                      each, streams started with    pulse as in isolation
+                      every template warm
 fair_equal,           mid and large builds, the     shares of the backlogged sites and  fairness
 fair_skewed           flooding port backlogged      the flooding port within 2 % of
                       beside one or two sites,      their weights, every record
@@ -351,13 +356,15 @@ rt_room_return        a three-pulse real-time job   with its second pulse in fli
                       second pulse is in flight     pulses bounded within Q - W_EXH
                       and once after it has ended   and Q, each template's fills as
                                                     the model predicts
-bad_device            site 3 ends every job by a    every record of sites 0 to 2 at     containment
-                      poisoned touch or a watchdog  most one lag group later than in
+bad_device,           site 3 ends every job by a    every record of sites 0 to 2 at     containment
+bad_device_long       poisoned touch or a watchdog  most one lag group later than in
                       expiry, a pair every 6,000    the same run without the fault,
                       cycles, beside three          shares of the run with the fault
-                      backlogged sites, site 2      within 2 %, every real-time job
-                      with a real-time job on       within L_RT, POISONED and TIMEOUT
-                      every window                  records with DONE 0
+                      backlogged sites, site 2      within 2 % over 250,000 cycles
+                      with a real-time job on       (10^6 in bad_device_long), every
+                      every window                  real-time job within L_RT,
+                                                    POISONED and TIMEOUT records with
+                                                    DONE 0
 warm_swap_touch       TMPL_BASE written while a     the touch cut before its last       template cache
                       cold context's touch walks,   line, no old line read from the
                       the old buffer rewritten,     write on, records of the new GEN,
@@ -407,7 +414,19 @@ test-top-default-bad_device``, ``make test-top-default-warm_swap_touch``,
 ``make test-top-default-warm_all_cold``, ``make
 test-top-default-warm_rt_idle``, ``make test-top-default-warm_site_reset``,
 ``make test-top-default-warm_swap_dispatch`` and ``make
-test-top-default-touch_poison``.
+test-top-default-touch_poison``. bad_device_long belongs to the long set
+(section 4.1) and runs with ``make test-top-default-bad_device_long``. It
+measures the shares over 10^6 cycles after a warm-up of 100,000, as the
+other runs with the suffix _long do, and its descriptor rings hold 512
+entries, because the host posts every real-time job of site 2 at the start
+and site 3 keeps all of its jobs queued in the run without the fault. The
+real-time context of site 2 is served first, so the shortfall of the site's
+windows against its share falls on its background context alone, which
+falls behind twice as fast as a context of sites 0 and 1. With the margin
+of 1.5 % of the short run, that context filled its claim FIFO about
+920,000 cycles into the run without the fault, skipped window 306 and
+failed the record check, so bad_device_long spaces the windows of site 2
+with a margin of 0.75 %.
 
 The specification does not give the order in which misses are issued, so
 the cache tests compare the fills of each step, between marks in the script,
@@ -416,15 +435,43 @@ so the copies of one template are told apart by the step in which they are
 filled.
 
 The specification promises a real-time job that it is never demoted only
-while its template is resident (sections 8.3 and 9.5). In the large build
-the templates of four_ports outgrow the cache, and a touch that ended early
-lost lines to the touches after it, so four_ports now accepts its
-real-time jobs only once the touch of every other context has been
-answered, and then waits for their own touches. Their copies are then the
-youngest lines of their sets when the windows come. The run also checks
-that the template of each admitted real-time job is filled by its touch
-alone, as the model predicts for a resident template, which shows that a
-demotion did not come from a lost line.
+while its template is resident (sections 8.3 and 9.5). four_ports accepts
+its real-time jobs only once the touch of every other context has been
+answered, and then waits for their own touches, so that their copies are
+the youngest lines of their sets. In the mid and default builds every
+template of the run fits its sets, which the generator checks with the
+set index of the model, so no line is evicted once touched.
+
+In the large build the 19 templates of 8 KiB outgrow the cache, and each
+takes one line of every set. There the six windows of the admitted
+real-time job of site 2 arrive first, 80 beats apart from beat 64, and the
+first window of every other port comes after that burst, so no pulse of
+another port runs between the acceptance touch and the first window. The
+completion ring of site 2 holds all of its 21 records, so that no pulse of
+the job waits for room. From the second window on the job then always has
+a ready pulse, which holds the correlator's next slot, and a pulse of
+another port can take that slot only once the job's last pulse runs. The
+cache is then accessed, besides the job, only by the touch of site 1's
+real-time context, the pulses of the two background contexts of site 2
+and, during the last pulse, the prefetch of one other pulse. Under
+Selfish-LRU a line of the real-time copy is evicted only once seven lines of
+other contexts have been accessed in its set since its own last access, so
+the copy stays resident for the whole job. The run also checks that the
+template of each admitted real-time job is filled by its touch alone, as
+the model predicts for a resident template, which shows that no line was
+lost.
+
+The occupancy of the admitted real-time job of large/four_ports is bounded
+from its job record, because the correlator's cycles are not visible at the
+ports. The pulses of the job occupy the correlator between READY_CYCLE and
+the last MAC cycle, and the job record follows that MAC by the 45 drain
+stages of the specification, section 10.1. ``dv/top/check_preempt.py``
+therefore prints DONE_CYCLE - READY_CYCLE - 45 as the most the job can have
+occupied, and its margin against Q, and fails when the job record is
+missing or shows a demotion. The bound also counts the wait for the first
+MAC and any wait for a window or for ring room, so it is close only for a
+job whose pulses run back to back. The real-time windows of the mid and
+default builds come 3,000 beats apart, and their occupancy is not measured.
 
 The specification says of CTRL.ENABLE only that the scheduler dispatches
 while it is set. The dispatch tests take a stop to end no pulse already
@@ -515,10 +562,11 @@ during a swap. The model self-test checks that bit on a hand-worked set.
 4.1 Builds
 ----------
 
-The CI set runs every test above but fair_equal and fair_skewed in the
-default build, and the tests of the following table in the other builds,
-whose parameters are set by their file lists. The long set, which
-``make signoff`` runs beside the CI set, holds the other tests of the table.
+The CI set runs every test above but fair_equal, fair_skewed and
+bad_device_long in the default build, and the tests of the following table
+in the other builds, whose parameters are set by their file lists. The long
+set, which ``make signoff`` runs beside the CI set, holds the other tests of
+the table.
 A test of several ports uses
 every port of its build, except the isolation and fairness tests of the large
 build, which leave the ports they do not list idle. site_reset needs three
@@ -531,9 +579,10 @@ small    1      4         32      4       one_port, accuracy    none
 mid      2      8         96      8       one_port, four_ports  accuracy,
                                                                 fair_equal,
                                                                 fair_skewed
-default  4      16        64      16      every test of the     fair4_skewed_long
-                                          table above but
+default  4      16        64      16      every test of the     fair4_skewed_long,
+                                          table above but       bad_device_long
                                           fair4_skewed_long
+                                          and bad_device_long
 large    8      32        128     16      one_port,             accuracy,
                                           four_ports,           isolation,
                                           site_reset
@@ -639,18 +688,22 @@ streams therefore start once every template of the run, those of the
 flooding port included, has been filled line by line, and 400 cycles more
 for the last installs.
 
-The isolation runs start their streams in the same way. Their first jobs
-would otherwise become ready together once their contexts are warm and run
-back to back, which takes the site's deficit below -Q, outside the bound of
-the specification, section 8.4. The cache is empty at the start, so every
+The isolation and rt_sites runs start their streams in the same way. The
+first jobs of an isolation run would otherwise become ready together once
+their contexts are warm and run back to back, which takes the site's
+deficit below -Q, outside the bound of the specification, section 8.4, and
+the real-time jobs of rt_sites are promised their bounds only with their
+templates resident. The cache is empty at the start, so every
 line of every template is filled exactly once, and contexts that share a
 template fill one copy each, so isolation_shared waits for two fills of
 each line of a shared template. The eight 8 KiB templates of large/isolation
-take the whole cache. The wait is limited by the touch time of the
-specification, section 9.5, for the two contexts that each site walks,
-with T_FILL taken at the run's longest memory latency of 60 cycles. That
-gives 196,608 cycles in the large build and 49,152 in the default build,
-and a run whose fills are not all issued within it fails.
+and of large/rt_sites take the whole cache. The wait is limited by the touch
+time of the specification, section 9.5, for the two contexts that each site
+walks, with T_FILL taken at the runs' longest memory latency of 60 cycles.
+That gives 196,608 cycles in the large build and 49,152 in the default
+build, and a run whose fills are not all issued within it fails. rt_sites
+waited a fixed 8,000 cycles before, while the touches of the large build
+took longer.
 
 A span of 10^6 cycles with the flooding port takes about two minutes of
 simulation CPU time (123 s for default/fair4_skewed_long), so the other CI
@@ -659,9 +712,10 @@ span one credit and one pulse stay below 2 % of a share only for weights of
 48 or more, so the skewed CI runs keep to those. The runs named with the suffix _long measure
 over 10^6 cycles after a warm-up of 100,000 cycles, with the skewed weights
 16, 72 and 160 (fair3) and 128, 80, 40 and 8 (fair4) at the edge of the stated
-range. default/fair4_skewed_long is the one share measurement over the 10^6
-cycles of the requirement in the long set, and the other long runs belong to
-the extra set.
+range. default/fair4_skewed_long and default/bad_device_long are the share
+measurements over the 10^6 cycles of the requirement in the long set, the
+first with a flooding port and the second beside a bad device, and the other
+long runs belong to the extra set.
 
 In the mid and large builds the fair_equal and fair_skewed runs keep the
 flooding port backlogged beside one or two sites, and their _long variants
@@ -920,13 +974,16 @@ mid/accuracy*         pass     2,000 pulses, worst error 3.05e-5 (2^-15.0), lag
 large/one_port        pass     78 checks, the two-pulse real-time job refused
 large/four_ports      pass     458 checks, the admitted real-time job of site
                                2 without RT_OVERRUN and its 128 template lines
-                               filled by its touch alone
+                               filled by its touch alone, 2,056 cycles from
+                               ready to its job record, so an occupancy of at
+                               most 2,011 and a margin of at least 37 cycles
+                               against Q
 large/site_reset      pass     157 checks
 large/accuracy*       pass     2,048 pulses, worst error 3.05e-5 (2^-15.0), lag
                                and phase exact
 default/isolation     pass     1,482 checks, 120 real-time jobs, worst 454 cycles
                                over own work against 2,112, none abandoned
-default/rt_sites      pass     693 checks, worst 1,592, 2,616 and 3,128 cycles
+default/rt_sites      pass     701 checks, worst 1,592, 2,616 and 3,128 cycles
                                over own work with k of 1, 2 and 3
 default/fair*         pass     shares within 0.37 % over 250,000 cycles, and
                                within 0.06 % over 10^6 cycles in the four
@@ -986,10 +1043,11 @@ cpl_stall             pass     241 checks, with the record queue reservation
                                it, ``a_record_room`` fired about 6,400 cycles
                                into the stall, and without assertions 16
                                records were lost and 8 written out of order
-bad_device            pass     {BAD_CHECKS} checks, every record of sites 0 to 2 on its
-                               fault-free cycle, shares of the run with the fault
-                               within {BAD_SHARE}, 202 real-time jobs, worst 75
-                               cycles over own work against 2,112
+bad_device            pass     3,000 checks, every record of sites 0 to 2 at
+                               most 8 cycles later than without the fault,
+                               shares of the run with the fault within 0.41 %
+                               over 250,576 cycles, 202 real-time jobs, worst
+                               77 cycles over own work against 2,112
 warm_swap_touch       pass     54 checks, the touch cut after 8 of 64 lines,
                                no old line read from the write on, 64 lines of
                                the rewritten buffer filled once
@@ -1018,10 +1076,13 @@ in a clean-clone run of ``.ci/run``, except the fairness row and the rows
 from site_abort_rt on, which were measured run by run
 (``make test-top-default-<test>``), the four cache rows with the
 context-skewed set index. The isolation, isolation_shared,
-cold_neighbour_slow, rt_room_return and large/four_ports rows were measured
+cold_neighbour_slow and rt_room_return rows were measured
 run by run (``make test-top-<build>-<test>``) on the RTL with the restart
-of the scheduler's hold count at every lag-group end. The site_abort,
-site_abort_rt and the last seven rows were measured again on the warm-before-run RTL, run by run, where site_abort
+of the scheduler's hold count at every lag-group end. The large/four_ports,
+default/four_ports, default/rt_sites and bad_device rows were measured run
+by run on the current RTL, large/four_ports with the burst of its real-time
+windows (section 4) and default/four_ports on its unchanged stimulus. The
+site_abort, site_abort_rt and the last seven rows were measured again on the warm-before-run RTL, run by run, where site_abort
 and site_abort_rt gave 546 and 521 checks with no record of another site
 later than without the fault and the real-time jobs of site_abort_rt at most
 1,679 cycles over their own work against 2,112.
@@ -1100,8 +1161,9 @@ Run                          Result  Measured                                   
 large/isolation              pass    1,493 checks, 120 real-time jobs, worst 91    229 s
                                      cycles over own work against 2,112, 116
                                      preemptions within their remaining work
-large/rt_sites               pass    634 checks, worst 1,169, 2,244 and 3,325      39 s
-                                     cycles over own work with k of 1, 2 and 3
+large/rt_sites               pass    642 checks, worst 1,080, 2,097 and 3,093      84 s
+                                     cycles over own work with k of 1, 2 and 3,
+                                     streams started with every template warm
 large/fair_equal             pass    803 checks, worst share error 0.00 %          97 s
 large/fair_skewed            pass    756 checks, worst share error 0.24 %          131 s
 mid/fair_equal               pass    1,384 checks, worst share error 0.15 %        98 s
@@ -1111,11 +1173,16 @@ mid/fair_skewed_long         pass    4,353 checks, worst share error 0.00 % over
                                      section 8.4
 default/fair4_skewed_long    pass    3,804 checks, worst share error 0.00 % over   547 s
                                      1,015,830 cycles
+default/bad_device_long      pass    10,288 checks, worst share error 0.21 % over  251 s
+                                     1,001,789 cycles, every record of sites 0
+                                     to 2 at most 1 cycle later than without the
+                                     fault, 738 real-time jobs, worst 75 cycles
+                                     over own work against 2,112
 default/isolation            pass    1,490 checks, 120 real-time jobs, worst 454   128 s
                                      cycles over own work against 2,112, 116
                                      preemptions within their remaining work
 default/isolation_shared     pass    1,487 checks, worst 454 cycles over own work  133 s
-default/rt_sites             pass    693 checks, worst 1,592, 2,616 and 3,128      25 s
+default/rt_sites             pass    701 checks, worst 1,592, 2,616 and 3,128      36 s
                                      cycles over own work with k of 1, 2 and 3
 default/fair3_equal          pass    1,320 checks, worst share error 0.00 %        96 s
 default/fair3_skewed         pass    1,308 checks, worst share error 0.37 %        116 s
@@ -1139,7 +1206,16 @@ end and the streams started warm (section 4.2), and the mid/fair_skewed_long
 row on the RTL with the visit rule of section 8.4. On that RTL mid/fair_skewed
 (0.26 %), default/fair4_skewed (0.17 %), default/fair4_equal (0.00 %) and
 default/throughput (busy 99.9 %) gave the figures of the table again. The
-rt_sites rows were not measured again on the warm-before-run RTL. The runs
+rt_sites rows were measured on the current RTL with the streams started once
+every template had been filled (section 4.2). In the large build the last
+touch fill came at cycle 14,002 and the streams started at cycle 14,416,
+whereas the fixed wait of 8,000 cycles started them while the touches still
+ran. The worst latencies equal those of the last run with the fixed wait,
+and each run has eight more checks, its fill waits.
+default/bad_device_long was measured on the current RTL with ``make
+test-top-default-bad_device_long``, and its time is the CPU time of the
+whole make command. Its simulation took 358 s of wall time and the command
+372 s, at a machine load of about 20. The runs
 shared two cores with other work, so their CPU times vary with its load, and
 the earlier large/isolation run took 69 s and 96 s. The limits of
 the large rt_sites run are 2,112, 4,160 and 6,208 cycles, as in the default
