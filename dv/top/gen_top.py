@@ -207,7 +207,7 @@ class Scenario:
     def check_occupancy(self, job):
         """Bound the correlator occupancy of a real-time job against Q
         from its job record, after the run. The bound holds for any job,
-        but it is close only for one that never waits for a window."""
+        but it is close only for one whose pulses run back to back."""
         self.occupancy.append((job.site, job.tag))
 
     def kick(self, site):

@@ -484,8 +484,8 @@ def test_rt_sites(sc, period=None):
     for site in sites:
         sc.wait_accepted(site)
 
-    # The eight 8 KiB templates of the large build take a touch time of
-    # several fixed waits, so the streams start once every line of every
+    # The touches of the eight 8 KiB templates of the large build outlast a
+    # short fixed wait, so the streams start once every line of every
     # template has been filled. The cache is empty and the templates fit,
     # so each line is filled exactly once.
     sc.note("every template touched before the first window")
