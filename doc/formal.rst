@@ -167,7 +167,7 @@ tc_owner.prove              quick  abc pdr          PDR          unbounded  pass
 tc_exclusive_small.prove    quick  smtbmc bitwuzla  k-induction  unbounded  pass     19 s
 tc_exclusive_small.prove8   quick  smtbmc bitwuzla  k-induction  unbounded  pass     41 s
 tc_exclusive_small.cover    quick  smtbmc           cover        24         pass     46 s
-xcor_slot.small to large    quick  abc pdr          PDR          unbounded  pass     under 2 min \*
+xcor_slot.small to large    quick  abc pdr          PDR          unbounded  pass     1 s or less
 rr_arb.n4 to n32            quick  abc pdr          PDR          unbounded  pass     under 2 min \*
 sched_wait.borrow2_cover    quick  smtbmc yices     cover        40         pass     7 s
 seg_refs.bmc                CI     abc bmc3         bounded      7          pass     328 s \*
@@ -1122,17 +1122,22 @@ harness's own memory model.
 
 A pulse is suspended only when a real-time pulse preempts a background pulse
 at a lag-group boundary, and the correlator has one suspended slot. A second
-preemption while that slot is taken would have to displace a pulse, but a
-background pulse never runs while another is suspended: the next slot is
-chosen over the suspended one only when it holds a real-time pulse, and a
-running real-time pulse is never preempted. ``saw_fv_xcor_slot`` instantiates
-``saw_xcor_seq`` alone with every input free, the dispatched pulse, abandons,
-coarse peaks and the readiness of windows and reference beats included, and
-asserts that the registered displacement event (``o_abandoned_valid``) never
-rises. No assumption is made beyond reset, so the result holds whatever the
-scheduler and job table do. PDR proves it in the small, default and large
-builds. The same condition is the assertion ``a_no_displace`` of the RTL,
-with ``a_suspended_under_rt`` as its invariant.
+preemption while that slot is taken would have to displace a pulse, and the
+sequencer has no path for that, because a background pulse never runs while
+another is suspended. The next slot is chosen over the suspended one only
+when it holds a real-time pulse, and a running real-time pulse is never
+preempted. ``saw_fv_xcor_slot`` instantiates ``saw_xcor_seq`` alone with every
+input free, the dispatched pulse, abandons, withdraws, coarse peaks and the
+readiness of windows and reference beats included, and asserts that the
+preemption condition of the sequencer (``preempt``) is never true while the
+suspended slot is held (``suspended_valid_r``). No assumption is made beyond
+reset, so the result holds whatever the scheduler and job table do. PDR
+proves it in the small, default and large builds, in under 1 s of CPU time
+each (``make formal-xcor_slot.small``, ``.default`` and ``.large``). The
+same condition is the assertion ``a_no_displace`` of the RTL, with
+``a_suspended_under_rt`` as its invariant. The harness fails, as it must, at
+step 23 of the default build when a scratch copy of the sequencer lets a
+background pulse in the next slot run ahead of the suspended pulse.
 
 7. Round-Robin Arbiter
 ======================

@@ -185,21 +185,21 @@ slot starts as soon as the slot is taken.
 
 A pulse with ``rt`` set preempts a running pulse that has ``rt`` clear at the
 next lag-group boundary, once its window and first phase are ready. The
-preempted pulse moves to the suspended slot, or is abandoned and rerun when
-that slot is taken. At a pulse boundary the correlator runs, in order of
-preference, a real-time pulse in the next slot, the suspended pulse, then any
-pulse in the next slot. A suspended exhaustive pulse resumes at the first lag
-group of the phase it was in, or of the next phase when it was preempted after
-the last group of a phase, and a suspended coarse-fine pulse restarts its
-coarse pass. The sequencer keeps the resume phase in the slot, and saw_frac
-prefetches that phase as the switch target while the real-time pulse runs, so
-the resumed pulse takes its first MAC cycle in the cycle after the last MAC
-cycle of the real-time pulse. An exhaustive pulse therefore recomputes at most
-three lag groups and a coarse-fine pulse what it had run, and then runs exactly
-the rest of its work. The cycles it recomputes are charged to its own context.
-``make test-unit-xcor`` checks this for exhaustive pulses preempted early, in
-mid-phase and in the last phase, and for coarse-fine pulses preempted in the
-coarse pass, in the turnaround and in the fine pass.
+preempted pulse moves to the suspended slot. At a pulse boundary the
+correlator runs, in order of preference, a real-time pulse in the next slot,
+the suspended pulse, then any pulse in the next slot. A suspended exhaustive
+pulse resumes at the first lag group of the phase it was in, or of the next
+phase when it was preempted after the last group of a phase, and a suspended
+coarse-fine pulse restarts its coarse pass. The sequencer keeps the resume
+phase in the slot, and saw_frac prefetches that phase as the switch target
+while the real-time pulse runs, so the resumed pulse takes its first MAC cycle
+in the cycle after the last MAC cycle of the real-time pulse. An exhaustive
+pulse therefore recomputes at most three lag groups and a coarse-fine pulse
+what it had run, and then runs exactly the rest of its work. The cycles it
+recomputes are charged to its own context. ``make test-unit-xcor`` checks this
+for exhaustive pulses preempted early, in mid-phase and in the last phase, and
+for coarse-fine pulses preempted in the coarse pass, in the turnaround and in
+the fine pass.
 
 An abandon drops every pulse of its context held in a slot, including a pulse
 dispatched in the same cycle. A pulse whose last group token has already left
@@ -243,11 +243,12 @@ the oldest unfinished claim of the context, so an abandoned pulse is
 dispatched again.
 
 ``o_slot_busy`` holds the running slot in bit 0, the next slot in bit 1 and
-the suspended slot in bit 2. ``o_abandoned_valid`` reports a pulse displaced
-because the suspended slot was taken. That case cannot arise, because only a
-real-time pulse suspends another and the suspended pulse resumes ahead of any
-background pulse, so a background pulse never runs while one is suspended.
-The assertion ``a_no_displace`` checks this in simulation, and the proof
+the suspended slot in bit 2. A preemption always finds the suspended slot
+free, because only a real-time pulse suspends another and the suspended pulse
+resumes ahead of any background pulse, so a background pulse never runs while
+one is suspended. The sequencer therefore has no path that displaces a
+suspended pulse. The assertion ``a_no_displace`` checks in simulation that no
+preemption is taken while the suspended slot is held, and the proof
 ``xcor_slot`` shows it for every input sequence. A reference beat that returns
 with an error poisons its job through the cache, so saw_xcor carries no error
 report of its own. The MAC events are aligned to the cycle in which
@@ -426,7 +427,7 @@ slot's fetch goes first. The replay of each queue still answers the reads of
 its slot in request order.
 
 When saw_xcor releases a slot, at the end of a pulse, an abandon or a
-displacement, saw_frac flips the slot's epoch, empties its routing queue for
+withdraw, saw_frac flips the slot's epoch, empties its routing queue for
 the slot and raises ``i_cancel`` for that slot in the next cycle. saw_tc then
 withdraws every read of the slot that has not passed its decision stage. The
 slot's order queue is emptied, reads in the tag and decision stages do nothing,
@@ -919,8 +920,10 @@ saw_tc     o_arvalid, o_rready       i_rst_n                   1,618   held low 
 saw_xcor   o_frac_advance,           i_frac_switch_ready,      1,000   chains through saw_frac (implementation,
            o_frac_stop,              i_frac_beat_full,                 section 5.2)
            o_frac_switch_phase,      i_abandon_ctx,
-           o_frac_switch_slot,       i_abandon_valid
-           o_frac_slot_release
+           o_frac_switch_slot        i_abandon_valid
+saw_xcor   o_frac_slot_release       i_frac_beat_full,         1,000   as above
+                                     i_abandon_ctx,
+                                     i_abandon_valid
 saw_xcor   o_frac_switch_valid       i_frac_switch_ready,      1,000   as above, and held low in reset
                                      i_frac_beat_full,
                                      i_abandon_ctx,
@@ -935,7 +938,6 @@ saw_xcor   o_frac_target_valid,      i_rst_n                   1,618   held low 
            o_win_valid,
            o_begin_valid,
            o_ld_valid,
-           o_abandoned_valid,
            o_withdrawn_valid,
            o_boundary, o_end_valid,
            o_start_valid,

@@ -837,10 +837,8 @@ Item                    Unit            Bins
 ``rt_preempt``          saw_xcor_seq    a real-time preemption in each of the
                                         four lag groups of the main pass and in
                                         the fine pass
-``rt_abandon``          saw_xcor_seq    a running background pulse abandoned
-                                        because a second preemption finds the
-                                        suspended slot taken, and a running
-                                        pulse dropped by the scheduler's abandon
+``rt_abandon``          saw_xcor_seq    a running pulse dropped by the
+                                        scheduler's abandon
 ``site_reset``          saw_ctx         a site reset of each of sites 0 to 3
                                         while each other of them has an active
                                         job (12 bins)
@@ -1331,12 +1329,12 @@ tc       168/168 100.0 %  249/250 99.6 %   93.3 %       74.1 %       4 lines
 xcor     72/72 100.0 %    120/120 100.0 %  99.5 %       99.9 %       0
 =======  ===============  ===============  ===========  ===========  ========
 
-Every cover bin of section 6.1 was hit except the displaced pulse of
-``rt_abandon``. It is excluded, because the suspended pulse resumes ahead of
-any background pulse, so a background pulse never runs while another pulse is
-suspended. The assertion ``a_no_displace`` of saw_xcor_seq checks this in
-every run, and the proof ``xcor_slot`` shows it for every input sequence. The runs that hit each bin are printed by the report. The points
-that no run hit are listed in the following table.
+Every cover bin of section 6.1 was hit in that run except the displaced
+pulse of ``rt_abandon``, which was then excluded as unreachable. That bin
+has since been removed together with the displacement path of saw_xcor_seq
+(microarchitecture document, section 3.4). The runs that hit each bin are
+printed by the report. The points that no run hit are listed in the
+following table.
 
 =============================  ======  =========================================
 Point                          Type    Reason

@@ -158,8 +158,6 @@ module saw_top
   logic                             boundary;
   // Slot state is observed by the assertions below only
   logic           [  NUM_SLOTS-1:0] slot_busy;
-  logic                             abandoned_valid;
-  logic           [      CTX_W-1:0] abandoned_ctx;
   logic                             withdraw_valid;
   logic           [      CTX_W-1:0] withdraw_ctx;
   logic                             withdrawn_valid;
@@ -357,8 +355,6 @@ module saw_top
       .o_end_ctx           (end_ctx),
       .o_boundary          (boundary),
       .o_slot_busy         (slot_busy),
-      .o_abandoned_valid   (abandoned_valid),
-      .o_abandoned_ctx     (abandoned_ctx),
       .o_withdrawn_valid   (withdrawn_valid),
       .o_withdrawn_ctx     (withdrawn_ctx),
       .o_ld_valid          (ld_valid),
@@ -553,8 +549,6 @@ module saw_top
       .o_release_seg     (release_seg),
       .o_abandon_valid   (abandon_valid),
       .o_abandon_ctx     (abandon_ctx),
-      .i_abandoned_valid (abandoned_valid),
-      .i_abandoned_ctx   (abandoned_ctx),
       .i_withdrawn_valid (withdrawn_valid),
       .i_withdrawn_ctx   (withdrawn_ctx),
       .i_res_valid       (stat_res_valid),

@@ -10,8 +10,7 @@ module saw_cov_xcor_seq
     input logic                           preempt,
     input pass_e                          pass_r,
     input logic  [$clog2(LAG_GROUPS)-1:0] group_r,
-    input logic                           run_drop,
-    input logic                           o_abandoned_valid
+    input logic                           run_drop
 );
 
   // The covergroups are sampled from an always block, so that each bin sees
@@ -31,11 +30,9 @@ module saw_cov_xcor_seq
   // ---------------------------------------------------------------------------
   // Abandon
   // ---------------------------------------------------------------------------
-  // A running background pulse abandoned because a second preemption finds
-  // the suspended slot taken, and a running pulse dropped by the scheduler's
-  // abandon
+  // A running pulse dropped by the scheduler's abandon
   covergroup rt_abandon with function sample (int cause_code);
-    cause: coverpoint cause_code {bins displaced = {0}; bins scheduler = {1};}
+    cause: coverpoint cause_code {bins scheduler = {1};}
   endgroup
 
   rt_preempt preempt_cover = new;
@@ -44,9 +41,6 @@ module saw_cov_xcor_seq
   always @(posedge i_clk) begin
     if (i_rst_n && preempt) begin
       preempt_cover.sample((pass_r == PASS_MAIN) ? int'(group_r) : -1, int'(pass_r == PASS_FINE));
-    end
-    if (i_rst_n && o_abandoned_valid) begin
-      abandon_cover.sample(0);
     end
     if (i_rst_n && run_drop) begin
       abandon_cover.sample(1);

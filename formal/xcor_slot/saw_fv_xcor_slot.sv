@@ -41,8 +41,6 @@ module saw_fv_xcor_slot
   // ---------------------------------------------------------------------------
   // Sequencer with every input free
   // ---------------------------------------------------------------------------
-  logic abandoned_valid;
-
   saw_xcor_seq u_seq (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
@@ -64,8 +62,6 @@ module saw_fv_xcor_slot
       .o_end_ctx           (),
       .o_boundary          (),
       .o_slot_busy         (),
-      .o_abandoned_valid   (abandoned_valid),
-      .o_abandoned_ctx     (),
       .o_withdrawn_valid   (),
       .o_withdrawn_ctx     (),
       .o_norm_abandon_valid(),
@@ -107,10 +103,9 @@ module saw_fv_xcor_slot
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
-  // The abandon event is registered from the displacement condition alone.
   always_ff @(posedge i_clk) begin
     if (started_r && i_rst_n) begin
-      a_no_displace : assert (!abandoned_valid);
+      a_no_displace : assert (!(u_seq.preempt && u_seq.suspended_valid_r));
     end
   end
 

@@ -47,8 +47,6 @@ module saw_ctx
     // Correlator and normalizer
     output logic                o_abandon_valid,
     output logic    [CTX_W-1:0] o_abandon_ctx,
-    input  logic                i_abandoned_valid,
-    input  logic    [CTX_W-1:0] i_abandoned_ctx,
     input  logic                i_withdrawn_valid,
     input  logic    [CTX_W-1:0] i_withdrawn_ctx,
     input  logic                i_res_valid,
@@ -265,8 +263,7 @@ module saw_ctx
 
     assign ctx_accept[c] = good_take[SITE] && (desc_lctx[SITE] == local_ctx(CTX_W'(c)));
     assign ctx_dispatch[c] = i_pick_valid && (i_pick_ctx == CTX_W'(c));
-    assign ctx_rewind[c] = (i_rewind_valid && (i_rewind_ctx == CTX_W'(c))) ||
-                           (i_abandoned_valid && (i_abandoned_ctx == CTX_W'(c)));
+    assign ctx_rewind[c] = i_rewind_valid && (i_rewind_ctx == CTX_W'(c));
     assign ctx_withdraw[c] = i_withdrawn_valid && (i_withdrawn_ctx == CTX_W'(c));
     assign ctx_demote[c] = i_demote_valid && (i_demote_ctx == CTX_W'(c));
     assign ctx_poison[c] = i_poison_valid && i_poison_ctx[c];

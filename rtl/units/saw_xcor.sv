@@ -26,8 +26,6 @@ module saw_xcor
     output logic   [    CTX_W-1:0] o_end_ctx,
     output logic                   o_boundary,
     output logic   [NUM_SLOTS-1:0] o_slot_busy,
-    output logic                   o_abandoned_valid,
-    output logic   [    CTX_W-1:0] o_abandoned_ctx,
     output logic                   o_withdrawn_valid,
     output logic   [    CTX_W-1:0] o_withdrawn_ctx,
 
@@ -109,7 +107,6 @@ module saw_xcor
   logic                        start_valid_raw;
   logic                        end_valid_raw;
   logic                        boundary_raw;
-  logic                        abandoned_valid_raw;
   logic                        withdrawn_valid_raw;
   logic                        norm_abandon_valid_raw;
   logic                        frac_target_valid_raw;
@@ -124,7 +121,6 @@ module saw_xcor
   assign o_start_valid = start_valid_raw && i_rst_n;
   assign o_end_valid = end_valid_raw && i_rst_n;
   assign o_boundary = boundary_raw && i_rst_n;
-  assign o_abandoned_valid = abandoned_valid_raw && i_rst_n;
   assign o_withdrawn_valid = withdrawn_valid_raw && i_rst_n;
   assign o_norm_abandon_valid = norm_abandon_valid_raw && i_rst_n;
   assign o_frac_target_valid = frac_target_valid_raw && i_rst_n;
@@ -159,8 +155,6 @@ module saw_xcor
       .o_end_ctx           (o_end_ctx),
       .o_boundary          (boundary_raw),
       .o_slot_busy         (o_slot_busy),
-      .o_abandoned_valid   (abandoned_valid_raw),
-      .o_abandoned_ctx     (o_abandoned_ctx),
       .o_withdrawn_valid   (withdrawn_valid_raw),
       .o_withdrawn_ctx     (o_withdrawn_ctx),
       .o_norm_abandon_valid(norm_abandon_valid_raw),

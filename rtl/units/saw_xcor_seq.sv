@@ -34,8 +34,6 @@ module saw_xcor_seq
     output logic  [    CTX_W-1:0] o_end_ctx,
     output logic                  o_boundary,
     output logic  [NUM_SLOTS-1:0] o_slot_busy,
-    output logic                  o_abandoned_valid,
-    output logic  [    CTX_W-1:0] o_abandoned_ctx,
     output logic                  o_withdrawn_valid,
     output logic  [    CTX_W-1:0] o_withdrawn_ctx,
     output logic                  o_norm_abandon_valid,
@@ -320,7 +318,6 @@ module saw_xcor_seq
   // block of one, the coarse peak wait included.
   logic   at_boundary;
   logic   preempt;
-  logic   displace;
   phase_t resume_phase;
   logic   need_select;
   logic   select_next;
@@ -336,8 +333,6 @@ module saw_xcor_seq
 
   assign preempt = at_boundary && !run_rt && next_live && next_rt && i_slot_loaded[next_slot_r]
       && i_switch_ready;
-
-  assign displace = preempt && suspended_valid_r;
 
   // Withdraw of the next slot
   // A background pulse in the next slot has run no MAC cycle, so it can be
@@ -400,7 +395,7 @@ module saw_xcor_seq
       lag0_r            <= lag_t'(LAG_MIN);
       wait_lc_r         <= 1'b0;
     end else begin
-      drop_r <= (drop_r & ~drop_send) | hit | withdraw_vec | (displace ? run_vec : '0);
+      drop_r <= (drop_r & ~drop_send) | hit | withdraw_vec;
 
       if (switch_now) begin
         run_valid_r <= 1'b1;
@@ -416,7 +411,7 @@ module saw_xcor_seq
         end else begin
           suspended_valid_r <= 1'b0;
         end
-        if (preempt && !suspended_valid_r) begin
+        if (preempt) begin
           suspended_valid_r <= 1'b1;
           suspended_slot_r  <= run_slot_r;
         end
@@ -457,7 +452,7 @@ module saw_xcor_seq
     if (disp_take) begin
       pulse_r[free_slot] <= i_disp;
     end
-    if (preempt && !suspended_valid_r) begin
+    if (preempt) begin
       resume_r[run_slot_r] <= resume_phase;
     end
   end
@@ -466,8 +461,8 @@ module saw_xcor_seq
   // Slot and presenter control
   // ---------------------------------------------------------------------------
   assign o_slot_active  = occupied;
-  assign o_slot_release = hit | withdraw_vec | ((pulse_done || displace) ? run_vec : '0);
-  assign o_kill         = hit | withdraw_vec | (displace ? run_vec : '0);
+  assign o_slot_release = hit | withdraw_vec | (pulse_done ? run_vec : '0);
+  assign o_kill         = hit | withdraw_vec;
   assign o_slot_pulse   = pulse_r;
 
   assign o_run_slot     = run_slot_r;
@@ -514,7 +509,6 @@ module saw_xcor_seq
   logic              end_r;
   logic  [CTX_W-1:0] event_ctx_r;
   logic              boundary_r;
-  logic              abandoned_r;
   logic              withdrawn_r;
   logic  [CTX_W-1:0] withdrawn_ctx_r;
   logic              norm_abandon_r;
@@ -527,7 +521,6 @@ module saw_xcor_seq
       end_r               <= 1'b0;
       event_ctx_r         <= '0;
       boundary_r          <= 1'b0;
-      abandoned_r         <= 1'b0;
       withdrawn_r         <= 1'b0;
       withdrawn_ctx_r     <= '0;
       norm_abandon_r      <= 1'b0;
@@ -537,7 +530,6 @@ module saw_xcor_seq
       start_r     <= issue && !started_r[run_slot_r];
       end_r       <= pulse_done;
       boundary_r  <= group_end;
-      abandoned_r <= displace;
       withdrawn_r <= withdraw_take;
       if (withdraw_take) begin
         withdrawn_ctx_r <= withdraw_ctx_r;
@@ -562,8 +554,6 @@ module saw_xcor_seq
   assign o_end_ctx            = event_ctx_r;
   assign o_boundary           = boundary_r;
   assign o_slot_busy          = {suspended_valid_r, next_valid_r, run_valid_r};
-  assign o_abandoned_valid    = abandoned_r;
-  assign o_abandoned_ctx      = event_ctx_r;
   assign o_withdrawn_valid    = withdrawn_r;
   assign o_withdrawn_ctx      = withdrawn_ctx_r;
   assign o_norm_abandon_valid = norm_abandon_r;
@@ -607,8 +597,11 @@ module saw_xcor_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    suspended_valid_r && run_valid_r |-> run_rt);
 
+  // Only a real-time pulse suspends another, and the suspended pulse resumes
+  // ahead of any background pulse, so a preemption finds the suspended slot
+  // free and never has to displace a pulse.
   a_no_displace :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !displace);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) preempt |-> !suspended_valid_r);
 
   // Only a background pulse that has run no MAC cycle is withdrawn, and never
   // in a cycle in which the correlator switches to it

@@ -55,8 +55,6 @@ module tb_ctx;
   logic      [NUM_SITES-1:0] site_flushed;
   logic                      abandon_valid;
   logic      [    CTX_W-1:0] abandon_ctx;
-  logic                      abandoned_valid;
-  logic      [    CTX_W-1:0] abandoned_ctx;
   logic                      withdrawn_valid;
   logic      [    CTX_W-1:0] withdrawn_ctx;
   logic                      res_valid;
@@ -122,8 +120,6 @@ module tb_ctx;
       .o_release_seg     (release_seg),
       .o_abandon_valid   (abandon_valid),
       .o_abandon_ctx     (abandon_ctx),
-      .i_abandoned_valid (abandoned_valid),
-      .i_abandoned_ctx   (abandoned_ctx),
       .i_withdrawn_valid (withdrawn_valid),
       .i_withdrawn_ctx   (withdrawn_ctx),
       .i_res_valid       (res_valid),
@@ -597,7 +593,6 @@ module tb_ctx;
   bit poison_req;
   int rewind_req;
   int demote_req;
-  int abandoned_req;
   int withdrawn_req;
   int withdrawn_seg;
   int flush_seen[NUM_SITES];
@@ -623,7 +618,6 @@ module tb_ctx;
       poison_valid <= 1'b0;
       rewind_valid <= 1'b0;
       demote_valid <= 1'b0;
-      abandoned_valid <= 1'b0;
       withdrawn_valid <= 1'b0;
       site_err_valid <= 1'b0;
       touch_done_valid <= 1'b0;
@@ -986,9 +980,6 @@ module tb_ctx;
       demote_valid <= demote_req >= 0;
       demote_ctx   <= CTX_W'(demote_req < 0 ? 0 : demote_req);
       demote_req = -1;
-      abandoned_valid <= abandoned_req >= 0;
-      abandoned_ctx   <= CTX_W'(abandoned_req < 0 ? 0 : abandoned_req);
-      abandoned_req = -1;
       withdrawn_valid <= withdrawn_req >= 0;
       withdrawn_ctx   <= CTX_W'(withdrawn_req < 0 ? 0 : withdrawn_req);
       withdrawn_req = -1;
@@ -1117,7 +1108,6 @@ module tb_ctx;
     rewind_pct = 0;
     rewind_req = -1;
     demote_req = -1;
-    abandoned_req = -1;
     withdrawn_req = -1;
     poison_req = 0;
     poison_req_mask = 0;

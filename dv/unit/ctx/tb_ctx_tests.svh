@@ -265,7 +265,7 @@ task automatic test_poison();
 endtask
 
 // ---------------------------------------------------------------------------
-// Scheduler abandon, correlator abandon and demotion
+// Rewinds before and after demotion
 // ---------------------------------------------------------------------------
 task automatic test_rewind();
   int c;
@@ -283,12 +283,12 @@ task automatic test_rewind();
   demote_req = c;
   run(120);
   check(!sched_rt[c], "demoted job is background");
-  abandoned_req = c;
+  rewind_req = c;
   settle(20000);
   post(0, make_desc(2, 4, 0, 1, 0, 32'hAB00_0002));
   commits(0, 4);
   run(30);
-  abandoned_req = c;
+  rewind_req = c;
   settle(20000);
   work_min = 8;
   work_max = 60;

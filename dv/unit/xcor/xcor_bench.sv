@@ -164,8 +164,6 @@ module xcor_bench
   logic        [    CTX_W-1:0] end_ctx;
   logic                        boundary;
   logic        [          2:0] slot_busy;
-  logic                        abandoned_valid;
-  logic        [    CTX_W-1:0] abandoned_ctx;
   logic                        withdraw_valid;
   logic        [    CTX_W-1:0] withdraw_ctx;
   logic                        withdrawn_valid;
@@ -239,8 +237,6 @@ module xcor_bench
       .o_end_ctx           (end_ctx),
       .o_boundary          (boundary),
       .o_slot_busy         (slot_busy),
-      .o_abandoned_valid   (abandoned_valid),
-      .o_abandoned_ctx     (abandoned_ctx),
       .o_withdrawn_valid   (withdrawn_valid),
       .o_withdrawn_ctx     (withdrawn_ctx),
       .o_ld_valid          (ld_valid),
@@ -905,8 +901,8 @@ module xcor_bench
         end_cycle    = cycle;
         end_ctx_seen = end_ctx;
       end
-      if (abandoned_valid) begin
-        fail("displacement abandon with a free suspended slot");
+      if (dut.u_seq.preempt && slot_busy[2]) begin
+        fail("preemption with the suspended slot taken");
       end
 
       // A pulse whose last block has issued is past the abandon point

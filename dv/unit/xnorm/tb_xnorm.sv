@@ -137,9 +137,6 @@ module tb_xnorm #(
   logic res_valid;
   result_t res;
 
-  logic abandoned_valid;
-  logic [CTX_W-1:0] abandoned_ctx;
-
   logic [CTX_W-1:0] frac_slot_ctx[3];
   logic [2:0] frac_slot_release;
   logic frac_target_valid;
@@ -183,8 +180,6 @@ module tb_xnorm #(
       .o_end_ctx           (end_ctx),
       .o_boundary          (boundary),
       .o_slot_busy         (slot_busy),
-      .o_abandoned_valid   (abandoned_valid),
-      .o_abandoned_ctx     (abandoned_ctx),
       .o_withdrawn_valid   (),
       .o_withdrawn_ctx     (),
       .o_ld_valid          (ld_valid),
@@ -303,7 +298,6 @@ module tb_xnorm #(
   bit may_repeat[MAX_PULSES];
   bit mac_done[MAX_PULSES];
   int slack[MAX_PULSES];
-  int unsigned group_cycle[MAX_PULSES];
   int end_pending[NUM_CTX];
   int unsigned end_seen[NUM_CTX];
   int abandon_victims[$];
@@ -322,7 +316,6 @@ module tb_xnorm #(
   int suspensions = 0;
   int switch_reads = 0;
   int resets = 0;
-  int displaced = 0;
   int unsigned last_progress;
 
   // Measurements
@@ -598,7 +591,6 @@ module tb_xnorm #(
 
   always @(posedge clk) begin
     int pick;
-    int chosen;
     bit handshake;
     handshake = disp_valid && disp_ready && rst_n;
 
@@ -620,22 +612,6 @@ module tb_xnorm #(
       if (!may_repeat[cur_pulse]) ctx_order[disp.ctx].push_back(cur_pulse);
       if (measure) measure_order.push_back(cur_pulse);
       disp_valid <= 1'b0;
-    end
-
-    // The displaced pulse is the latest to send a group
-    if (rst_n && abandoned_valid) begin
-      chosen = -1;
-      for (int p = batch_first; p < batch_end; p++) begin
-        if (inflight[p] && !mac_done[p] && CTX_W'(pw(
-                p, P_CTX
-            )) == abandoned_ctx && (chosen < 0 || group_cycle[p] > group_cycle[chosen]))
-          chosen = p;
-      end
-      displaced++;
-      if (trace)
-        $display("%s: %0d displaced ctx %0d pulse %0d", NAME, cycle, abandoned_ctx, chosen);
-      if (chosen < 0) fail($sformatf("displacement of context %0d with no pulse", abandoned_ctx));
-      else requeue(chosen);
     end
 
     if (running && rst_n && abandon_pct != 0 && !disp_valid && !abandon_valid && $urandom_range(
@@ -886,7 +862,6 @@ module tb_xnorm #(
             slot_coarse_end[group_tok.slot] = 0;
           end
 
-          group_cycle[pulse] = cycle;
           if (group_tok.last_of_pulse) begin
             mac_done[pulse] = 1'b1;
             if (end_pending[pw(pulse, P_CTX)] != 0) end_pending[pw(pulse, P_CTX)]--;
@@ -962,10 +937,10 @@ module tb_xnorm #(
     if (!rst_n && rst_seen && !reset_flagged) begin
       if (disp_ready || res_valid || rd_valid || ld_valid || begin_valid || win_valid
           || ref_valid || group_valid || lc_valid || start_valid || end_valid || occ_valid
-          || abandoned_valid || frac_err_valid) begin
+          || frac_err_valid) begin
         reset_flagged = 1'b1;
         fail($sformatf(
-             "active during reset: disp_ready %b res %b rd %b ld %b tokens %b%b%b%b lc %b events %b%b%b%b%b",
+             "active during reset: disp_ready %b res %b rd %b ld %b tokens %b%b%b%b lc %b events %b%b%b%b",
              disp_ready,
              res_valid,
              rd_valid,
@@ -978,7 +953,6 @@ module tb_xnorm #(
              start_valid,
              end_valid,
              occ_valid,
-             abandoned_valid,
              frac_err_valid
              ));
       end
@@ -1044,7 +1018,6 @@ module tb_xnorm #(
       may_repeat[p] = 1'b0;
       mac_done[p] = 1'b0;
       slack[p] = 0;
-      group_cycle[p] = 0;
       last_token_cycle[p] = 0;
       end_cycle[p] = 0;
     end
@@ -1113,8 +1086,7 @@ module tb_xnorm #(
 
     $display("%s: %0d results, %0d dispatches, %0d suspensions, %0d switch reads", NAME,
              results_seen, disp_count.sum(), suspensions, switch_reads);
-    $display("%s: %0d abandons, %0d displaced pulses, %0d resets in traffic", NAME, abandons,
-             displaced, resets);
+    $display("%s: %0d abandons, %0d resets in traffic", NAME, abandons, resets);
     checks += 3;
     if (suspensions == 0) fail("no pulse was suspended");
     if (abandons == 0) fail("no pulse was abandoned");
