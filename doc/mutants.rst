@@ -591,3 +591,37 @@ The issue stage gained an input, which moved M38 from line 270 to line 271 of
 files that the change left alone. M38 was run with
 ``make mutants MUTANT_FLAGS='--ids M38 --jobs 1'`` on a shared machine, after
 its baseline passed, and was killed by ``test-unit-tc`` in 823 s.
+
+6.10 Runs on the Removal of the Displacement Path
+-------------------------------------------------
+
+The displacement path of saw_xcor_seq was removed, together with the abandon
+report that saw_xcor carried to the rewind of saw_ctx (microarchitecture
+document, section 3.4). No row stood on a removed line, so no row left the
+table. ``run_mutants.py --relocate`` moved three rows with their statements
+unchanged: M05 from line 431 to line 426 and M06 from line 381 to line 376 of
+``saw_xcor_seq.sv``, and M20 from line 366 to line 363 of ``saw_ctx.sv``.
+They were run with
+``make mutants MUTANT_FLAGS='--jobs 1 --threads 2 --ids M05 M06 M20'`` on a
+shared machine, after the baselines of ``test-unit-xcor`` and
+``test-unit-ctx`` had passed. The run printed
+``mutants: 3 killed, 0 survived, 0 not built, 0 proven equivalent, 0 waived``
+and took 251 s of wall time. The results are given in the following table.
+
+====  =========================  ====  ==========  ========  ==================
+Row   File                       Line  Result      Time      Killed by
+====  =========================  ====  ==========  ========  ==================
+M05   saw_xcor_seq.sv            426   killed      43 s      ``test-unit-xcor``
+M06   saw_xcor_seq.sv            376   killed      36 s      ``test-unit-xcor``
+M20   saw_ctx.sv                 363   killed      55 s      ``test-unit-ctx``
+====  =========================  ====  ==========  ========  ==================
+
+The change also edited the correlator and job table benches, which kill
+six rows whose lines did not move. Those rows were run with
+``make mutants MUTANT_FLAGS='--jobs 1 --threads 2 --ids M18 M19 M21 M22 M23 M44'``
+in the same way, and the run printed
+``mutants: 6 killed, 0 survived, 0 not built, 0 proven equivalent, 0 waived``
+in 348 s of wall time. M18, M19, M21 and M44 were killed by
+``test-unit-ctx``, and M22 and M23 by ``test-unit-xcor``. The other rows
+lie in files that the change left alone, are killed by benches that it did
+not edit or are proven, and were not run on this tree.
