@@ -472,6 +472,13 @@ o_lc_valid          logic           coarse peak of a slot is known
 o_lc_slot, o_lc     slot, lag_t     slot and coarse peak lag
 ==================  ==============  =============================================
 
+Every token names one of the XCOR_SLOTS correlator slots of ``saw_pkg``,
+which saw_xcor and its submodules also use. saw_norm keeps its pulse entries,
+energies and running peaks for exactly that many slots, so slot number 3 has
+no state, and the assertion ``a_slots_in_range`` checks that no token names
+it. The elaboration stops with an error when ``slot_t`` is not exactly as
+wide as the slot count needs.
+
 Reference beats of a phase are sent the first time the phase is evaluated in
 a pass, from ``first`` to ``last``. A phase restarted after a suspension is
 sent again, and the normalizer overwrites its Er. The fine pass sends the

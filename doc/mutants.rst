@@ -591,3 +591,16 @@ The issue stage gained an input, which moved M38 from line 270 to line 271 of
 files that the change left alone. M38 was run with
 ``make mutants MUTANT_FLAGS='--ids M38 --jobs 1'`` on a shared machine, after
 its baseline passed, and was killed by ``test-unit-tc`` in 823 s.
+
+6.10 Runs on the Normalizer Slot Count
+--------------------------------------
+
+The per-slot tables of saw_norm are sized by XCOR_SLOTS, the slot count of
+the correlator, and the unit gained an elaboration check and a slot-range
+assertion in ``saw_norm.sv``. No row lies in that file, and no row of the
+table moved (``run_mutants.py --relocate`` changed nothing). The three rows
+of saw_norm were run again with
+``make mutants MUTANT_FLAGS='--jobs 1 --threads 2 --ids M02 M03 M04'`` on a
+shared machine, after their baseline passed. M02 was proven equivalent by
+eqy in 52 s, and M03 and M04 were killed by ``test-unit-norm`` in 17 s and
+14 s.

@@ -28,6 +28,10 @@ module saw_norm
   localparam int unsigned ENTRY_TAG_W = $bits(slot_t) + 1;
   localparam int unsigned PHASE_TAG_W = $bits(slot_t) + PHASE_W;
 
+  if ($bits(slot_t) != $clog2(NUM_SLOTS)) begin : g_bad_slots
+    $error("saw_norm: %0d-bit slot_t for %0d slots", $bits(slot_t), NUM_SLOTS);
+  end
+
   // ---------------------------------------------------------------------------
   // Pulse entries
   // ---------------------------------------------------------------------------
@@ -441,6 +445,14 @@ module saw_norm
   a_window_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       final_take |-> ex_ok_r[final_slot][final_id]);
+
+  a_slots_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_begin_valid || int'(i_begin.slot) < NUM_SLOTS)
+      && (!i_win_valid || int'(i_win.slot) < NUM_SLOTS)
+      && (!i_ref_valid || int'(i_ref.slot) < NUM_SLOTS)
+      && (!i_group_valid || int'(i_group.slot) < NUM_SLOTS)
+      && (!i_abandon_valid || int'(i_abandon_slot) < NUM_SLOTS));
 
   a_outputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_res_valid, o_lc_valid}));

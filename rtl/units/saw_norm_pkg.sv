@@ -9,7 +9,7 @@ package saw_norm_pkg;
   // ---------------------------------------------------------------------------
   // Slots and lag blocks
   // ---------------------------------------------------------------------------
-  localparam int unsigned NUM_SLOTS = 2 ** $bits(slot_t);
+  localparam int unsigned NUM_SLOTS = XCOR_SLOTS;
   localparam int unsigned BLOCK_LAGS = 4;
   localparam int unsigned GROUP_BLOCKS = GROUP_LAGS / BLOCK_LAGS;
   localparam int unsigned NUM_BLOCKS = NUM_LAGS / BLOCK_LAGS;
