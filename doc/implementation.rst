@@ -120,13 +120,13 @@ saw_stat   1       67,801     8,486        0       1,568    2,003    2.4 min   0
 saw_frac   1       30,784     4,199        0       1,251    1,554    1.2 min   0.2 GB
 saw_cap    4       60,930     8,017        0       1,102    1,391    2.2 min   0.3 GB
 saw_seg    1       61,852     94,998       32      936      1,394    13 min    0.8 GB
-saw_norm   1       295,796    39,436       0       739      739      24 min    1.3 GB
+saw_norm   1       288,369    38,481       0       774      774      19 min    1.3 GB
 saw_xcor   1       818,327    93,156       0       1,013    1,591    21 min    12.8 GB
 saw_ctx    1       114,347    15,032       0       734      1,189    41 min    n/a
 saw_tc     1       312,789    63,696       8       846      846      19 min    3.0 GB
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 
-The units hold 1,995,787 cells and 357,603 um2, with ``saw_cap`` counted
+The units hold 1,988,360 cells and 356,648 um2, with ``saw_cap`` counted
 four times and the 40 macros included, and the worst setup slack of the block
 is 734 ps in ``saw_ctx``. ``make synth-summary`` prints these totals when the
 reports of every unit are present. The rows of ``saw_sched``, ``saw_q``,
@@ -146,8 +146,14 @@ is not comparable and its memory was not recorded. The rows of ``saw_tc``,
 change, and their synthesis on it was not finished. The row of
 ``saw_sched`` was taken once more by ``make gate-sched``, which synthesizes
 the unit again when its sources change, on the RTL with the hold restart,
-the next-slot withdraw and the visit rule of deficit round robin. The other
-rows are older.
+the next-slot withdraw and the visit rule of deficit round robin. The row of
+``saw_norm`` was taken again with ``make synth-unit-norm SYN_CORES=1`` after
+its per-slot tables were sized for the three correlator slots
+(microarchitecture document, section 3.6), on a machine at a load between
+about 7 and 22, and 83 % of its Yosys time went to ABC. That change removed
+7,427 cells and 955 um2 of the unit, and the totals above are the earlier sum
+with the new row of ``saw_norm`` in place of the old one. The other rows are
+older.
 
 No synthesized unit has a failing path, and every one keeps more than 400 ps.
 The area of ``saw_seg`` includes its 32 macros (2,752 um2 each). The figures
@@ -173,8 +179,9 @@ both units and the top-level tests were run again after the change.
   so the input arrived later than the port budget assumes. The drain D grows
   by one cycle to 45 (specification, section 10.1), the result leaves
   ``saw_norm`` 37 cycles after the last group token and the coarse peak 7
-  cycles after the last coarse group token. The worst path of the squaring
-  stage now has 777 ps of slack.
+  cycles after the last coarse group token. The squaring stage had 777 ps
+  of slack after this change and keeps more than 820 ps in the latest run
+  of ``make synth-unit-norm``.
 * In ``saw_seg`` a granted row write is registered, with one copy of
   segment and data for each group of eight macros, so the write grant of the
   capture ports no longer selects the pins of all 32 macros in one cycle.
@@ -196,10 +203,10 @@ Unit       Start                       End                                  Slac
 =========  ==========================  ===================================  ========
 saw_ctx    ``i_res``                   ``u_context.o_last``                 734 ps
 saw_sched  ``i_pulse``                 ``o_pick_valid``                     887 ps
-saw_norm   ``u_search.o_rec``          ``u_peak.u_peak_cmp.parts_b_r``      739 ps
-saw_norm   final slot (merged flop)    ``u_finish.m1_side_part_r``          756 ps
-saw_norm   ``group_valid_r``           ``u_search.part_r``                  777 ps
-saw_norm   ``i_ref``                   ``u_ref_energy.square_r``            780 ps
+saw_norm   ``u_search.o_rec``          ``u_peak.u_peak_cmp.parts_b_r``      774 ps
+saw_norm   record slot (merged flop)   ``u_peak.u_peak_cmp.parts_a_r``      789 ps
+saw_norm   ``u_peak.o_final_id``       ``u_finish.m1_side_part_r``          811 ps
+saw_norm   ``i_win``                   ``u_win_energy.square_r``            818 ps
 saw_tc     ``i_run_slot``              ``u_lookup.g_tag[3].u_tag.o_rdata``  846 ps
 saw_tc     set index (merged flop)     ``u_lookup.u_repl.valid_r``          846 ps
 saw_seg    ``i_site_flush``            ``last_pick_r``                      936 ps
@@ -217,11 +224,14 @@ its 1,618 ps.
 
 The worst path of ``saw_norm`` runs from the phase record through the
 selection of the reference energy by slot and phase into the partial
-products of the peak compare, and the second from the final slot through
-the selection of the window energy into the partial products of Ex x Er.
-The 80-bit row add and the 94-bit product compare of ``saw_norm_xcmp``, the
+products of the peak compare. The next run from a copy of the record slot
+through the selection of the running peak energy into the other partial
+products of that compare, and from the final slot and entry through the
+selection of the window energy into the partial products of Ex x Er. The
+80-bit row add and the 94-bit product compare of ``saw_norm_xcmp``, the
 divider and the root stages are not among the 30 worst endpoints of the
-unit, so each keeps at least 795 ps.
+unit, so each keeps at least 820 ps, and neither are the squaring stage
+after ``group_valid_r`` nor the reference energy after ``i_ref``.
 
 The worst paths of ``saw_xcor`` run from ``i_abandon_ctx`` through the
 sequencer to the phase-buffer controls of ``saw_frac`` (``o_frac_slot_release``
