@@ -597,7 +597,7 @@ shared machine, after the baselines of ``test-unit-xcor`` and
 ``mutants: 3 killed, 0 survived, 0 not built, 0 proven equivalent, 0 waived``
 and took 251 s of wall time. The results are given in the following table.
 
-====  =========================  ====  ==========  ========  ==================
+====  =========================  ====  ==========  ========  ===========
 Row   File                       Line  Result      Time      Killed by
 ====  =========================  ====  ==========  ========  ==================
 M05   saw_xcor_seq.sv            426   killed      43 s      ``test-unit-xcor``
@@ -614,3 +614,16 @@ in 348 s of wall time. M18, M19, M21 and M44 were killed by
 ``test-unit-ctx``, and M22 and M23 by ``test-unit-xcor``. The other rows
 lie in files that the change left alone, are killed by benches that it did
 not edit or are proven, and were not run on this tree.
+=======
+6.11 Runs on the Normalizer Slot Count
+--------------------------------------
+
+The per-slot tables of saw_norm are sized by XCOR_SLOTS, the slot count of
+the correlator, and the unit gained an elaboration check and a slot-range
+assertion in ``saw_norm.sv``. No row lies in that file, and no row of the
+table moved (``run_mutants.py --relocate`` changed nothing). The three rows
+of saw_norm were run again with
+``make mutants MUTANT_FLAGS='--jobs 1 --threads 2 --ids M02 M03 M04'`` on a
+shared machine, after their baseline passed. M02 was proven equivalent by
+eqy in 52 s, and M03 and M04 were killed by ``test-unit-norm`` in 17 s and
+14 s.
