@@ -21,7 +21,7 @@ package saw_tc_pkg;
   localparam int unsigned RETRY_DEPTH = 4;
   localparam int unsigned PREFETCH_MSHRS = 2;
   localparam int unsigned TOUCH_MSHRS = 1;
-  localparam int unsigned SLOTS = 3;
+  localparam int unsigned SLOTS = XCOR_SLOTS;
   localparam int unsigned TOUCH_CNT_W = TMPL_LINE_W + 1;
 
   typedef logic [TC_TAG_W-1:0] tc_tag_t;
