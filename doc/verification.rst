@@ -746,6 +746,98 @@ gaps before real-time pulses are all longer than a pulse. In the large
 isolation run the check judges 116 preemptions, all within their remaining
 work, with at most 60 cycles of work done twice.
 
+4.4 Aborts in the Correlator
+----------------------------
+
+Three runs abort a job of site 1 while one of its pulses is in the
+correlator, running or suspended. Each plays its stimulus twice from a global
+reset, first without the fault and then with it, as site_abort does, and
+every record of sites 0, 2 and 3 in the run with the fault may come at most
+one lag group (8 cycles) later than its twin in the run without it. Site 2
+runs a single-pulse real-time job on each of its windows. The runs form the
+list ABORT_RUNS of ``dv/top/top.mk``, which is part of the CI set, and each
+has its own target (``make test-top-default-<test>``). They are listed in the
+following table.
+
+========================  ===============================  ========================================
+Test                      Fault                            Where the fault lands
+========================  ===============================  ========================================
+abort_running_watchdog    watchdog of 27 x 1,024 cycles,   second pulse waiting for its refills of
+                          evicted lines 500 cycles late    phase 13, after those of phase 12
+                                                           have been installed
+abort_running_fill_error  line 53 (phase 13) answered      second pulse waiting for that refill
+                          SLVERR, evicted lines 500
+                          cycles late
+abort_suspended_poison    line 48 (phase 12) answered      second pulse suspended by the real-time
+                          SLVERR 250 cycles late           pulse of site 2 in phase 11, its refill
+                                                           of line 48 on the bus
+========================  ===============================  ========================================
+
+The victim is context 0 of site 1. Its template base lies 1 KiB past a
+4 KiB boundary, so the lines of phases 0 to 11 fall in one half of the cache
+sets and those of phases 12 to 15 in the other. Its job of three pulses is
+touched and runs its first pulse on a window of its own. Eight contexts of
+sites 0, 2 and 3 then touch templates that fill the second half and run one
+pulse each, which evicts the 16 lines of phases 12 to 15 while the victim
+stays warm (specification, section 9.5). The model replays these accesses
+and checks that exactly those lines are evicted. Every other template lies in
+the first half, where nothing is evicted. Context 1 of site 1 claims the same
+windows as the victim, so each of them is referenced twice. The second pulse
+of the job then runs phases 0 to 11 from resident lines and refills the
+rest, and its third window commits 100 beats after its second. The memory
+answers every read in 20 cycles, with the added latencies of the table.
+
+Whether a pulse is in the correlator is not visible at the ports, so each
+run shows it from the template master and the records. The run without the
+fault is the reference, and both runs must issue the same template reads on
+the same cycles, counted from the start of the streams, up to the fault.
+
+- In the two running cases the fault is the last beat of the errored fill,
+  or lies in the 128 cycles before the TIMEOUT record's DONE_CYCLE. The pulse
+  must have read a line of phase 2 or later before the fault, the same pulse
+  of the run without the fault must read again after it and be written
+  after it, and no real-time job of site 2 may be between ready and record
+  over it. The watchdog counts from the end of the victim's touch, so the
+  streams start 25,650 cycles after its last touch fill is issued, and the
+  record must come 27,648 cycles after that issue plus at most 600 cycles
+  for the touch's last fill and 128 for the record.
+- In the suspended case the real-time window of site 2 is placed so that its
+  job is ready 8 cycles after the refill of line 48 is issued, while the
+  victim runs phase 11 from resident lines. The fill must be issued before
+  that job is ready, and its last beat must come between W_EXH - 1 and 64
+  (D) cycles before the real-time record, when the real-time pulse holds the
+  correlator. The real-time job must be ready on the same cycle in both
+  runs. In the run without the fault the victim's
+  pulse must be written less than W_EXH - 64 cycles after the real-time
+  record. A pulse abandoned or withdrawn and run again from its start would
+  need W_EXH cycles after the real-time pulse's last MAC cycle, which is at
+  most 64 cycles before that record, so the pulse was suspended and resumed.
+
+Every run then checks the containment of the specification, sections 11.2
+and 11.3:
+
+- the job record carries TIMEOUT or POISONED with DONE 1 within 128 cycles
+  of the errored fill, and no pulse record of the second or third pulse
+  comes, ERR_CAUSE, IRQ_STATUS.ERR and FAULT are set and clear by writing
+  ones, and STAT_PULSES of the victim counts no result of the aborted
+  pulses,
+- no template read of the victim is issued after the fault until its next
+  job,
+- once the sibling's job on the shared windows has ended, SEG_USED of site 1
+  reads 0, and at the end every context is idle and SEG_FREE reads 256,
+- after a poisoned fill the next job of the victim touches and fills each
+  of its 64 lines once, as the model predicts for a cold context, and in
+  every run without the fault it fills none,
+- after the watchdog expiry the next job refills every evicted line that the
+  aborted pulse had not requested or whose fill came back after the job
+  record, and no line whose fill came back more than 144 cycles before that
+  record, because the expiry keeps the lines and discards fills in flight
+  (specification, sections 9.3 and 11.2),
+- the next job of the victim and the sibling's jobs give exact records,
+  against the model, in both runs,
+- every real-time job of site 2 in both runs completes as real-time within
+  L_RT.
+
 5. Stimulus
 ===========
 
@@ -1230,6 +1322,86 @@ rule. ``make test-unit-sched`` checks it with weights 232, 8, 8 and 8 over
 10^6 cycles (the skipped case), against the reference round robin of the
 bench. The case passes with share errors of 0.01 % and -0.06 %, and with the
 former test it fails on the share of site 1 (13.29 % over).
+
+8.5 Aborts in the Correlator
+----------------------------
+
+The runs of section 4.4 were measured run by run with
+``make test-top-default-<test>`` on the current RTL. Each takes about 12 s
+of wall time on one core. Their outcome is given in the following table.
+
+========================  =======  =================================================
+Run                       Result   Measured
+========================  =======  =================================================
+abort_running_watchdog    fail     583 checks passed and 4 failed. Record 28,258
+                                   cycles after the last touch fill (27,648 to
+                                   28,376), fault window 2,480 to 2,608 cycles
+                                   after the streams start, phase 13 refills
+                                   issued at 2,263, and without the fault a read
+                                   at 2,806 and the pulse written at 3,997. The
+                                   other sites at most 3 cycles later, real-time
+                                   jobs at most 72 cycles over their own work
+abort_running_fill_error  pass     563 checks, errored fill back 2,785 cycles
+                                   after the streams start and the record 84
+                                   cycles later, the other sites at most 0 cycles
+                                   later, the next job's touch filling 64 lines,
+                                   real-time jobs at most 69 cycles over their
+                                   own work
+abort_suspended_poison    fail     561 checks passed and 2 failed. Refill of
+                                   line 48 issued at 1,708, real-time job ready
+                                   at 1,716 in both runs and written at 2,298,
+                                   errored fill back at 1,982, and without the
+                                   fault the victim's pulse written 175 cycles
+                                   after the real-time record. Site 3 up to 360
+                                   cycles later, real-time jobs at most 70
+                                   cycles over their own work
+========================  =======  =================================================
+
+Both failures are listed with the cases of the following tables, and the
+runs stay in the CI set. In abort_running_watchdog the refills of lines 52
+to 55 were on the template bus when the watchdog expired and were installed
+afterwards, against the specification, section 9.3, which discards a fill
+when its context's job is aborted. The case is given in the following table.
+
+===========  ====================================================================
+Item         Content
+===========  ====================================================================
+Stimulus     watchdog expiry of a background job of site 1, context 0, while
+             its second pulse waits for the refills of its evicted lines 52
+             to 55, which answer 520 cycles after their issue
+Expected     the fills in flight at the abort are discarded, so the next job
+             of the context misses on those lines and refills them
+             (specification, sections 9.3 and 11.2)
+Seen         the four fills issued on the template master at cycles 31,427
+             to 31,433 of the run with the fault, last beats at 31,947 to
+             31,959, after the job record with DONE_CYCLE 31,778. The next
+             job's pulses fill lines 56 to 63 only (8 fills), so lines 52 to
+             55 were installed
+===========  ====================================================================
+
+In abort_suspended_poison the victim's site keeps its turn after the abort
+and runs two full pulses of its sibling context, where the run without the
+fault resumed the suspended pulse for its last phases and ran one more
+pulse. The case is given in the following table.
+
+===========  ====================================================================
+Item         Content
+===========  ====================================================================
+Stimulus     a poisoned refill of a background pulse of site 1 suspended by a
+             real-time pulse of site 2, with backlogged sibling pulses of
+             site 1 and single-pulse jobs on sites 0 and 3
+Expected     no other site loses more than one lag group of correlator time
+             to a job abort (specification, section 11.3)
+Seen         counted from the offer of the real-time record on the ring
+             master, site 1 offers its sibling's pulse records after 512 and
+             1,024 cycles and site 3 its record after 1,536, against the
+             resumed pulse after 152, the job's third pulse after 664 and
+             site 3 after 1,176 without the fault, so the record of site 3
+             comes 360 cycles later. The ports do not show the deficit. A
+             likely cause is that the work the dropped pulse had not run was
+             never charged to site 1 (section 8.2), which then had credit for
+             a second pulse in its turn
+===========  ====================================================================
 
 9. Coverage
 ===========

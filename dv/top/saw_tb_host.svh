@@ -1223,6 +1223,8 @@ class saw_tb_host;
     check_fail($sformatf("no pulse record %h index %0d of site %0d", tag, index, site));
   endfunction
 
+  `include "saw_tb_abort.svh"
+
   // ---------------------------------------------------------------------------
   // Script runner
   // ---------------------------------------------------------------------------
@@ -1245,6 +1247,47 @@ class saw_tb_host;
       if (rc != 1) break;
       case (op)
         "#":   rc = $fgets(text, fd);
+        "WAITFROM": begin
+          rc = $fscanf(fd, "%d %d", a, b);
+          wait_from(int'(a), b);
+        end
+        "FILLWAITFROM": begin
+          rc = $fscanf(fd, "%d %h %h %d %d", a, b, c, d, e);
+          fill_wait_from(int'(a), b[AXI_ADDR_W-1:0], c[AXI_ADDR_W-1:0], int'(d), e);
+        end
+        "DONEFROM": begin
+          rc = $fscanf(fd, "%h %d %d %d", a, b, c, d);
+          done_from(a[31:0], int'(b), longint'(c), longint'(d));
+        end
+        "INFLIGHT": begin
+          logic [63:0] args[17];
+          foreach (args[i]) rc += $fscanf(fd, "%h", args[i]);
+          in_flight(args[0][AXI_ADDR_W-1:0], args[1][AXI_ADDR_W-1:0], longint'(args[2]),
+                    int'(args[3]), int'(args[4]), int'(args[5]), int'(args[6]), int'(args[7]),
+                    int'(args[8]), args[9][AXI_ADDR_W-1:0], args[10][AXI_ADDR_W-1:0],
+                    args[11][31:0], args[12][31:0], int'(args[13]), args[14][31:0],
+                    args[15][31:0], longint'(args[16]));
+        end
+        "SUSPENDED": begin
+          logic [63:0] args[17];
+          foreach (args[i]) rc += $fscanf(fd, "%h", args[i]);
+          suspended(args[0][AXI_ADDR_W-1:0], args[1][AXI_ADDR_W-1:0], args[2][AXI_ADDR_W-1:0],
+                    args[3][AXI_ADDR_W-1:0], int'(args[4]), int'(args[5]), int'(args[6]),
+                    int'(args[7]), int'(args[8]), args[9][31:0], args[10][31:0], int'(args[11]),
+                    args[12][31:0], args[13][31:0], longint'(args[14]), longint'(args[15]),
+                    longint'(args[16]));
+        end
+        "KEPT": begin
+          logic [63:0] args[7];
+          axi_addr_t lines[$];
+          foreach (args[i]) rc += $fscanf(fd, "%h", args[i]);
+          for (int i = 0; i < int'(args[6]); i++) begin
+            rc += $fscanf(fd, "%h", a);
+            lines.push_back(a[AXI_ADDR_W-1:0]);
+          end
+          kept_lines(args[0][AXI_ADDR_W-1:0], args[1][AXI_ADDR_W-1:0], int'(args[2]),
+                     int'(args[3]), args[4][31:0], longint'(args[5]), lines);
+        end
         "TIMEOUT": begin
           rc = $fscanf(fd, "%d", a);
           timeout_cycles = elapsed + 64'(a);

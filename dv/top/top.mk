@@ -107,8 +107,13 @@ WARM_RUNS      := default/bad_device default/warm_swap_dispatch \
                   default/warm_all_cold default/warm_site_reset \
                   default/warm_rt_idle default/warm_swap_touch \
                   default/touch_poison
+# Job aborts that land on a pulse in the correlator, running or suspended
+ABORT_RUNS     := default/abort_running_watchdog \
+                  default/abort_running_fill_error \
+                  default/abort_suspended_poison
 CI_RUNS        := $(ISOLATION_RUNS) $(CI_RUNS) $(CORNER_RUNS) $(SITE_RUNS) \
-                  $(CACHE_RUNS) $(COVER_RUNS) $(SCHED_RUNS) $(WARM_RUNS)
+                  $(CACHE_RUNS) $(COVER_RUNS) $(SCHED_RUNS) $(WARM_RUNS) \
+                  $(ABORT_RUNS)
 
 # Sign-off runs outside CI: the accuracy parts of the mid and large builds,
 # isolation and fairness in those builds, and the share run over the 10^6
