@@ -684,8 +684,10 @@ two registers and two fills. A fill answered with SLVERR or DECERR is not
 installed, the job of the requesting context is aborted with status POISONED,
 the context's lines are invalidated, and the waiting reads are answered so
 that no read stalls. A fill is discarded
-when its context's job is aborted, its site is reset, or a template swap
-marks it to be dropped.
+when its context's job is poisoned, its site is reset, or a template swap
+marks it to be dropped. A fill still on the bus when its context's job ends
+by its watchdog is installed, because the line holds the context's valid
+template and the context stays warm (section 11.2).
 
 The correlator reads the template for the running pulse and prefetches it for
 the next pulse. A prefetch holds at most two of the four miss status

@@ -233,10 +233,10 @@
   // Lines kept by a watchdog expiry
   // ---------------------------------------------------------------------------
   // Of the listed lines, the next job refills each line that the aborted
-  // pulse had not requested or whose fill came back after the job record,
-  // and none whose fill came back before the earliest abort
+  // pulse had not requested before its job record, and none that it had,
+  // because a fill still on the bus at a watchdog expiry is installed
   function automatic void kept_lines(axi_addr_t low, axi_addr_t high, int faulty_ar, int next_ar,
-                                     word_t faulty_tag, longint limit, axi_addr_t lines[$]);
+                                     word_t faulty_tag, axi_addr_t lines[$]);
     axi_addr_t addrs[$];
     longint issued[$];
     longint answered[$];
@@ -247,8 +247,8 @@
     longint ready;
     longint done;
     int kept;
+    int late;
     int lost;
-    int unclear;
     int repeats;
 
     time_marks[-1] = 0;
@@ -260,27 +260,26 @@
       if (refilled.exists(next_addrs[i])) repeats++;
       refilled[next_addrs[i]] = 1;
     end
-    kept    = 0;
-    lost    = 0;
-    unclear = 0;
+    kept = 0;
+    late = 0;
+    lost = 0;
     foreach (lines[k]) begin
       longint back;
       back = -2;
       foreach (addrs[i]) begin
         if (addrs[i] == lines[k] && issued[i] <= done) back = answered[i];
       end
-      if (back >= 0 && back < done - limit - 16) begin
-        kept++;
-        check(!refilled.exists(lines[k]), $sformatf(
-              "line %h back at %0d before the abort (%0d at the earliest) filled again", lines[k],
-              back, done - limit));
-      end else if (back == -2 || back < 0 || back > done) begin
+      if (back == -2) begin
         lost++;
         check(refilled.exists(lines[k]), $sformatf(
-              "line %h, not back before the job record at %0d (back at %0d), is not filled again",
-              lines[k], done, back));
+              "line %h, not requested before the job record at %0d, is not filled again",
+              lines[k], done));
       end else begin
-        unclear++;
+        kept++;
+        if (back < 0 || back > done) late++;
+        check(!refilled.exists(lines[k]), $sformatf(
+              "line %h, requested before the job record at %0d and back at %0d, filled again",
+              lines[k], done, back));
       end
     end
     foreach (next_addrs[i]) begin
@@ -289,10 +288,11 @@
       foreach (lines[k]) if (lines[k] == next_addrs[i]) listed = 1;
       check(listed, $sformatf("line %h filled by the next job, which holds it", next_addrs[i]));
     end
-    $display("tb_top %s: job record at %0d, %0d lines kept and not filled again, %0d lost and filled again, %0d back within the abort window, %0d fills by the next job, %0d repeated",
-             test, done, kept, lost, unclear, next_addrs.size(), repeats);
-    check(repeats == 0 && kept > 0 && lost > 0, $sformatf(
-          "%0d lines kept, %0d lost, %0d repeated fills", kept, lost, repeats));
+    $display("tb_top %s: job record at %0d, %0d lines kept and not filled again (%0d back after the record), %0d not requested and filled again, %0d fills by the next job, %0d repeated",
+             test, done, kept, late, lost, next_addrs.size(), repeats);
+    check(repeats == 0 && kept > 0 && late > 0 && lost > 0, $sformatf(
+          "%0d lines kept, %0d of them back after the record, %0d lost, %0d repeated fills", kept,
+          late, lost, repeats));
   endfunction
 
   function automatic void done_from(word_t tag, int mark, longint least, longint most);

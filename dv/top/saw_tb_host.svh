@@ -1278,15 +1278,15 @@ class saw_tb_host;
                     longint'(args[16]));
         end
         "KEPT": begin
-          logic [63:0] args[7];
+          logic [63:0] args[6];
           axi_addr_t lines[$];
           foreach (args[i]) rc += $fscanf(fd, "%h", args[i]);
-          for (int i = 0; i < int'(args[6]); i++) begin
+          for (int i = 0; i < int'(args[5]); i++) begin
             rc += $fscanf(fd, "%h", a);
             lines.push_back(a[AXI_ADDR_W-1:0]);
           end
           kept_lines(args[0][AXI_ADDR_W-1:0], args[1][AXI_ADDR_W-1:0], int'(args[2]),
-                     int'(args[3]), args[4][31:0], longint'(args[5]), lines);
+                     int'(args[3]), args[4][31:0], lines);
         end
         "TIMEOUT": begin
           rc = $fscanf(fd, "%d", a);

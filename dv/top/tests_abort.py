@@ -379,8 +379,8 @@ def abort_run(sc, fault):
                    0)
         elif fault.kind == "watchdog":
             hexes(sc, "KEPT", vlow, vhigh, MAIN_ARMARKS[phase],
-                  NEXT_ARMARKS[phase], job.tag, RECORD_LIMIT,
-                  len(layout.evicted), *layout.evicted)
+                  NEXT_ARMARKS[phase], job.tag, len(layout.evicted),
+                  *layout.evicted)
         else:
             cold = sm.WarmCache(build)
             number = VICTIM * per_site + VICTIM_CTX
