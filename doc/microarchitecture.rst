@@ -174,6 +174,7 @@ o_boundary               logic        out     strobe, a lag group has ended
 o_slot_busy              [2:0]        out     running, next and suspended slots
 o_withdrawn_valid        logic        out     strobe, the next-slot pulse was withdrawn
 o_withdrawn_ctx          ctx id       out     its context
+o_withdrawn_mode         mode_e       out     its mode
 =======================  ===========  ======  ======================================
 
 A pulse carries the template base and generation on which its context was
@@ -224,10 +225,13 @@ refusal is decided from registers, so no array stall reaches the withdraw.
 The slot is then released as for an abandon. saw_frac cancels its reads,
 its window load is killed and the normalizer drops its staged begin token.
 The running and suspended slots are left alone, and ``o_withdrawn_valid``
-reports the withdraw one cycle later. A pulse in the next slot has never
+reports the withdraw one cycle later, with the context and the mode that the
+released slot held. A pulse in the next slot has never
 issued a MAC cycle, so it has occupied nothing and is charged nothing.
-``make test-unit-xcor`` withdraws the next pulse of the running context and
-checks the release, the cancel, the running pulse run whole and the
+``make test-unit-xcor`` withdraws the next pulse of the running context,
+and a coarse-then-fine pulse behind an exhaustive pulse of another context,
+and checks the reported context and mode, the release, the cancel, the
+running pulse run whole and the
 withdrawn pulse run later with the reference result, and asks for a withdraw
 in the last MAC cycle of the running pulse, which is refused. The proof
 ``xcor_slot`` leaves the withdraw inputs free, so ``a_no_displace`` is
@@ -317,9 +321,17 @@ by one, so the window of the withdrawn pulse, the newest one dispatched, is
 offered again with its ticket. The claim is kept, and so is the ring entry
 reserved for its pulse record, so the pulse takes no second reservation when
 it is dispatched again. saw_sched takes the pulse out of its flight count and
-its nominal work out of the site's work dispatched and not yet charged, and
-keeps the context from the pick for three cycles after the request, until
-the job table shows the step back. A withdraw that saw_xcor refuses is asked
+the nominal work of the reported mode out of the site's work dispatched and
+not yet charged. The mode is not read from the context's offer, because the
+offer names the pulse after the withdrawn one, and when the withdrawn pulse
+is the last of its job, a job table may already offer the next job, which
+can be in the other mode. saw_ctx keeps the active job in its offer until
+that job ends, so in the block the two modes agree. A withdraw reported in a
+cycle that also loads a pulse is refunded in that cycle, both from the
+site's pending work and from the work that the assertion ``a_wait_bound``
+counts against each waiting site. saw_sched keeps the context from the
+pick for three cycles after the request, until the job table shows the step
+back. A withdraw that saw_xcor refuses is asked
 again once those cycles have passed, and none is asked while dispatch is
 disabled. The withdraw needs no further correlator slot. A fourth slot that
 admits the real-time pulse beside the background one would need a fourth
@@ -329,7 +341,15 @@ could run. A later real-time pulse therefore takes the next slot within a
 few cycles and preempts at the first boundary after its load.
 ``make test-unit-sched`` measures this against the correlator model of the
 bench, and ``make test-unit-ctx`` checks the step back, the window offered
-again and the ring entry kept. A blocking real-time job is abandoned when the
+again and the ring entry kept. The scheduler bench also withdraws the last
+pulse of an exhaustive job ahead of a coarse-then-fine job of the same
+context, and the reverse, from a job table that offers the next job as soon
+as the last pulse is out, and withdraws a pulse in the cycle in which a
+real-time pulse of another site is loaded. In those cases a ledger kept by
+the bench from the port events, the visits shown by the turn register and
+the rules of the specification, section 8.2, checks the pending work and
+the deficit of every site in every cycle, and the work counted for the wait
+bound of a backlogged site. A blocking real-time job is abandoned when the
 waiting job has waited Q - 24 cycles with its pulse already in the correlator,
 or Q - 64 cycles when it is not yet dispatched.
 

@@ -164,6 +164,7 @@ module saw_top
   logic           [      CTX_W-1:0] withdraw_ctx;
   logic                             withdrawn_valid;
   logic           [      CTX_W-1:0] withdrawn_ctx;
+  mode_e                            withdrawn_mode;
 
   // Scheduler and job table
   logic           [    NUM_CTX-1:0] sched_ready;
@@ -361,6 +362,7 @@ module saw_top
       .o_abandoned_ctx     (abandoned_ctx),
       .o_withdrawn_valid   (withdrawn_valid),
       .o_withdrawn_ctx     (withdrawn_ctx),
+      .o_withdrawn_mode    (withdrawn_mode),
       .o_ld_valid          (ld_valid),
       .o_ld                (ld),
       .i_ld_data_valid     (ld_data_valid),
@@ -618,7 +620,8 @@ module saw_top
       .i_end_ctx        (end_ctx),
       .i_boundary       (boundary),
       .i_withdrawn_valid(withdrawn_valid),
-      .i_withdrawn_ctx  (withdrawn_ctx)
+      .i_withdrawn_ctx  (withdrawn_ctx),
+      .i_withdrawn_mode (withdrawn_mode)
   );
 
   // ===========================================================================

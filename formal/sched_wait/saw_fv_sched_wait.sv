@@ -151,7 +151,8 @@ module saw_fv_sched_wait
       .i_end_ctx        (occ_ctx),
       .i_boundary       (i_boundary),
       .i_withdrawn_valid(1'b0),
-      .i_withdrawn_ctx  ('0)
+      .i_withdrawn_ctx  ('0),
+      .i_withdrawn_mode (MODE_EXHAUSTIVE)
   );
 
   // ---------------------------------------------------------------------------

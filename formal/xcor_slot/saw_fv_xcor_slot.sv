@@ -68,6 +68,7 @@ module saw_fv_xcor_slot
       .o_abandoned_ctx     (),
       .o_withdrawn_valid   (),
       .o_withdrawn_ctx     (),
+      .o_withdrawn_mode    (),
       .o_norm_abandon_valid(),
       .o_norm_abandon_slot (),
       .o_slot_active       (),

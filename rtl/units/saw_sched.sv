@@ -44,7 +44,8 @@ module saw_sched
     input  logic   [CTX_W-1:0] i_end_ctx,
     input  logic               i_boundary,
     input  logic               i_withdrawn_valid,
-    input  logic   [CTX_W-1:0] i_withdrawn_ctx
+    input  logic   [CTX_W-1:0] i_withdrawn_ctx,
+    input  mode_e              i_withdrawn_mode
 );
 
   localparam int unsigned DEFICIT_W = 20;
@@ -533,9 +534,11 @@ module saw_sched
   assign o_withdraw_ctx   = withdraw_ctx_r;
 
   // Work of the pulse that the correlator reports withdrawn
+  // The mode comes with the report, because the context's offer may already
+  // name the first pulse of its next job, which can be in the other mode.
   pending_t withdrawn_work;
 
-  assign withdrawn_work = pulse_work(i_pulse[i_withdrawn_ctx].mode);
+  assign withdrawn_work = pulse_work(i_withdrawn_mode);
 
   // Rewind and demote strobes
   // Both are registered, so the job table acts on them one cycle after the
@@ -849,16 +852,22 @@ module saw_sched
 
   // Work dispatched to other sites between two turns of a backlogged site,
   // counted at nominal pulse work so that cache stalls do not stretch it.
+  // A withdraw reported in a load cycle is refunded in that cycle.
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < NUM_SITES; s++) begin
+      logic [WAIT_W:0] work;
+      work = {1'b0, wait_work_r[s]};
+      if (load) begin
+        work = work + (WAIT_W + 1)'(pulse_work(i_pulse[pick].mode));
+      end
+      if (i_withdrawn_valid && (ctx_site(i_withdrawn_ctx) != SITE_W'(s))) begin
+        work = (work > (WAIT_W + 1)'(withdrawn_work)) ? work - (WAIT_W + 1)'(withdrawn_work) : '0;
+      end
       if (!i_rst_n || !bg_any[s] || (advance && (next_turn == SITE_W'(s))) ||
           (load && (pick_site == SITE_W'(s)))) begin
         wait_work_r[s] <= '0;
-      end else if (load) begin
-        wait_work_r[s] <= wait_work_r[s] + WAIT_W'(pulse_work(i_pulse[pick].mode));
-      end else if (i_withdrawn_valid && (ctx_site(i_withdrawn_ctx) != SITE_W'(s))) begin
-        wait_work_r[s] <= (32'(wait_work_r[s]) > 32'(withdrawn_work)) ?
-            wait_work_r[s] - WAIT_W'(withdrawn_work) : '0;
+      end else begin
+        wait_work_r[s] <= WAIT_W'(work);
       end
     end
   end

@@ -30,6 +30,7 @@ module saw_xcor
     output logic   [    CTX_W-1:0] o_abandoned_ctx,
     output logic                   o_withdrawn_valid,
     output logic   [    CTX_W-1:0] o_withdrawn_ctx,
+    output mode_e                  o_withdrawn_mode,
 
     // Window loader
     output logic    o_ld_valid,
@@ -163,6 +164,7 @@ module saw_xcor
       .o_abandoned_ctx     (o_abandoned_ctx),
       .o_withdrawn_valid   (withdrawn_valid_raw),
       .o_withdrawn_ctx     (o_withdrawn_ctx),
+      .o_withdrawn_mode    (o_withdrawn_mode),
       .o_norm_abandon_valid(norm_abandon_valid_raw),
       .o_norm_abandon_slot (o_norm_abandon_slot),
       .o_slot_active       (slot_active),

@@ -38,6 +38,7 @@ module saw_xcor_seq
     output logic  [    CTX_W-1:0] o_abandoned_ctx,
     output logic                  o_withdrawn_valid,
     output logic  [    CTX_W-1:0] o_withdrawn_ctx,
+    output mode_e                 o_withdrawn_mode,
     output logic                  o_norm_abandon_valid,
     output slot_t                 o_norm_abandon_slot,
 
@@ -517,6 +518,7 @@ module saw_xcor_seq
   logic              abandoned_r;
   logic              withdrawn_r;
   logic  [CTX_W-1:0] withdrawn_ctx_r;
+  mode_e             withdrawn_mode_r;
   logic              norm_abandon_r;
   slot_t             norm_abandon_slot_r;
 
@@ -530,6 +532,7 @@ module saw_xcor_seq
       abandoned_r         <= 1'b0;
       withdrawn_r         <= 1'b0;
       withdrawn_ctx_r     <= '0;
+      withdrawn_mode_r    <= MODE_EXHAUSTIVE;
       norm_abandon_r      <= 1'b0;
       norm_abandon_slot_r <= '0;
     end else begin
@@ -540,7 +543,8 @@ module saw_xcor_seq
       abandoned_r <= displace;
       withdrawn_r <= withdraw_take;
       if (withdraw_take) begin
-        withdrawn_ctx_r <= withdraw_ctx_r;
+        withdrawn_ctx_r  <= withdraw_ctx_r;
+        withdrawn_mode_r <= pulse_r[next_slot_r].mode;
       end
       norm_abandon_r <= |drop_r;
       if (run_valid_r) begin
@@ -566,6 +570,7 @@ module saw_xcor_seq
   assign o_abandoned_ctx      = event_ctx_r;
   assign o_withdrawn_valid    = withdrawn_r;
   assign o_withdrawn_ctx      = withdrawn_ctx_r;
+  assign o_withdrawn_mode     = withdrawn_mode_r;
   assign o_norm_abandon_valid = norm_abandon_r;
   assign o_norm_abandon_slot  = norm_abandon_slot_r;
 

@@ -45,6 +45,7 @@ module tb_sched;
   logic   [    CTX_W-1:0] withdraw_ctx;
   logic                   withdrawn_valid;
   logic   [    CTX_W-1:0] withdrawn_ctx;
+  mode_e                  withdrawn_mode;
   logic                   disp_valid;
   logic                   disp_ready;
   pulse_t                 disp;
@@ -92,7 +93,8 @@ module tb_sched;
       .i_end_ctx        (end_ctx),
       .i_boundary       (boundary),
       .i_withdrawn_valid(withdrawn_valid),
-      .i_withdrawn_ctx  (withdrawn_ctx)
+      .i_withdrawn_ctx  (withdrawn_ctx),
+      .i_withdrawn_mode (withdrawn_mode)
   );
 
   // ---------------------------------------------------------------------------
@@ -149,6 +151,8 @@ module tb_sched;
   int        ticket           [  NUM_CTX];
   bit        site_hold        [NUM_SITES];
   bit        cold             [  NUM_CTX];
+  bit        offer_ahead;
+  bit        offer_cf         [  NUM_CTX];
 
   // Observations
   int        t_ready          [  NUM_CTX];
@@ -193,6 +197,19 @@ module tb_sched;
     t_demote[c]    = -1;
     rt_occ[c]      = 0;
     job_started[c] = 0;
+    update_offer(c);
+  endfunction
+
+  // With offer_ahead set, the table offers the first pulse of a context's
+  // next job as soon as every pulse of its active job has been dispatched,
+  // which the interface allows, so the offered mode can change while the
+  // last pulse of the active job is still in the correlator.
+  function automatic void update_offer(input int c);
+    if (offer_ahead && active[c] && left[c] == 0 && jobs[c].size() != 0) begin
+      offer_cf[c] = jobs[c][0].coarse_fine;
+    end else begin
+      offer_cf[c] = mode_cf[c];
+    end
   endfunction
 
   // Job table inputs
@@ -222,7 +239,7 @@ module tb_sched;
   always @(table_last) last <= #1 table_last;
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_pulse
     always @(ticket[c]) pulse_ticket[c] <= #1 ticket_t'(ticket[c]);
-    always @(mode_cf[c]) pulse_cf[c] <= #1 mode_cf[c];
+    always @(offer_cf[c]) pulse_cf[c] <= #1 offer_cf[c];
   end
 
   always_comb begin
@@ -248,6 +265,7 @@ module tb_sched;
     int ctx;
     bit rt;
     int work;
+    mode_e mode;
     int progress;
     int load;
     int switch_left;
@@ -301,6 +319,7 @@ module tb_sched;
     int ec;
     bit wd;
     int wc;
+    mode_e wm;
     occ = 0;
     st  = 0;
     en  = 0;
@@ -313,11 +332,13 @@ module tb_sched;
     // cycle after the strobe and refused while the next slot may be switched in
     wd  = 0;
     wc  = 0;
+    wm  = MODE_EXHAUSTIVE;
     if (withdraw_req >= 0 && next_slot.valid && next_slot.ctx == withdraw_req && !next_slot.rt &&
         !(susp_slot.valid == 0 && (!run_slot.valid || run_slot.progress + 1 >= run_slot.work))) begin
       next_slot.valid = 0;
       wd = 1;
       wc = withdraw_req;
+      wm = next_slot.mode;
       release_hold = withdraw_hold;
     end
     withdraw_req = withdraw_valid ? int'(withdraw_ctx) : -1;
@@ -329,6 +350,7 @@ module tb_sched;
       next_slot.ctx         = int'(disp.ctx);
       next_slot.rt          = disp.rt;
       next_slot.work        = work_of(disp.mode);
+      next_slot.mode        = disp.mode;
       next_slot.progress    = 0;
       next_slot.load        = load_cycles;
       next_slot.switch_left = 0;
@@ -402,6 +424,7 @@ module tb_sched;
     withdrawn_valid <= wd;
     if (release_hold > 0) release_hold--;
     withdrawn_ctx <= CTX_W'(wc);
+    withdrawn_mode <= wm;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -414,6 +437,7 @@ module tb_sched;
       susp_slot.valid = 0;
       withdraw_req = -1;
       withdrawn_valid <= 0;
+      withdrawn_mode  <= MODE_EXHAUSTIVE;
       occ_valid       <= 0;
       start_valid     <= 0;
       end_valid       <= 0;
@@ -530,8 +554,133 @@ module tb_sched;
         if (active[c] && rt_live[c] && ready[c] && t_ready[c] < 0) t_ready[c] = cycle;
       end
       job_end <= job_end_v;
+      for (int c = 0; c < NUM_CTX; c++) update_offer(c);
 
       corr_step();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ledger of pending work, deficits and waits
+  // ---------------------------------------------------------------------------
+  // The ledger keeps each site's work dispatched and not yet charged and its
+  // deficit by the rules of the specification, section 8.2, from the port
+  // events of each cycle. A withdrawn pulse is refunded the nominal work of
+  // its own mode, which the correlator model takes from its next slot. Visits
+  // are taken from the turn and settle registers, so the turn order itself is
+  // checked by the share cases. The events of a rising edge are applied at
+  // the falling edge that follows, where the scheduler's registers are read.
+  // A case that runs the ledger must keep every credit at or above W_EXH and
+  // see no rewind, because an abandon decided inside the scheduler clears
+  // flight counts that the ports show only later.
+  bit                 ledger_on;
+  int                 ledger_cycles;
+  int                 ledger_pending [NUM_SITES];
+  int                 ledger_deficit [NUM_SITES];
+  int                 ledger_flight  [  NUM_CTX];
+  bit                 ledger_sampled;
+  bit                 sample_charge  [NUM_SITES];
+  int                 sample_add     [NUM_SITES];
+  int                 sample_refund  [NUM_SITES];
+  bit                 sample_busy    [NUM_SITES];
+  bit                 sample_ready   [NUM_SITES];
+  int                 sample_credit  [NUM_SITES];
+
+  // Work dispatched to other sites since the last turn or load of a site
+  // that is backlogged with background work alone, as the scheduler counts
+  // it for its wait bound. A withdraw reported in a load cycle is refunded
+  // in that cycle.
+  logic [NUM_SITES-1:0] wait_check;
+  int                   wait_work   [NUM_SITES];
+  int                   sample_wait [NUM_SITES];
+  bit                   sample_own  [NUM_SITES];
+  int                   withdraw_loads;
+  bit                   withdraw_offer_differs;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ledger_sampled = 0;
+      for (int s = 0; s < NUM_SITES; s++) begin
+        ledger_pending[s] = 0;
+        ledger_deficit[s] = 0;
+        wait_work[s] = 0;
+      end
+      for (int c = 0; c < NUM_CTX; c++) ledger_flight[c] = 0;
+    end else begin
+      automatic int pick_work = pick_valid ? work_of(pulse[int'(pick_ctx)].mode) : 0;
+      automatic int back_work = withdrawn_valid ? work_of(withdrawn_mode) : 0;
+      ledger_sampled = 1;
+      if (withdrawn_valid && pick_valid) withdraw_loads++;
+      if (withdrawn_valid && pulse[int'(withdrawn_ctx)].mode != withdrawn_mode) begin
+        withdraw_offer_differs = 1;
+      end
+      for (int s = 0; s < NUM_SITES; s++) begin
+        sample_charge[s] = occ_valid && int'(occ_ctx) / CTX_PER_SITE == s;
+        sample_add[s]    = (pick_valid && int'(pick_ctx) / CTX_PER_SITE == s) ? pick_work : 0;
+        sample_refund[s] = (withdrawn_valid && int'(withdrawn_ctx) / CTX_PER_SITE == s) ?
+            back_work : 0;
+        sample_busy[s]   = disp_valid && int'(disp.site) == s;
+        sample_ready[s]  = 0;
+        sample_credit[s] = CREDIT_UNIT * ((weight[s] == 0) ? 1 : int'(weight[s]));
+        for (int k = 0; k < CTX_PER_SITE; k++) begin
+          if (ledger_flight[s*CTX_PER_SITE+k] != 0) sample_busy[s] = 1;
+          if (ready[s*CTX_PER_SITE+k] && !site_rst[s]) sample_ready[s] = 1;
+        end
+        sample_own[s]  = pick_valid && int'(pick_ctx) / CTX_PER_SITE == s;
+        sample_wait[s] = wait_work[s] + pick_work;
+        if (withdrawn_valid && int'(withdrawn_ctx) / CTX_PER_SITE != s) begin
+          sample_wait[s] = (sample_wait[s] > back_work) ? sample_wait[s] - back_work : 0;
+        end
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        automatic int n = ledger_flight[c];
+        if (end_valid && int'(end_ctx) == c && n > 0) n--;
+        if (pick_valid && int'(pick_ctx) == c) n++;
+        if (withdrawn_valid && int'(withdrawn_ctx) == c && n > 0) n--;
+        if (abandon_valid && int'(abandon_ctx) == c) n = 0;
+        ledger_flight[c] = n;
+      end
+      if (ledger_on && rewind_valid) check(0, "rewind in a ledger case");
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && ledger_sampled) begin
+      ledger_sampled = 0;
+      for (int s = 0; s < NUM_SITES; s++) begin
+        automatic bit visit = dut.settle_r == 2'd2 && int'(dut.turn_r) == s;
+        automatic int pending = ledger_pending[s] + sample_add[s];
+        automatic int deficit = ledger_deficit[s];
+        if (sample_charge[s] && ledger_pending[s] != 0) pending--;
+        pending = (pending > sample_refund[s]) ? pending - sample_refund[s] : 0;
+        if (!sample_busy[s] && sample_add[s] == 0) pending = 0;
+        if (visit) begin
+          deficit = (ledger_deficit[s] > 0) ? sample_credit[s] : deficit + sample_credit[s];
+        end
+        if (sample_charge[s]) deficit--;
+        if (!sample_ready[s] && !sample_busy[s] && deficit > 0) deficit = 0;
+        if (ledger_on) begin
+          if (sample_credit[s] < PULSE_WORK_EXH && sample_ready[s]) begin
+            check(0, $sformatf("site %0d ready with a credit below W_EXH in a ledger case", s));
+          end
+          if (int'(dut.pending_r[s]) != pending) begin
+            check(0, $sformatf("site %0d pending work %0d, ledger %0d", s,
+                               int'(dut.pending_r[s]), pending));
+          end
+          if (int'($signed(dut.deficit_r[s])) != deficit) begin
+            check(0, $sformatf("site %0d deficit %0d, ledger %0d", s,
+                               int'($signed(dut.deficit_r[s])), deficit));
+          end
+        end
+        ledger_pending[s] = pending;
+        ledger_deficit[s] = deficit;
+        wait_work[s] = (sample_own[s] || visit || !sample_ready[s]) ? 0 : sample_wait[s];
+        if (wait_check[s] && int'(dut.wait_work_r[s]) != wait_work[s]) begin
+          check(0, $sformatf("site %0d work dispatched to others during its wait %0d, ledger %0d",
+                             s, int'(dut.wait_work_r[s]), wait_work[s]));
+        end
+      end
+      if (ledger_on) ledger_cycles++;
     end
   end
 
@@ -567,6 +716,12 @@ module tb_sched;
     site_rst = '0;
     measuring = 0;
     ahead_on = 0;
+    offer_ahead = 0;
+    ledger_on = 0;
+    ledger_cycles = 0;
+    wait_check = '0;
+    withdraw_loads = 0;
+    withdraw_offer_differs = 0;
     for (int c = 0; c < NUM_CTX; c++) begin
       jobs[c].delete();
       avail[c] = 0;
@@ -582,6 +737,7 @@ module tb_sched;
       drain[c] = 0;
       abandon_pending[c] = 0;
       cold[c] = 0;
+      offer_cf[c] = 0;
       end_at[c] = -1;
       ticket[c] = 0;
       t_ready[c] = -1;
@@ -928,6 +1084,80 @@ module tb_sched;
     check(done_count[c] == 2 && rt_dispatch_count[c] == 2, "real-time job ran as real-time");
     check(done_count[bg] >= ended + 2,
           "preempted and withdrawn pulses ran after the real-time pulse");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Refund of a withdrawn last pulse ahead of a job in the other mode
+  // ---------------------------------------------------------------------------
+  // Context 0 runs a job of two pulses, and its next job, in the other mode,
+  // waits behind it. The table offers that job as soon as both pulses are
+  // out. A real-time window of site 1 arrives while the second pulse waits
+  // in the next slot behind the first, so the second pulse is withdrawn and
+  // must be refunded its own work. The ledger checks the pending work and
+  // the deficit of every site in every cycle until both jobs have ended.
+  task automatic test_withdraw_refund(input bit first_cf);
+    int bg;
+    int c;
+    if (NUM_SITES < 2) return;
+    reset_all();
+    offer_ahead = 1;
+    ledger_on   = 1;
+    bg          = 0;
+    c           = 1 * CTX_PER_SITE;
+    add_job(bg, 2, 0, first_cf, 0);
+    add_job(bg, 3, 0, !first_cf, 0);
+    avail[bg] = 5;
+    add_job(c, 1, 1, 0, 0);
+    avail[c] = 0;
+    wait (run_slot.valid && run_slot.ctx == bg && next_slot.valid && next_slot.ctx == bg &&
+          left[bg] == 0);
+    to_falling_edge();
+    avail[c] = 1;
+    run(8000);
+    $display("tb_sched: withdraw of the last pulse of a%s job ahead of a%s job: ledger checked in %0d cycles",
+             first_cf ? " coarse-fine" : "n exhaustive", first_cf ? "n exhaustive" : " coarse-fine",
+             ledger_cycles);
+    check(n_withdraw[bg] == 1, "last pulse of the job withdrawn once");
+    check(withdraw_offer_differs, "offer named the next job's mode when the withdraw was reported");
+    check(done_count[c] == 1 && rt_dispatch_count[c] == 1, "real-time job ran as real-time");
+    check(!active[bg] && bg_dispatch_count[bg] == 5, "both background jobs ran to their end");
+    check(ledger_pending[0] == 0 && ledger_pending[1] == 0, "no work left pending after the runs");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Withdraw reported in the cycle of a load
+  // ---------------------------------------------------------------------------
+  // Sites 0 and 2 are backlogged, site 0 with twice the weight, so that two
+  // of its pulses are in the correlator at once. A real-time window of site 1
+  // arrives while the next slot holds a pulse of the running context of
+  // site 0. That pulse is withdrawn, and the real-time pulse is loaded in
+  // the cycle of the report. The work that site 2 counts while it waits must
+  // be refunded in that cycle too.
+  task automatic test_withdraw_load();
+    int c;
+    if (NUM_SITES < 3) return;
+    reset_all();
+    for (int s = 3; s < NUM_SITES; s++) weight[s] = 8'd0;
+    weight[0] = 8'd128;
+    ledger_on = 1;
+    wait_check[2] = 1'b1;
+    c = 1 * CTX_PER_SITE + 1 % CTX_PER_SITE;
+    backlog(0);
+    backlog(2 * CTX_PER_SITE);
+    add_job(c, 1, 1, 0, 0);
+    avail[c] = 0;
+    run(3000);
+    wait (run_slot.valid && run_slot.ctx == 0 && run_slot.progress < 64 && next_slot.valid &&
+          next_slot.ctx == 0);
+    to_falling_edge();
+    avail[c] = 1;
+    run(3000);
+    $display("tb_sched: withdraw with a load: %0d in one cycle, ledger checked in %0d cycles",
+             withdraw_loads, ledger_cycles);
+    check(n_withdraw[0] == 1, "next-slot pulse withdrawn once");
+    check(withdraw_loads == 1, "withdraw reported in the cycle of a load");
+    check(done_count[c] == 1 && rt_dispatch_count[c] == 1, "real-time job ran as real-time");
+    check(bg_dispatch_count[2*CTX_PER_SITE] > 0, "waiting site served");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1843,6 +2073,9 @@ module tb_sched;
     test_rt_slow_load();
     test_rt_withdraw(16, 0);
     test_rt_withdraw(200, 6);
+    test_withdraw_refund(0);
+    test_withdraw_refund(1);
+    test_withdraw_load();
     test_rt_two_sites(0, 0);
     test_rt_two_sites(400, 1);
     test_rt_three_sites();

@@ -170,6 +170,7 @@ module xcor_bench
   logic        [    CTX_W-1:0] withdraw_ctx;
   logic                        withdrawn_valid;
   logic        [    CTX_W-1:0] withdrawn_ctx;
+  mode_e                       withdrawn_mode;
   logic                        ld_valid;
   seg_rd_t                     ld;
   logic                        ld_data_valid;
@@ -243,6 +244,7 @@ module xcor_bench
       .o_abandoned_ctx     (abandoned_ctx),
       .o_withdrawn_valid   (withdrawn_valid),
       .o_withdrawn_ctx     (withdrawn_ctx),
+      .o_withdrawn_mode    (withdrawn_mode),
       .o_ld_valid          (ld_valid),
       .o_ld                (ld),
       .i_ld_data_valid     (ld_data_valid),
@@ -1109,6 +1111,7 @@ module xcor_bench
       if (withdrawn_valid) begin
         seen++;
         check(withdrawn_ctx == ctx_of_tmpl(tmpl_of(id)), "withdraw reported for another context");
+        check(withdrawn_mode == mode_of(id), "withdraw reported with another mode");
         for (int s = 0; s < NUM_SLOTS; s++) begin
           if (slot_pulse[s] == id && !slot_ended[s]) begin
             slot_abort[s] = 1'b1;
@@ -1500,6 +1503,22 @@ module xcor_bench
     check(first_issue[44] - last_issue[40] == 1, $sformatf(
           "pulse after a refused withdraw started %0d cycles after the last MAC cycle",
           first_issue[44] - last_issue[40]));
+    wait_quiet();
+
+    // Withdraw of a coarse-fine pulse waiting behind an exhaustive pulse of
+    // another context, reported with its own mode
+    pick = completions[40];
+    roll = completions[45];
+    dispatch(40, 1'b0);
+    while (pulse_issues[40] < WORK_EXH / 4) tick();
+    dispatch(45, 1'b0);
+    tick(16);
+    withdraw(45, withdraw_seen, withdraw_released, withdraw_cancelled);
+    check(withdraw_seen == 1 && mode_of(45) == MODE_COARSE_FINE, $sformatf(
+          "coarse-fine withdraw reported %0d times", withdraw_seen));
+    wait_done(40, pick + 1);
+    dispatch(45, 1'b0);
+    wait_done(45, roll + 1);
     wait_quiet();
 
     // Reference read error

@@ -187,6 +187,7 @@ module tb_xnorm #(
       .o_abandoned_ctx     (abandoned_ctx),
       .o_withdrawn_valid   (),
       .o_withdrawn_ctx     (),
+      .o_withdrawn_mode    (),
       .o_ld_valid          (ld_valid),
       .o_ld                (ld),
       .i_ld_data_valid     (ld_data_valid),
