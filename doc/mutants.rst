@@ -474,17 +474,6 @@ unchanged, in 348 s on one thread, and M16 with its partition and reduction
 files unchanged, in 767 s on one thread, with all 64 partitions proven.
 
 The other 11 rows (M04, M06, M10, M21, M25, M27, M29, M31, M34, M35 and M42),
-Row   File                       Line  Result      Time
-====  =========================  ====  ==========  ========
-M20   saw_ctx.sv                 361   killed      405 s
-M38   saw_tc.sv                  270   killed      856 s
-M44   saw_ctx_record.sv          221   killed      393 s
-====  =========================  ====  ==========  ========
-
-Both baselines passed first. The other rows of the two units lie in files
-that the split left alone, or in ``saw_ctx_pkg.sv`` on a line that did not
-move (M21), and were not run on this tree.
-=======
 whose lines did not move, were not run on this tree. They were run later,
 after the change to the abandon hit of the correlator sequencer (section 6.8).
 
