@@ -112,7 +112,7 @@ on the shared build machine.
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 Unit       Copies  Cells      Area (um2)   Macros  Slack    Reg-reg  Time      Memory
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
-saw_sched  1       13,226     1,487        0       786      1,458    1.6 min   0.2 GB
+saw_sched  1       13,075     1,470        0       894      1,413    2.0 min   0.2 GB
 saw_q      1       18,891     2,653        0       1,145    1,595    0.6 min   0.2 GB
 saw_regs   1       17,838     2,336        0       1,452    1,907    0.7 min   0.2 GB
 saw_fault  1       416        57           0       1,450    2,374    0.1 min   0.2 GB
@@ -146,8 +146,10 @@ is not comparable and its memory was not recorded. The rows of ``saw_tc``,
 change, and their synthesis on it was not finished. The row of
 ``saw_sched`` was taken once more by ``make gate-sched``, which synthesizes
 the unit again when its sources change, on the RTL with the hold restart,
-the next-slot withdraw and the visit rule of deficit round robin. The other
-rows are older.
+the next-slot withdraw and the visit rule of deficit round robin, and last
+with ``make synth-unit-sched`` on the RTL that refunds a withdrawn pulse by
+the mode in the correlator's report, on one core of a machine at a load of
+about 20. The other rows are older.
 
 No synthesized unit has a failing path, and every one keeps more than 400 ps.
 The area of ``saw_seg`` includes its 32 macros (2,752 um2 each). The figures
