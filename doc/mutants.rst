@@ -580,3 +580,33 @@ The issue stage gained an input, which moved M38 from line 270 to line 271 of
 files that the change left alone. M38 was run with
 ``make mutants MUTANT_FLAGS='--ids M38 --jobs 1'`` on a shared machine, after
 its baseline passed, and was killed by ``test-unit-tc`` in 823 s.
+
+6.10 Runs on the Withdraw Report
+--------------------------------
+
+The correlator reports the mode of a withdrawn pulse with the withdraw, and
+saw_sched refunds the work of that mode (microarchitecture document, section
+3.4.1). The new output of saw_xcor_seq moved M05 and M06 down by one line,
+and the changes of saw_sched moved M07 and M08 by one line and M40 and M41
+by three, each with its statement unchanged, as ``run_mutants.py
+--relocate`` found. The six rows were run with
+``make mutants JOBS=2 MUTANT_FLAGS='--jobs 1 --ids M05 M06 M07 M08 M40 M41'``
+on a shared machine at a load of about 20, after the baselines of
+``test-unit-sched`` and ``test-unit-xcor`` had passed. The whole run took
+456 s and printed
+``mutants: 6 killed, 0 survived, 0 not built, 0 proven equivalent, 0 waived``.
+The results are given in the following table.
+
+====  =========================  ====  ==========  ========
+Row   File                       Line  Result      Time
+====  =========================  ====  ==========  ========
+M05   saw_xcor_seq.sv            432   killed      42 s
+M06   saw_xcor_seq.sv            382   killed      30 s
+M07   saw_sched.sv               429   killed      72 s
+M08   saw_sched.sv               419   killed      73 s
+M40   saw_sched.sv               801   killed      27 s
+M41   saw_sched.sv               576   killed      68 s
+====  =========================  ====  ==========  ========
+
+The other rows lie in files that the change left alone and were not run on
+this tree.
