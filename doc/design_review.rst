@@ -492,9 +492,12 @@ column names the test or proof that covers each fix.
      - A second preemption that finds the suspended slot taken was handled
        by logic that no check showed to be unreachable.
      - medium
-     - The assertion ``a_no_displace`` and a proof over saw_xcor_seq with
-       free inputs show the case unreachable. The logic is still in the RTL.
-     - ``make formal-xcor_slot.default`` (and ``.small``, ``.large``).
+     - The assertion ``a_no_displace`` (no preemption while the suspended
+       slot is held) and a proof over saw_xcor_seq with free inputs show the
+       case unreachable. The displacement path, its abandon report and the
+       rewind of saw_ctx that it fed were removed from the RTL (section 8).
+     - ``make formal-xcor_slot.default`` (and ``.small``, ``.large``),
+       ``make test-unit-xcor``.
    * - V4
      - The normalizer's check that a reused slot reads its own reference
        energy relied on a flag that was never cleared per pulse, so it could
@@ -530,12 +533,17 @@ column names the test or proof that covers each fix.
      - Removed. Fill errors poison the job through the cache.
      - ``make test-unit-xcor`` (the error names the slot of the request).
    * - V9
-     - The normalizer's per-slot tables are sized for four slots, one more
-       than the correlator has, and saw_seg sizes its reserve sums for at
+     - The normalizer's per-slot tables were sized for four slots, one more
+       than the correlator has, and saw_seg sized its reserve sums for at
        most eight sites without a check.
      - low
-     - Not changed. Listed in the README.
-     - None.
+     - The normalizer's tables are sized by XCOR_SLOTS, the correlator's
+       slot count, with an elaboration check on the width of the slot number
+       and the assertion ``a_slots_in_range`` (section 8). saw_seg stops
+       elaboration for a build with more sites than its sums hold.
+     - ``make test-unit-norm``, ``make test-unit-xnorm`` and their small,
+       mid and large builds, ``make lint`` (the saw_seg check fires on a
+       16-site build list), ``make test-unit-seg``.
 
 7. Review of the Warm-Before-Run Change
 =======================================
@@ -662,12 +670,14 @@ and takes the next live pulse in the same cycle, with cases in
 ``make test-unit-xcor`` for an abandon of an idle context, of the running
 pulse in its last MAC cycle, and of an occupied next slot and a suspended slot
 in the last MAC cycle of another site's pulse, and every record of the
-backlogged sites then lands on its fault-free cycle. In the last run the 202
-real-time jobs took at most 75 cycles over their own work and the shares of
-the three backlogged sites were within {BAD_SHARE} of their weights over
-250,000 cycles. The bad site captures nothing, so none of its jobs runs a
-pulse, and the abort of a pulse in the correlator by a watchdog or by a
-poisoned fill of a warm context is not in this run.
+backlogged sites then lands at most one lag group (8 cycles) after its
+fault-free cycle. In the last run the 202 real-time jobs took at most 77
+cycles over their own work and the shares of the three backlogged sites were
+within 0.41 % of their weights over 250,000 cycles
+(``make test-top-default-bad_device``), and within 0.21 % over 10^6 cycles in
+``make test-top-default-bad_device_long``. The bad site captures nothing, so
+none of its jobs runs a pulse. The aborts of a pulse in the correlator are
+run separately (section 8).
 
 A later proof of the wait bound with ready flags that drop alone found one
 more fault of the change's specification. On the two-site scheduler build,

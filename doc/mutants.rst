@@ -657,3 +657,28 @@ M41   saw_sched.sv               576   killed      68 s
 
 The other rows lie in files that the change left alone and were not run on
 this tree.
+
+6.13 Runs on the Merged Tree
+----------------------------
+
+The changes of sections 6.10 to 6.12 were merged with an elaboration check
+in ``saw_seg.sv``, which stops a build with more sites than the reserve sums
+hold. ``run_mutants.py --relocate`` then moved M05 to line 427 and M06 to line
+377 of ``saw_xcor_seq.sv``, M20 to line 363 of ``saw_ctx.sv`` and M42 to line
+548 of ``saw_seg.sv``, and the old text of M17 stood on three lines of
+``saw_seg.sv``, so its row was moved by hand to line 603, nine lines below
+its old line 594, as the check moved every later line. The five rows were
+run with ``make mutants MUTANT_FLAGS='--jobs 2 --ids M05 M06 M17 M20 M42'``
+on a shared machine, after their baselines passed, and the run printed
+``mutants: 5 killed, 0 survived, 0 not built, 0 proven equivalent, 0 waived``.
+The results are given in the following table.
+
+====  =========================  ====  ==========  ========  ==================
+Row   File                       Line  Result      Time      Killed by
+====  =========================  ====  ==========  ========  ==================
+M05   saw_xcor_seq.sv            427   killed      42 s      ``test-unit-xcor``
+M06   saw_xcor_seq.sv            377   killed      30 s      ``test-unit-xcor``
+M17   saw_seg.sv                 603   killed      19 s      ``test-unit-seg``
+M20   saw_ctx.sv                 363   killed      38 s      ``test-unit-ctx``
+M42   saw_seg.sv                 548   killed      17 s      ``test-unit-seg``
+====  =========================  ====  ==========  ========  ==================
