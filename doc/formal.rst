@@ -649,6 +649,16 @@ waits for the hold count instead. No proof covers the withdraw, which the
 scheduler and correlator benches check (``make test-unit-sched``, ``make
 test-unit-xcor``).
 
+The charge of the unrun work of an aborted job (specification, section 8.2)
+came later still. The harness ties ``i_abandon_final`` of ``saw_sched`` low,
+because its job table never aborts a job, so the owed state of each site
+stays clear and no proof covers the charge, which the scheduler bench checks
+against its ledger (``make test-unit-sched``). With the tie,
+``make formal-sched_wait.sites2`` and ``make formal-sched_wait.steady2``
+passed again in 386 s and 258 s of CPU time and
+``make formal-sched_wait.borrow2_cover`` in 2 s. The slow proofs of the
+harness were not run on this change.
+
 5. Template Cache
 =================
 

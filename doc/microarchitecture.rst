@@ -288,6 +288,9 @@ i_rewind_valid         logic        in      strobe, abandon the context's pulses
 i_rewind_ctx           ctx id       in      and replay them from its oldest claim
 i_withdrawn_valid      logic        in      strobe, the context's newest pulse was
 i_withdrawn_ctx        ctx id       in      withdrawn unstarted from the correlator
+o_abandon_valid        logic        out     strobe, drop every pulse of a context
+o_abandon_ctx          ctx id       out     that context
+o_abandon_final        logic        out     the abandon ends an aborted job
 =====================  ===========  ======  ======================================
 
 The offers of saw_ctx come from registers. Ring room and the site enables
@@ -353,6 +356,30 @@ the deficit of every site in every cycle, and the work counted for the wait
 bound of a backlogged site. A blocking real-time job is abandoned when the
 waiting job has waited Q - 24 cycles with its pulse already in the correlator,
 or Q - 64 cycles when it is not yet dispatched.
+
+saw_ctx sends every abandon to saw_xcor and saw_sched from a register, one
+cycle after its arbiter grants it. ``o_abandon_final`` is set when the granted
+context is in its job-abort drain after a watchdog expiry or a poisoned fill,
+because the pulses of an aborted job never run again. It is clear for a
+rewind asked by saw_sched, whose pulses are replayed, and for the drain of a
+site going down, whose pending work saw_sched clears as for an idle site. An
+abort that arrives before the grant of a rewind moves the context to the
+abort drain, so that abandon is final. A final abandon of a context with
+pulses in flight sets the site's ``owed_r`` bit in saw_sched. While it is
+set, the pending work is not cleared when the site's flight drops to zero,
+and in every cycle without a pulse of the site in flight the pending work
+and the deficit both go down by one, as for an occupied cycle (specification,
+section 8.2). The bit clears when the pending work reaches zero. Charging the
+whole pending work to the deficit at once was tried first and still left
+site 3 of ``make test-top-default-abort_suspended_poison`` 360 cycles late,
+because a visit that finds the deficit at or below zero adds a full credit,
+where the same visit without the fault finds it positive and only caps it
+while the pending work holds the site back. The bit and the pending work both come from registers, so no path from an input
+to an output is added. ``make test-unit-sched`` aborts a job whose running
+pulse is the only pulse of its site in the correlator, and one whose site
+has a sibling pulse in the next slot, and its ledger checks the pending work
+and the deficit in every cycle. The proof harness of the wait bound ties
+``i_abandon_final`` low, so no proof covers the charge.
 
 A context whose ready flag is low, because it is cold, waits for a window or
 has no ring room, holds no turn and counts no wait. Its turn is given up in

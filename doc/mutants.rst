@@ -657,3 +657,36 @@ M41   saw_sched.sv               576   killed      68 s
 
 The other rows lie in files that the change left alone and were not run on
 this tree.
+
+6.13 Runs on the Charge of an Aborted Job's Work
+------------------------------------------------
+
+saw_ctx reports whether an abandon ends an aborted job, and saw_sched keeps
+and charges the pending work of such a job (microarchitecture document,
+section 3.4.1). The new port and state moved M07, M08 and M41 of saw_sched
+down by one line and M40 by 22, and the new declarations and report of
+saw_ctx moved M20 by four, each with its statement unchanged, as
+``run_mutants.py --relocate`` found. The five rows were run with
+``make mutants MUTANT_FLAGS='--jobs 1 --ids M07 M08 M20 M40 M41'`` on a
+shared machine at a load of about 9, after the baselines of
+``test-unit-ctx`` and ``test-unit-sched`` had passed, and the run printed
+``mutants: 5 killed, 0 survived, 0 not built, 0 proven equivalent, 0 waived``.
+The results are given in the following table.
+
+====  =========================  ====  ==========  ========
+Row   File                       Line  Result      Time
+====  =========================  ====  ==========  ========
+M07   saw_sched.sv               430   killed      46 s
+M08   saw_sched.sv               420   killed      48 s
+M20   saw_ctx.sv                 367   killed      9 s
+M40   saw_sched.sv               823   killed      6 s
+M41   saw_sched.sv               577   killed      66 s
+====  =========================  ====  ==========  ========
+
+The change also edited the job table bench, which kills M18, M19, M21 and
+M44, whose lines did not move. Those rows were run in the same way with
+``make mutants MUTANT_FLAGS='--jobs 1 --ids M18 M19 M21 M44'``, and the run
+printed
+``mutants: 4 killed, 0 survived, 0 not built, 0 proven equivalent, 0 waived``,
+each row killed by ``test-unit-ctx`` in 10 s to 38 s. The rows of files that
+the change left alone were not run on this tree.

@@ -1425,14 +1425,16 @@ abort_running_fill_error  pass     563 checks, errored fill back 2,785 cycles
                                    later, the next job's touch filling 64 lines,
                                    real-time jobs at most 69 cycles over their
                                    own work
-abort_suspended_poison    fail     561 checks passed and 2 failed. Refill of
-                                   line 48 issued at 1,708, real-time job ready
-                                   at 1,716 in both runs and written at 2,298,
-                                   errored fill back at 1,982, and without the
-                                   fault the victim's pulse written 175 cycles
-                                   after the real-time record. Site 3 up to 360
-                                   cycles later, real-time jobs at most 70
-                                   cycles over their own work
+abort_suspended_poison    pass     563 checks. Refill of line 48 issued at
+                                   1,708, real-time job ready at 1,716 in both
+                                   runs and written at 2,298, errored fill
+                                   back at 1,982 and the job record at 2,065,
+                                   and without the fault the victim's pulse
+                                   written 175 cycles after the real-time
+                                   record. The other sites at most 0 cycles
+                                   later (sites 0 and 3 up to 152 cycles
+                                   earlier), real-time jobs at most 70 cycles
+                                   over their own work
 ========================  =======  =================================================
 
 The first run of abort_running_watchdog failed 4 checks. The refills of
@@ -1445,10 +1447,8 @@ template, so section 9.3 now installs such fills and discards only those of
 a poisoned job, a site reset or a swap. The check was changed to that rule,
 and the run passes.
 
-abort_suspended_poison fails and stays in the CI set as a listed known
-failure. The victim's site keeps its turn after the abort and runs two full pulses of its sibling context, where the run without the
-fault resumed the suspended pulse for its last phases and ran one more
-pulse. The case is given in the following table.
+abort_suspended_poison failed in its first run, which is given in the
+following table.
 
 ===========  ====================================================================
 Item         Content
@@ -1463,11 +1463,26 @@ Seen         counted from the offer of the real-time record on the ring
              1,024 cycles and site 3 its record after 1,536, against the
              resumed pulse after 152, the job's third pulse after 664 and
              site 3 after 1,176 without the fault, so the record of site 3
-             comes 360 cycles later. The ports do not show the deficit. A
-             likely cause is that the work the dropped pulse had not run was
-             never charged to site 1 (section 8.2), which then had credit for
-             a second pulse in its turn
+             comes 360 cycles later
+Cause        when the abort dropped the suspended pulse, no other pulse of
+             site 1 was in flight, so the scheduler cleared the site's work
+             not yet charged (640 cycles, the unrun part of the pulse and the
+             work of a sibling pulse evicted earlier for the real-time pulse)
+             and the projected deficit of site 1 rose by as much. The turn,
+             which came back to site 1 every few cycles while no other site
+             had background work, then found credit for a second sibling pulse
+Fix          the work not yet charged of a site whose aborted job had pulses
+             in flight is kept and charged one cycle at a time while the site
+             has no pulse in flight (specification, section 8.2). Charging it
+             to the deficit at once left site 3 360 cycles late as well,
+             because the next visit found the deficit of site 1 below zero
+             and added a full credit, where the run without the fault found
+             it positive and only capped it
 ===========  ====================================================================
+
+With the fix the run passes, as the table of results shows, and it is no
+longer a listed known failure. The scheduler bench (``make test-unit-sched``)
+checks the rule in every cycle against its ledger.
 
 9. Coverage
 ===========

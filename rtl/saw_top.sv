@@ -149,6 +149,7 @@ module saw_top
   pulse_t                           disp;
   logic                             abandon_valid;
   logic           [      CTX_W-1:0] abandon_ctx;
+  logic                             abandon_final;
   logic                             occ_valid;
   logic           [      CTX_W-1:0] occ_ctx;
   logic                             start_valid;
@@ -551,6 +552,7 @@ module saw_top
       .o_release_seg     (release_seg),
       .o_abandon_valid   (abandon_valid),
       .o_abandon_ctx     (abandon_ctx),
+      .o_abandon_final   (abandon_final),
       .i_withdrawn_valid (withdrawn_valid),
       .i_withdrawn_ctx   (withdrawn_ctx),
       .i_res_valid       (stat_res_valid),
@@ -593,6 +595,7 @@ module saw_top
       .i_job_end        (sched_job_end),
       .i_abandon_valid  (abandon_valid),
       .i_abandon_ctx    (abandon_ctx),
+      .i_abandon_final  (abandon_final),
       .o_pick_valid     (pick_valid),
       .o_pick_ctx       (pick_ctx),
       .o_offer_valid    (offer_valid),

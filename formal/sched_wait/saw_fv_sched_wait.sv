@@ -130,6 +130,7 @@ module saw_fv_sched_wait
       .i_job_end        (job_end),
       .i_abandon_valid  (abandon_valid_r),
       .i_abandon_ctx    (abandon_ctx_r),
+      .i_abandon_final  (1'b0),
       .o_pick_valid     (pick_valid),
       .o_pick_ctx       (pick_ctx),
       .o_offer_valid    (offer_valid),

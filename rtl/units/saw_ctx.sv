@@ -47,6 +47,7 @@ module saw_ctx
     // Correlator and normalizer
     output logic                o_abandon_valid,
     output logic    [CTX_W-1:0] o_abandon_ctx,
+    output logic                o_abandon_final,
     input  logic                i_withdrawn_valid,
     input  logic    [CTX_W-1:0] i_withdrawn_ctx,
     input  logic                i_res_valid,
@@ -183,6 +184,8 @@ module saw_ctx
   logic                          abandon_grant_valid;
   logic                          abandon_valid_r;
   logic        [      CTX_W-1:0] abandon_ctx_r;
+  logic        [    NUM_CTX-1:0] abandon_final_vec;
+  logic                          abandon_final_r;
   line_addr_t                    touch_base          [NUM_SITES];
   logic                          touch_full;
   gen_t                          touch_gen;
@@ -270,6 +273,7 @@ module saw_ctx
     assign ctx_retire[c] = (res_normal || res_discard) && (res_ctx == CTX_W'(c));
     assign ctx_release_grant[c] = release_grant_vec[c];
     assign ctx_abandon_grant[c] = abandon_grant_vec[c];
+    assign abandon_final_vec[c] = ctx_state[c] == CTX_ABORT_DRAIN;
 
     // The offer or the pick of this context must reach the correlator before
     // its abandon, or the abandon would miss the pulse.
@@ -520,18 +524,24 @@ module saw_ctx
       .o_valid    (abandon_grant_valid)
   );
 
+  // An abandon granted in the job-abort drain is final, because the aborted
+  // job never reruns its pulses. Rewinds and the drain of a site going down
+  // are not.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       abandon_valid_r <= 1'b0;
       abandon_ctx_r   <= '0;
+      abandon_final_r <= 1'b0;
     end else begin
       abandon_valid_r <= abandon_grant_valid;
       abandon_ctx_r   <= abandon_grant_ctx;
+      abandon_final_r <= abandon_grant_valid && ((abandon_grant_vec & abandon_final_vec) != '0);
     end
   end
 
   assign o_abandon_valid = abandon_valid_r;
   assign o_abandon_ctx   = abandon_ctx_r;
+  assign o_abandon_final = abandon_final_r;
 
   // ---------------------------------------------------------------------------
   // Cache maintenance
@@ -610,6 +620,9 @@ module saw_ctx
   a_pick_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_pick_valid |-> o_sched_ready[i_pick_ctx]);
+
+  a_abandon_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abandon_final |-> o_abandon_valid);
 
   for (genvar s = 0; s < NUM_SITES; s++) begin : g_site_check
     a_no_dispatch_in_reset :

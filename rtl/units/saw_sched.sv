@@ -21,6 +21,7 @@ module saw_sched
     input  logic   [NUM_CTX-1:0] i_job_end,
     input  logic                 i_abandon_valid,
     input  logic   [  CTX_W-1:0] i_abandon_ctx,
+    input  logic                 i_abandon_final,
     output logic                 o_pick_valid,
     output logic   [  CTX_W-1:0] o_pick_ctx,
     output logic                 o_offer_valid,
@@ -702,12 +703,26 @@ module saw_sched
   // Deficits
   // ---------------------------------------------------------------------------
   // Projected deficit, less the work dispatched and not yet charged
-  deficit_t projected    [NUM_SITES];
-  logic     passed_light;
+  deficit_t                 projected    [NUM_SITES];
+  logic                     passed_light;
+  logic     [NUM_SITES-1:0] owed_r;
+  logic     [NUM_SITES-1:0] owed_nxt;
+  logic     [NUM_SITES-1:0] owed_set;
 
   always_comb begin
     for (int s = 0; s < NUM_SITES; s++) begin
       projected[s] = deficit_r[s] - $signed({{(DEFICIT_W - PENDING_W) {1'b0}}, pending_r[s]});
+    end
+  end
+
+  // A final abandon drops pulses of an aborted job, which never run again.
+  // Their work stays pending and is charged one cycle at a time while the
+  // site has no pulse in flight, as if they still ran, so neither a cleared
+  // pending count nor a visit to a site in debt gives the site their credit.
+  always_comb begin
+    for (int s = 0; s < NUM_SITES; s++) begin
+      owed_set[s] = i_abandon_valid && i_abandon_final && (ctx_site(i_abandon_ctx) == SITE_W'(s)) &&
+          ((flight_rt_r[i_abandon_ctx] != '0) || (flight_bg_r[i_abandon_ctx] != '0));
     end
   end
 
@@ -720,11 +735,15 @@ module saw_sched
   always_comb begin
     for (int s = 0; s < NUM_SITES; s++) begin
       logic     charge;
+      logic     owed_cycle;
+      logic     spend;
       logic     capped;
       deficit_t value;
       pending_t add;
       pending_t refund;
       charge = i_occ_valid && (ctx_site(i_occ_ctx) == SITE_W'(s));
+      owed_cycle = owed_r[s] && !site_flight[s] && (pending_r[s] != '0);
+      spend = charge || owed_cycle;
       add = (load && (pick_site == SITE_W'(s))) ? pulse_work(i_pulse[pick].mode) : '0;
       refund = (i_withdrawn_valid && (ctx_site(i_withdrawn_ctx) == SITE_W'(s))) ? withdrawn_work :
           '0;
@@ -739,7 +758,7 @@ module saw_sched
       if (advance && (next_turn == SITE_W'(s))) begin
         value = capped ? credit_of(i_weight[s]) : value + credit_of(i_weight[s]);
       end
-      if (charge && (deficit_r[s] != DEFICIT_MIN)) begin
+      if (spend && (deficit_r[s] != DEFICIT_MIN)) begin
         value = value - 1'b1;
       end
       if (!site_ready[s] && !site_flight[s] && (value > 0)) begin
@@ -748,14 +767,15 @@ module saw_sched
       deficit_nxt[s] = value;
 
       pending_nxt[s] = pending_r[s] + add;
-      if (charge && (pending_r[s] != '0)) begin
+      if (spend && (pending_r[s] != '0)) begin
         pending_nxt[s] = pending_nxt[s] - 1'b1;
       end
       // A withdrawn pulse is never charged
       pending_nxt[s] = (pending_nxt[s] > refund) ? pending_nxt[s] - refund : '0;
-      if (!site_flight[s] && (add == '0)) begin
+      if (!site_flight[s] && (add == '0) && !owed_r[s]) begin
         pending_nxt[s] = '0;
       end
+      owed_nxt[s] = owed_set[s] || (owed_r[s] && (pending_nxt[s] != '0));
     end
   end
 
@@ -774,6 +794,7 @@ module saw_sched
       mac_started_r <= '0;
       has_credit_r  <= '0;
       may_borrow_r  <= '0;
+      owed_r        <= '0;
       disp_valid_r  <= 1'b0;
       for (int s = 0; s < NUM_SITES; s++) begin
         deficit_r[s] <= '0;
@@ -795,6 +816,7 @@ module saw_sched
       rt_started_r  <= rt_started_nxt;
       rt_closed_r   <= rt_closed_nxt;
       mac_started_r <= mac_started_nxt;
+      owed_r        <= owed_nxt;
       if (load) begin
         disp_valid_r <= 1'b1;
       end else if (i_disp_ready) begin

@@ -55,6 +55,7 @@ module tb_ctx;
   logic      [NUM_SITES-1:0] site_flushed;
   logic                      abandon_valid;
   logic      [    CTX_W-1:0] abandon_ctx;
+  logic                      abandon_final;
   logic                      withdrawn_valid;
   logic      [    CTX_W-1:0] withdrawn_ctx;
   logic                      res_valid;
@@ -120,6 +121,7 @@ module tb_ctx;
       .o_release_seg     (release_seg),
       .o_abandon_valid   (abandon_valid),
       .o_abandon_ctx     (abandon_ctx),
+      .o_abandon_final   (abandon_final),
       .i_withdrawn_valid (withdrawn_valid),
       .i_withdrawn_ctx   (withdrawn_ctx),
       .i_res_valid       (res_valid),
@@ -275,6 +277,8 @@ module tb_ctx;
   bit             check_latency;
   int             n_latency;
   int             n_abandon;
+  int             n_final         [  NUM_CTX];
+  int             n_not_final     [  NUM_CTX];
   bit             closed_now      [  NUM_CTX];
   int             timeout_handoff;
   int             maint_op        [        $];
@@ -821,6 +825,8 @@ module tb_ctx;
         automatic int c = int'(abandon_ctx);
         automatic int kept = 0;
         n_abandon++;
+        if (abandon_final) n_final[c]++;
+        else n_not_final[c]++;
         for (int i = flight.size() - 1; i >= 0; i--) begin
           if (flight[i].c == c) begin
             if (flight[i].mac_done <= now) kept++;
@@ -1117,6 +1123,10 @@ module tb_ctx;
     last_res_time = 0;
     n_records = 0;
     n_abandon = 0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      n_final[c] = 0;
+      n_not_final[c] = 0;
+    end
     check_latency = 0;
     flight.delete();
     commit_site_q.delete();

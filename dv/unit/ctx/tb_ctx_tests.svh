@@ -229,6 +229,7 @@ task automatic test_watchdog();
   run(FLUSH + 40);
   check(timeout_handoff >= expire + FLUSH && timeout_handoff <= expire + FLUSH + 40, $sformatf(
         "TIMEOUT record %0d cycles after expiry", timeout_handoff - expire));
+  check(n_final[c] == 1 && n_not_final[c] == 0, "abandon of the expired job reported final");
   commits(2, 2);
   settle(20000);
   expect_drained("watchdog");
@@ -256,6 +257,8 @@ task automatic test_poison();
   poison_req_mask = (1 << c) | (1 << d);
   poison_req = 1;
   run(300);
+  check(n_final[c] == 1 && n_final[d] == 1, "abandons of the poisoned jobs reported final");
+  check(n_not_final[c] == 0 && n_not_final[d] == 0, "every abandon of a poisoned job final");
   commits(1, 2);
   settle(20000);
   work_min = 8;
@@ -290,6 +293,7 @@ task automatic test_rewind();
   run(30);
   rewind_req = c;
   settle(20000);
+  check(n_not_final[c] == 3 && n_final[c] == 0, "abandons of the rewinds not reported final");
   work_min = 8;
   work_max = 60;
   expect_drained("rewind");
@@ -383,6 +387,10 @@ task automatic test_site_reset(input bit by_error);
     waited++;
   end
   check(site_flush[s] && site_quiet[s], "site drained, flushed and quiet");
+  for (int c = s * CPS; c < (s + 1) * CPS; c++) begin
+    check(n_not_final[c] >= 1 && n_final[c] == 0,
+          "abandons of a site going down not reported final");
+  end
   check(waited >= FLUSH, "flush only after the pulses have left");
   for (int c = s * CPS; c < (s + 1) * CPS; c++) begin
     check(!job_active[c] && !job_pending[c], "jobs of the reset site dropped");

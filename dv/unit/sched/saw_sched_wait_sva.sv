@@ -20,6 +20,7 @@ module saw_sched_wait_sva
     input logic        [  NUM_CTX-1:0] i_job_end,
     input logic                        i_abandon_valid,
     input logic        [    CTX_W-1:0] i_abandon_ctx,
+    input logic                        i_abandon_final,
     input logic                        o_pick_valid,
     input logic        [    CTX_W-1:0] o_pick_ctx,
     input logic                        o_offer_valid,
@@ -73,11 +74,13 @@ module saw_sched_wait_sva
   // alone, without its pick and while another context of its site stays
   // ready, stays low for LOW_MIN cycles, a rewound context is not ready
   // until its abandon, and a job ends only once its pulses have left the
-  // correlator. It assumes of saw_xcor that a group end is reported only in an
-  // occupied cycle. The harness keeps a rewound context idle in the cycle of its
-  // abandon and lets it become ready right after. The testbench brings the context back
-  // for the abandon cycle and drops it again while the correlator drains, so
-  // those cycles are not checked.
+  // correlator. An abandon follows a rewind, or is final and ends an aborted
+  // job, which the formal harness never has. It assumes of saw_xcor that a
+  // group end is reported only in an occupied cycle. The harness keeps a
+  // rewound context idle in the cycle of its abandon and lets it become ready
+  // right after. The testbench brings the context back for the abandon cycle
+  // and drops it again while the correlator drains, so those cycles are not
+  // checked.
   logic        [NUM_CTX-1:0] ready_r;
   logic        [NUM_CTX-1:0] picked_r;
   logic        [NUM_CTX-1:0] job_picked_r;
@@ -177,7 +180,8 @@ module saw_sched_wait_sva
 
   a_env_abandon_rewound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_abandon_valid |-> rewound_r[i_abandon_ctx] && !named_r[i_abandon_ctx]);
+                   i_abandon_valid |-> (rewound_r[i_abandon_ctx] || i_abandon_final)
+                                       && !named_r[i_abandon_ctx]);
 
   a_env_boundary_occupied :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_boundary |-> i_occ_valid);
@@ -550,6 +554,7 @@ bind saw_sched saw_sched_wait_sva u_wait_sva (
     .i_job_end        (i_job_end),
     .i_abandon_valid  (i_abandon_valid),
     .i_abandon_ctx    (i_abandon_ctx),
+    .i_abandon_final  (i_abandon_final),
     .o_pick_valid     (o_pick_valid),
     .o_pick_ctx       (o_pick_ctx),
     .o_offer_valid    (o_offer_valid),

@@ -33,6 +33,7 @@ module tb_sched;
   logic   [  NUM_CTX-1:0] job_end;
   logic                   abandon_valid;
   logic   [    CTX_W-1:0] abandon_ctx;
+  logic                   abandon_final;
   logic                   pick_valid;
   logic   [    CTX_W-1:0] pick_ctx;
   logic                   offer_valid;
@@ -72,6 +73,7 @@ module tb_sched;
       .i_job_end        (job_end),
       .i_abandon_valid  (abandon_valid),
       .i_abandon_ctx    (abandon_ctx),
+      .i_abandon_final  (abandon_final),
       .o_pick_valid     (pick_valid),
       .o_pick_ctx       (pick_ctx),
       .o_offer_valid    (offer_valid),
@@ -147,6 +149,10 @@ module tb_sched;
   int        room_errors;
   int        drain            [  NUM_CTX];
   bit        abandon_pending  [  NUM_CTX];
+  bit        aborting         [  NUM_CTX];
+  int        n_final          [  NUM_CTX];
+  int        pulse_occ        [  NUM_CTX];
+  int        abort_charged    [  NUM_CTX];
   int        end_at           [  NUM_CTX];
   int        ticket           [  NUM_CTX];
   bit        site_hold        [NUM_SITES];
@@ -222,7 +228,8 @@ module tb_sched;
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       table_ready[c] = active[c] && avail[c] > 0 && left[c] > 0 && drain[c] == 0 &&
-                       !abandon_pending[c] && !site_hold[c/CTX_PER_SITE] && !cold[c];
+                       !abandon_pending[c] && !aborting[c] && !site_hold[c/CTX_PER_SITE] &&
+                       !cold[c];
       table_rt[c] = active[c] && rt_live[c];
       table_last[c] = left[c] == 1;
     end
@@ -444,6 +451,7 @@ module tb_sched;
       boundary        <= 0;
       disp_ready      <= 1;
       abandon_valid   <= 0;
+      abandon_final   <= 0;
       job_end         <= '0;
     end else begin
       automatic logic [NUM_CTX-1:0] job_end_v = '0;
@@ -454,8 +462,16 @@ module tb_sched;
       if (abandon_valid) begin
         automatic int c = int'(abandon_ctx);
         automatic int n = drop_ctx(c);
-        left[c] += n;
-        avail[c] += n;
+        if (abandon_final) begin
+          // An aborted job reruns nothing and ends once the datapath has drained
+          n_final[c]++;
+          left[c] = 0;
+          aborting[c] = 0;
+          end_at[c] = cycle + FLUSH;
+        end else begin
+          left[c] += n;
+          avail[c] += n;
+        end
         drain[c] = FLUSH;
       end
 
@@ -479,6 +495,11 @@ module tb_sched;
         t_first_mac[int'(start_ctx)] = cycle;
       end
       if (start_valid) start_log[int'(start_ctx)].push_back(cycle);
+      if (start_valid) pulse_occ[int'(start_ctx)] = 0;
+      if (occ_valid) pulse_occ[int'(occ_ctx)]++;
+      if (abandon_valid && abandon_final) begin
+        abort_charged[int'(abandon_ctx)] = pulse_occ[int'(abandon_ctx)];
+      end
       if (end_valid) begin
         automatic int c = int'(end_ctx);
         done_count[c]++;
@@ -538,6 +559,7 @@ module tb_sched;
       end
       abandon_valid <= abandon_v;
       abandon_ctx   <= CTX_W'(abandon_c);
+      abandon_final <= abandon_v && aborting[abandon_c];
 
       // Drain, window arrivals and job ends
       for (int c = 0; c < NUM_CTX; c++) begin
@@ -572,7 +594,10 @@ module tb_sched;
   // the falling edge that follows, where the scheduler's registers are read.
   // A case that runs the ledger must keep every credit at or above W_EXH and
   // see no rewind, because an abandon decided inside the scheduler clears
-  // flight counts that the ports show only later.
+  // flight counts that the ports show only later. After a final abandon,
+  // which ends an aborted job that had pulses in flight, the site's pending
+  // work is not cleared. It shrinks by one, and the deficit with it, in
+  // every cycle in which the site has no pulse in flight, until it is zero.
   bit                 ledger_on;
   int                 ledger_cycles;
   int                 ledger_pending [NUM_SITES];
@@ -585,6 +610,10 @@ module tb_sched;
   bit                 sample_busy    [NUM_SITES];
   bit                 sample_ready   [NUM_SITES];
   int                 sample_credit  [NUM_SITES];
+  bit                 sample_owed_set[NUM_SITES];
+  bit                 ledger_owed    [NUM_SITES];
+  int                 ledger_owed_sets;
+  int                 ledger_owed_cycles;
 
   // Work dispatched to other sites since the last turn or load of a site
   // that is backlogged with background work alone, as the scheduler counts
@@ -606,6 +635,7 @@ module tb_sched;
         wait_work[s] = 0;
       end
       for (int c = 0; c < NUM_CTX; c++) ledger_flight[c] = 0;
+      for (int s = 0; s < NUM_SITES; s++) ledger_owed[s] = 0;
     end else begin
       automatic int pick_work = pick_valid ? work_of(pulse[int'(pick_ctx)].mode) : 0;
       automatic int back_work = withdrawn_valid ? work_of(withdrawn_mode) : 0;
@@ -632,6 +662,12 @@ module tb_sched;
           sample_wait[s] = (sample_wait[s] > back_work) ? sample_wait[s] - back_work : 0;
         end
       end
+      // A final abandon of a context with pulses in flight leaves its site owing
+      for (int s = 0; s < NUM_SITES; s++) begin
+        sample_owed_set[s] = abandon_valid && abandon_final &&
+                             int'(abandon_ctx) / CTX_PER_SITE == s &&
+                             ledger_flight[int'(abandon_ctx)] != 0;
+      end
       for (int c = 0; c < NUM_CTX; c++) begin
         automatic int n = ledger_flight[c];
         if (end_valid && int'(end_ctx) == c && n > 0) n--;
@@ -651,14 +687,19 @@ module tb_sched;
         automatic bit visit = dut.settle_r == 2'd2 && int'(dut.turn_r) == s;
         automatic int pending = ledger_pending[s] + sample_add[s];
         automatic int deficit = ledger_deficit[s];
-        if (sample_charge[s] && ledger_pending[s] != 0) pending--;
+        automatic bit owed_cycle = ledger_owed[s] && !sample_busy[s] && ledger_pending[s] != 0;
+        automatic bit spend = sample_charge[s] || owed_cycle;
+        if (spend && ledger_pending[s] != 0) pending--;
         pending = (pending > sample_refund[s]) ? pending - sample_refund[s] : 0;
-        if (!sample_busy[s] && sample_add[s] == 0) pending = 0;
+        if (!sample_busy[s] && sample_add[s] == 0 && !ledger_owed[s]) pending = 0;
         if (visit) begin
           deficit = (ledger_deficit[s] > 0) ? sample_credit[s] : deficit + sample_credit[s];
         end
-        if (sample_charge[s]) deficit--;
+        if (spend) deficit--;
         if (!sample_ready[s] && !sample_busy[s] && deficit > 0) deficit = 0;
+        if (owed_cycle) ledger_owed_cycles++;
+        if (sample_owed_set[s]) ledger_owed_sets++;
+        ledger_owed[s] = sample_owed_set[s] || (ledger_owed[s] && pending != 0);
         if (ledger_on) begin
           if (sample_credit[s] < PULSE_WORK_EXH && sample_ready[s]) begin
             check(0, $sformatf("site %0d ready with a credit below W_EXH in a ledger case", s));
@@ -722,6 +763,8 @@ module tb_sched;
     wait_check = '0;
     withdraw_loads = 0;
     withdraw_offer_differs = 0;
+    ledger_owed_sets = 0;
+    ledger_owed_cycles = 0;
     for (int c = 0; c < NUM_CTX; c++) begin
       jobs[c].delete();
       avail[c] = 0;
@@ -736,6 +779,10 @@ module tb_sched;
       n_abandon[c] = 0;
       drain[c] = 0;
       abandon_pending[c] = 0;
+      aborting[c] = 0;
+      n_final[c] = 0;
+      pulse_occ[c] = 0;
+      abort_charged[c] = 0;
       cold[c] = 0;
       offer_cf[c] = 0;
       end_at[c] = -1;
@@ -2043,6 +2090,69 @@ module tb_sched;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Work of an aborted job charged to its site
+  // ---------------------------------------------------------------------------
+  // Context 0 of site 1 runs a job of three pulses, and site 0 is backlogged.
+  // The job is aborted while one of its pulses runs. In the first case the
+  // site has no other work, so the pulse's unrun work is charged alone, one
+  // cycle at a time, once the abandon has dropped it. In the second the
+  // site has twice the weight and a backlogged sibling, whose pulse waits in
+  // the next slot at the abort, so the unrun work is charged with the
+  // sibling's work. The ledger checks the pending work and the deficit of
+  // every site in every cycle.
+  task automatic test_abort_charge(input bit shared);
+    int a;
+    int b;
+    int limit;
+    int done_before;
+    bit found;
+    if (NUM_SITES < 2 || CTX_PER_SITE < 2) return;
+    reset_all();
+    for (int s = 2; s < NUM_SITES; s++) weight[s] = 8'd0;
+    weight[1] = shared ? 8'd128 : 8'd64;
+    ledger_on = 1;
+    a = CTX_PER_SITE;
+    b = a + 1;
+    backlog(0);
+    if (shared) backlog(b);
+    add_job(a, 3, 0, 0, 0);
+    avail[a] = 3;
+
+    // A pulse of the job in mid-run
+    limit = cycle + 20000;
+    found = 0;
+    while (!found && cycle < limit) begin
+      @(negedge clk);
+      found = run_slot.valid && run_slot.ctx == a && run_slot.progress >= 96 &&
+              run_slot.progress < PULSE_WORK_EXH - 96 && !susp_slot.valid;
+      if (shared) found = found && next_slot.valid && next_slot.ctx == b;
+    end
+    check(found, "pulse of the aborted job in mid-run");
+    done_before = done_count[a];
+    aborting[a] = 1;
+    abandon_pending[a] = 1;
+    run(6000);
+
+    if (shared) begin
+      $display("tb_sched: abort beside a sibling pulse: %0d cycles of the pulse charged, %0d owed cycles, ledger checked in %0d cycles",
+               abort_charged[a], ledger_owed_cycles, ledger_cycles);
+    end else begin
+      $display("tb_sched: abort of the site's only pulse: %0d cycles of the pulse charged, %0d owed cycles, ledger checked in %0d cycles",
+               abort_charged[a], ledger_owed_cycles, ledger_cycles);
+    end
+    check(n_final[a] == 1, "one final abandon for the aborted job");
+    check(!active[a] && done_count[a] == done_before, "aborted job ended without further pulses");
+    check(ledger_owed_sets == 1, "site left owing by the abort");
+    if (shared) begin
+      check(bg_dispatch_count[b] > 4, "sibling served");
+    end else begin
+      check(ledger_owed_cycles == PULSE_WORK_EXH - abort_charged[a],
+            "unrun work of the dropped pulse charged one cycle at a time");
+    end
+    check(bg_dispatch_count[0] > 4, "backlogged site served");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -2076,6 +2186,8 @@ module tb_sched;
     test_withdraw_refund(0);
     test_withdraw_refund(1);
     test_withdraw_load();
+    test_abort_charge(0);
+    test_abort_charge(1);
     test_rt_two_sites(0, 0);
     test_rt_two_sites(400, 1);
     test_rt_three_sites();
