@@ -524,23 +524,22 @@ offered to or held by the correlator. A site runs background pulses during its
 turn while its projected deficit is positive. Turns change only at pulse
 boundaries, and the overshoot is carried as negative deficit.
 
-A job aborted by its watchdog or a poisoned fill (section 11.2) never runs
-the pulses that its abort drops from the correlator, so their site is charged
-for them as if they had run. Once an abort has dropped a pulse, the site's
-work dispatched and not yet charged is no longer cleared when no pulse of the
-site is offered to or held by the correlator. It shrinks by one in every
-cycle in which no pulse of the site is offered or held, and each such cycle
-is charged to the site like an occupied cycle, until the work is zero. While
-other pulses of the site are offered or held, it shrinks only with the
-cycles charged for them. The
-projected deficit therefore does not rise when the dropped pulses leave, and
-the site runs no further pulse on the credit they would have used. Because
-the site's work not yet charged cannot be told apart by context, the work of
-its other pulses is charged in the same way when they run short of it.
-Pulses that the scheduler drops itself and runs again later (an abandon for
-a waiting real-time job, an eviction from the next slot or a stalled pulse)
-leave the rule unchanged, and so do the pulses of a site reset or site error
-(section 11.3), whose work is cleared as before.
+A job aborted by its watchdog or a poisoned fill (section 11.2) never runs the
+pulses that its abort drops from the correlator, so their site is charged for
+them as if they had run. Once an abort has dropped a pulse, the site's work
+dispatched and not yet charged is no longer cleared when no pulse of the site
+is offered to or held by the correlator. It shrinks by one in every cycle in
+which no pulse of the site is offered or held, and each such cycle is charged
+to the site like an occupied cycle, until the work is zero. While other pulses
+of the site are offered or held, it shrinks only with the cycles charged for
+them. The projected deficit therefore does not rise when the dropped pulses
+leave, and the site runs no further pulse on the credit they would have used.
+Because the site's work not yet charged cannot be told apart by context, the
+work of its other pulses is charged in the same way when they run short of it.
+Pulses that the scheduler drops itself and runs again later (an abandon for a
+waiting real-time job, an eviction from the next slot or a stalled pulse) do
+not start the rule, and neither do the pulses that a site reset or site error
+drops (section 11.3).
 
 The turn passes to the next site that has background work ready. A visit
 never leaves more than one credit. It sets the deficit of site s to exactly

@@ -362,7 +362,8 @@ cycle after its arbiter grants it. ``o_abandon_final`` is set when the granted
 context is in its job-abort drain after a watchdog expiry or a poisoned fill,
 because the pulses of an aborted job never run again. It is clear for a
 rewind asked by saw_sched, whose pulses are replayed, and for the drain of a
-site going down, whose pending work saw_sched clears as for an idle site. An
+site going down, whose pending work saw_sched clears as for an idle site
+unless an earlier abort left the site owing. An
 abort that arrives before the grant of a rewind moves the context to the
 abort drain, so that abandon is final. A final abandon of a context with
 pulses in flight sets the site's ``owed_r`` bit in saw_sched. While it is
