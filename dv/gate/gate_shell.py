@@ -121,41 +121,158 @@ def netlist_ports(netlist, unit):
     return [p.strip() for p in match.group(1).split(",") if p.strip()], text
 
 
-def bench_state(bench, unit, ports):
-    """Internal signals that the unit testbench reads through the instance."""
-    text = Path(bench).read_text()
+def bench_state(benches, unit, ports):
+    """Internal signals that the testbench and the checkers bound to the unit read."""
+    port_names = [p[1] for p in ports]
     names = []
-    for instance in re.findall(rf"^\s*{unit}\s+(\w+)\s*\(", text, re.M):
-        for name in re.findall(rf"\b{instance}\.(\w+)", text):
-            if name not in names and name not in [p[1] for p in ports]:
-                names.append(name)
+    instances = []
+    for bench in benches:
+        text = Path(bench).read_text()
+        for binding in re.finditer(rf"^\s*bind\s+{unit}\s+\w+\s+(\w+)\s*\((.*?)\);", text, re.M | re.S):
+            instances.append(binding.group(1))
+            for name in re.findall(r"\.\w+\s*\(\s*(\w+)\s*\)", binding.group(2)):
+                if name not in names and name not in port_names:
+                    names.append(name)
+    for bench in benches:
+        text = Path(bench).read_text()
+        for instance in re.findall(rf"^\s*{unit}\s+(\w+)\s*\(", text, re.M):
+            for name in re.findall(rf"\b{instance}\.(\w+)", text):
+                if name not in names and name not in port_names and name not in instances:
+                    names.append(name)
     return names
 
 
-def state_copy(name, netlist_text):
-    """The register named in the testbench, rebuilt from the netlist's bit wires."""
-    bits = re.findall(rf"^\s*(?:wire|reg)\s+\\{re.escape(name)}((?:\[\d+\])+)\s*;", netlist_text, re.M)
-    if not bits:
-        if re.search(rf"^\s*(?:wire|reg)\s+{re.escape(name)}\s*;", netlist_text, re.M):
-            return [f"  logic {name};", f"  assign {name} = netlist.{name};"]
-        fail(f"the testbench reads {name}, which the netlist does not keep as bit wires")
-    index = [tuple(int(i) for i in re.findall(r"\d+", b)) for b in bits]
-    if len({len(i) for i in index}) != 1 or len(index[0]) > 2:
-        fail(f"register {name} has bit wires of an unexpected shape")
-    if len(index[0]) == 1:
-        width = max(i[0] for i in index) + 1
-        wires = [f"netlist.\\{name}[{b}] " for b in range(width - 1, -1, -1)]
-        return [f"  logic [{width - 1}:0] {name};", f"  assign {name} = {{{', '.join(wires)}}};"]
-    count = max(i[0] for i in index) + 1
-    width = max(i[1] for i in index) + 1
-    code = [f"  logic [{width - 1}:0] {name}[{count}];"]
-    for element in range(count):
-        wires = [f"netlist.\\{name}[{element}][{b}] " for b in range(width - 1, -1, -1)]
-        code.append(f"  assign {name}[{element}] = {{{', '.join(wires)}}};")
-    return code
+def bench_instance(benches, unit):
+    """Top module of the testbench and the name of its unit instance."""
+    for bench in benches:
+        text = Path(bench).read_text()
+        top = re.search(r"^\s*module\s+(\w+)", text, re.M)
+        instance = re.search(rf"^\s*{unit}\s+(\w+)\s*\(", text, re.M)
+        if top and instance:
+            return top.group(1), instance.group(1)
+    fail(f"no testbench instantiates {unit}")
 
 
-def shell(unit, rtl, header, ports, netlist, bench):
+# -----------------------------------------------------------------------------
+# Registers of the netlist
+# -----------------------------------------------------------------------------
+def netlist_flops(netlist_text):
+    """Flop output nets by register name and bit index, with their polarity."""
+    flops = {}
+    cell = re.compile(r"^\s*(DFF\w+)\s+(\\\S+|\w+)\s*\((.*?)\);", re.M | re.S)
+    for _, instance, pins in cell.findall(netlist_text):
+        output = re.search(r"\.(QN?)\s*\(\s*(\\\S+\s|[\w\[\]]+)\s*\)", pins)
+        if output is None:
+            fail(f"flop {instance} has no output pin")
+        register = instance.lstrip("\\").split("$")[0]
+        match = re.fullmatch(r"(\w+)((?:\[\d+\])*)", register)
+        if match is None:
+            continue
+        name, index = match.group(1), tuple(int(i) for i in re.findall(r"\d+", match.group(2)))
+        net = output.group(2).strip()
+        net = f"netlist.{net} " if net.startswith("\\") else f"netlist.{net}"
+        flops.setdefault(name, {})[index] = f"~{net}" if output.group(1) == "QN" else net
+    return flops
+
+
+def rtl_aliases(rtl_text, name):
+    """Names joined to a signal by plain whole-signal assignments, nearest first."""
+    pairs = re.findall(r"^\s*assign\s+(\w+)\s*=\s*(\w+)\s*;", rtl_text, re.M)
+    seen = [name]
+    for current in seen:
+        for left, right in pairs:
+            for other in (left, right):
+                if current in (left, right) and other not in seen:
+                    seen.append(other)
+    return seen[1:]
+
+
+def rtl_declaration(rtl_text, name):
+    declaration = re.search(
+        rf"^\s*(?!assign\b|input\b|output\b)(\w+(?:::\w+)?)(\s+signed)?\s*(?:\[[^\]]*\]\s*)*"
+        rf"\b{name}\s*((?:\[[^\]]*\]\s*)*);", rtl_text, re.M)
+    if declaration is None:
+        fail(f"no declaration of {name} in the RTL")
+    return declaration
+
+
+def rtl_signed(rtl_text, name):
+    """Whether a register of the RTL is signed, directly or through its typedef."""
+    kind, signed, _ = rtl_declaration(rtl_text, name).groups()
+    if signed:
+        return True
+    typedef = re.search(rf"\btypedef\s+([^;{{]*?)\s*\b{kind.split('::')[-1]}\s*;", rtl_text)
+    return typedef is not None and re.search(r"\bsigned\b", typedef.group(1)) is not None
+
+
+def rtl_unpacked(rtl_text, name):
+    """The unpacked dimension of a register declared in the RTL, or None."""
+    dims = re.findall(r"\[([^\]]*)\]", rtl_declaration(rtl_text, name).group(3))
+    if len(dims) > 1 or (dims and ":" in dims[0]):
+        fail(f"register {name}: only one unpacked dimension of the form [N] is handled")
+    return dims[0] if dims else None
+
+
+def state_copy(name, flops, rtl_text, ports):
+    """The register named in the testbench, rebuilt from the flops of the netlist.
+
+    A register whose flops carry another name, such as an output port that it
+    drives, is found through the plain assignments of the RTL. Yosys keeps an
+    unpacked array either as one vector with element 0 at the top, with one
+    index per flop, or as a memory of wide words with element 0 at the bottom
+    of word 0, with a word and a bit index per flop.
+    """
+    port_names = {p[1]: p for p in ports}
+    bits = flops.get(name)
+    if bits is None:
+        for alias in rtl_aliases(rtl_text, name):
+            if alias in flops:
+                bits = flops[alias]
+                break
+            if alias in port_names and port_names[alias][2] is None:
+                return [f"  logic [$bits({alias})-1:0] {name};", f"  assign {name} = {alias};"]
+    if bits is None:
+        fail(f"the testbench reads {name}, which has no flop in the netlist")
+
+    shapes = {len(index) for index in bits}
+    if len(shapes) != 1 or shapes.pop() > 2:
+        fail(f"register {name} has flops of an unexpected shape")
+    if len(next(iter(bits))) == 0:
+        return [f"  logic {name};", f"  assign {name} = {bits[()]};"]
+    if len(next(iter(bits))) == 1:
+        order = sorted(bits)
+        memory = False
+    else:
+        word = max(index[1] for index in bits) + 1
+        order = sorted(bits, key=lambda index: index[0] * word + index[1])
+        memory = True
+    total = len(order)
+    flat = [index[0] * word + index[1] if memory else index[0] for index in order]
+    if flat != list(range(total)):
+        fail(f"register {name} lacks flops in the netlist, so its value cannot be rebuilt")
+
+    wires = f"{{{', '.join(bits[i] for i in reversed(order))}}}"
+    count = rtl_unpacked(rtl_text, name)
+    if count is None:
+        signed = " signed" if rtl_signed(rtl_text, name) else ""
+        return [f"  logic{signed} [{total - 1}:0] {name};", f"  assign {name} = {wires};"]
+    count = count.strip()
+    count = count if re.fullmatch(r"\w+", count) else f"({count})"
+    code = [f"  logic [{total - 1}:0] {name}_bits;", f"  assign {name}_bits = {wires};"]
+    signed = " signed" if rtl_signed(rtl_text, name) else ""
+    width = f"{name.upper()}_W"
+    slot = f"k*{width}" if memory else f"({count}-1-k)*{width}"
+    return code + [
+        f"  localparam int unsigned {width} = {total} / {count};",
+        f"  logic{signed} [{width}-1:0] {name}[{count}];",
+        f"  for (genvar k = 0; k < {count}; k++) begin : g_{name}",
+        f"    assign {name}[k] = {name}_bits[{slot}+:{width}];",
+        "  end",
+        f"  initial if ({width} * {count} != {total}) $fatal(1, \"gate: {name} has {total} flops\");",
+    ]
+
+
+def shell(unit, rtl, header, ports, netlist, benches):
     names, netlist_text = netlist_ports(netlist, unit)
     if names != [p[1] for p in ports]:
         fail(f"the ports of {netlist} differ from those of {rtl}")
@@ -165,29 +282,92 @@ def shell(unit, rtl, header, ports, netlist, bench):
     code = banner(f"{unit}.sv", f"gate-level shell of the synthesized {unit}", rtl)
     code += header + [""] + flatten(ports, False) + [""]
     code += ["  // Netlist", f"  {unit}_netlist netlist (", ",\n".join(connections), "  );", ""]
-    state = bench_state(bench, unit, ports)
+    state = bench_state(benches, unit, ports)
     if state:
+        flops = netlist_flops(netlist_text)
+        rtl_text = Path(rtl).read_text()
         code.append("  // State read by the testbench")
         for name in state:
-            code += state_copy(name, netlist_text)
-        code.append("")
+            code += state_copy(name, flops, rtl_text, ports) + [""]
     code.append("endmodule")
     return code
 
 
+# -----------------------------------------------------------------------------
+# State trace, bound to the testbench on the RTL and on the shell
+# -----------------------------------------------------------------------------
+def state_trace(unit, rtl, ports, benches):
+    """One hash per rising edge over the registers that the testbench reads."""
+    top, instance = bench_instance(benches, unit)
+    rtl_text = Path(rtl).read_text()
+    values = []
+    names = bench_state(benches, unit, ports)
+    for name in names:
+        path = f"{top}.{instance}.{name}"
+        if rtl_unpacked(rtl_text, name) is None:
+            values.append(f"    mix({{{path}}}, $bits({path}));")
+        else:
+            values += [f"    foreach ({path}[k]) mix({{{path}[k]}}, $bits({path}[k]));"]
+
+    code = banner(f"{unit}_state.sv", f"state trace of {unit} for the gate-level check", rtl)
+    code += [
+        f"module {unit}_state;",
+        "",
+        "  localparam longint unsigned PRIME = 64'h0000_0100_0000_01b3;",
+        "",
+        "  int              fd;",
+        "  string           name;",
+        "  longint unsigned hash;",
+        "",
+        "  // Values are taken 32 bits at a time, and the width ends each value",
+        "  task automatic mix(input logic [4095:0] value, input int unsigned width);",
+        "    if (width > 4096) $fatal(1, \"gate: a register of %0d bits is too wide to hash\", width);",
+        "    for (int unsigned b = 0; b < width; b += 32) hash = (hash ^ 64'(value[b+:32])) * PRIME;",
+        "    hash = (hash ^ 64'(width)) * PRIME;",
+        "  endtask",
+        "",
+        "  initial begin",
+        "    if (!$value$plusargs(\"gate_state=%s\", name)) name = \"gate_state.txt\";",
+        "    fd = $fopen(name, \"w\");",
+        "    if (fd == 0) $fatal(1, \"gate: cannot open %s\", name);",
+        f"    $fwrite(fd, \"registers:{''.join(' ' + n for n in names)}\\n\");",
+        "  end",
+        "",
+        "  // One line per rising edge with the values that the edge samples",
+        f"  always @(posedge {top}.{instance}.i_clk) begin",
+        "    hash = 64'hcbf2_9ce4_8422_2325;",
+    ]
+    code += values
+    code += [
+        "    $fwrite(fd, \"%h\\n\", hash);",
+        "  end",
+        "",
+        "  final $fclose(fd);",
+        "",
+        "endmodule",
+        "",
+        f"bind {top} {unit}_state gate_state ();",
+    ]
+    return code
+
+
 def main():
-    parser = argparse.ArgumentParser(description="Netlist shell and port trace of a unit")
-    parser.add_argument("kind", choices=["trace", "shell"])
+    parser = argparse.ArgumentParser(description="Netlist shell, port trace and state trace of a unit")
+    parser.add_argument("kind", choices=["trace", "shell", "state"])
     parser.add_argument("unit")
     parser.add_argument("rtl")
     parser.add_argument("output")
     parser.add_argument("--netlist")
-    parser.add_argument("--bench")
+    parser.add_argument("--bench", nargs="+", default=[])
     args = parser.parse_args()
 
     header, ports = read_header(args.rtl, args.unit)
     if args.kind == "trace":
         code = trace(args.unit, args.rtl, header, ports)
+    elif args.kind == "state":
+        if not args.bench:
+            fail("a state trace needs --bench")
+        code = state_trace(args.unit, args.rtl, ports, args.bench)
     else:
         if not args.netlist or not args.bench:
             fail("a shell needs --netlist and --bench")
