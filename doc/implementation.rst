@@ -112,10 +112,10 @@ on the shared build machine.
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 Unit       Copies  Cells      Area (um2)   Macros  Slack    Reg-reg  Time      Memory
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
-saw_sched  1       13,226     1,487        0       786      1,458    1.6 min   0.2 GB
-saw_q      1       18,891     2,653        0       1,145    1,595    0.6 min   0.2 GB
+saw_sched  1       13,220     1,469        0       694      1,421    0.7 min   0.2 GB
+saw_q      1       18,631     2,629        0       1,151    1,607    0.5 min   0.2 GB
 saw_regs   1       17,838     2,336        0       1,452    1,907    0.7 min   0.2 GB
-saw_fault  1       416        57           0       1,450    2,374    0.1 min   0.2 GB
+saw_fault  1       414        57           0       1,440    2,383    0.1 min   0.2 GB
 saw_stat   1       67,801     8,486        0       1,568    2,003    2.4 min   0.3 GB
 saw_frac   1       30,784     4,199        0       1,251    1,554    1.2 min   0.2 GB
 saw_cap    4       60,930     8,017        0       1,102    1,391    2.2 min   0.3 GB
@@ -123,31 +123,35 @@ saw_seg    1       61,852     94,998       32      936      1,394    13 min    0
 saw_norm   1       295,796    39,436       0       739      739      24 min    1.3 GB
 saw_xcor   1       818,327    93,156       0       1,013    1,591    21 min    12.8 GB
 saw_ctx    1       114,347    15,032       0       734      1,189    41 min    n/a
-saw_tc     1       312,789    63,696       8       846      846      19 min    3.0 GB
+saw_tc     1       324,723    64,733       8       724      929      28 min    3.2 GB
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 
-The units hold 1,995,787 cells and 357,603 um2, with ``saw_cap`` counted
-four times and the 40 macros included, and the worst setup slack of the block
-is 734 ps in ``saw_ctx``. ``make synth-summary`` prints these totals when the
-reports of every unit are present. The rows of ``saw_sched``, ``saw_q``,
-``saw_regs``, ``saw_fault``, ``saw_ctx`` and ``saw_seg`` were taken again
-with ``make synth-flow-<name>`` after the changes of section 5.2, and
-``saw_fault`` came out unchanged. The row of ``saw_tc`` was taken again with
-``make synth-unit-tc`` on the cache with its fetch of queued reads
-(microarchitecture document, section 3.5), and 86 % of its Yosys time went
-to ABC. The row of ``saw_sched`` was taken once more on its current RTL,
-which checks the room of every real-time context, the row of ``saw_q`` with
-``make synth-unit-q`` after the resets of section 7, the row of ``saw_cap``
-with ``make synth-unit-cap`` after TREADY and the committed count were gated
-by the site reset, and the row of ``saw_ctx`` with ``make synth-unit-ctx``
-on the warm-before-run RTL, on a machine at a load of about 20, so its time
-is not comparable and its memory was not recorded. The rows of ``saw_tc``,
-``saw_xcor`` and ``saw_frac`` predate the warm-before-run
-change, and their synthesis on it was not finished. The row of
-``saw_sched`` was taken once more by ``make gate-sched``, which synthesizes
-the unit again when its sources change, on the RTL with the hold restart,
-the next-slot withdraw and the visit rule of deficit round robin. The other
-rows are older.
+The units hold 2,007,453 cells and about 358,600 um2, with ``saw_cap``
+counted four times and the 40 macros included, and the worst setup slack of
+the block is 694 ps in ``saw_sched``. ``make synth-summary`` prints these
+totals when the reports of every unit are present. Here they were added up
+from the rows of the table, because the rows come from runs made at
+different times, and the area is rounded to 100 um2.
+
+The row of ``saw_tc`` comes from one run of ``make synth-unit-tc`` with two
+cores (``SYN_CORES=2``) on the current cache, with its touch walks and the
+precedence of the running pulse's reads in ``saw_tc_issue``, on a machine at
+a load of about 13 that ran other syntheses and simulations beside it. ABC
+took 89 % of its Yosys time, 971 s of CPU time. The rows of ``saw_sched``,
+``saw_q`` and ``saw_fault`` come from the syntheses that ``make gate``
+simulates in section 7, made of the current RTL. Before these runs the same rows read
+312,789 cells, 63,696 um2 and 846 ps for ``saw_tc``, 13,226 cells and 786 ps
+for ``saw_sched``, 18,891 cells for ``saw_q`` and 416 cells for
+``saw_fault``.
+
+The rows of ``saw_regs``, ``saw_ctx`` and ``saw_seg`` were taken again with
+``make synth-flow-<name>`` after the changes of section 5.2, the row of
+``saw_cap`` with ``make synth-unit-cap`` after TREADY and the committed count
+were gated by the site reset, and the row of ``saw_ctx`` with
+``make synth-unit-ctx`` on the warm-before-run RTL, on a machine at a load of
+about 20, so its time is not comparable and its memory was not recorded. The
+rows of ``saw_xcor`` and ``saw_frac`` predate the warm-before-run change, and
+their synthesis on it was not finished. The other rows are older.
 
 No synthesized unit has a failing path, and every one keeps more than 400 ps.
 The area of ``saw_seg`` includes its 32 macros (2,752 um2 each). The figures
@@ -194,14 +198,14 @@ them start at an input port, because inputs arrive at a fifth of the cycle.
 =========  ==========================  ===================================  ========
 Unit       Start                       End                                  Slack
 =========  ==========================  ===================================  ========
+saw_sched  ``i_pulse``                 ``o_pick_valid``                     694 ps
+saw_tc     ``i_run_slot``              ``u_lookup.g_tag[1].u_tag.mem_r``    724 ps
 saw_ctx    ``i_res``                   ``u_context.o_last``                 734 ps
-saw_sched  ``i_pulse``                 ``o_pick_valid``                     887 ps
 saw_norm   ``u_search.o_rec``          ``u_peak.u_peak_cmp.parts_b_r``      739 ps
 saw_norm   final slot (merged flop)    ``u_finish.m1_side_part_r``          756 ps
 saw_norm   ``group_valid_r``           ``u_search.part_r``                  777 ps
 saw_norm   ``i_ref``                   ``u_ref_energy.square_r``            780 ps
-saw_tc     ``i_run_slot``              ``u_lookup.g_tag[3].u_tag.o_rdata``  846 ps
-saw_tc     set index (merged flop)     ``u_lookup.u_repl.valid_r``          846 ps
+saw_tc     ``u_lookup.o_match_line``   ``u_lookup.u_repl.valid_r``          929 ps
 saw_seg    ``i_site_flush``            ``last_pick_r``                      936 ps
 saw_cap    ``i_site_rst``              ``cnt_drain_r``                      1,102 ps
 saw_q      ``i_cpl_reserve``           ``u_cpl.alloc_r``                    1,145 ps
@@ -212,8 +216,9 @@ saw_regs   ``i_site_abort``            ``o_restart_req``                    1,45
 The worst path of ``saw_ctx`` runs from the pulse result through the retire
 of the active job into the last-pulse flag of each context, about 30 cells
 deep. The path of ``saw_sched`` is its allowed path from the offers to the
-pick check (microarchitecture document, section 3.12), which takes 731 ps of
-its 1,618 ps.
+pick check (microarchitecture document, section 3.12), which takes 924 ps of
+its 1,618 ps, 18 cells deep, on the current RTL, against 731 ps in an
+earlier synthesis of the unit.
 
 The worst path of ``saw_norm`` runs from the phase record through the
 selection of the reference energy by slot and phase into the partial
@@ -230,27 +235,29 @@ and ``o_frac_stop``), with 1,013 ps from input to output. They pass through
 adder tree and the accumulators keep at least 1,591 ps, so the area script
 of ABC costs the unit no margin that matters.
 
-Two paths of ``saw_tc`` share its worst slack of 846 ps. The first runs
-from the registered set index of the decision stage into the valid bits and
-ages of the replacement state, 44 cells deep. The install cycle of
-``saw_tc_repl`` is the longest by reading: the ages, owners and valid bits of
-the requested set are selected from 128 sets, eight keys are ranked in a
-three-level tree, and the victim way then drives the enables of the tag
-arrays and data macros and the age update, all in one cycle. The flash
-invalidate compares the owner of every one of the 1,024 lines with the flash
-request, and the lines held per site are an OR over 1,024 lines, which
-``saw_tc`` registers before use. The second path runs from the running slot
-``i_run_slot`` through the choice of a register fetch, which holds prefetches
-and prefers the running slot, into the issue multiplexer, the skewed set
-index and the read address of the tag arrays, 34 cells after the input delay.
-Both paths spend about a fifth of their cells in buffer trees, because the
-set index and the read address fan out over 128 sets.
+The worst path of ``saw_tc``, with 724 ps, runs from the running slot
+``i_run_slot`` through the slot compares of the issue stage into the write
+enable and data of one entry of a tag array, 37 cells after the input delay,
+of which 5 are buffers. Its worst path between registers, with 929 ps, runs
+from the registered match line of the lookup into the valid bits of the
+replacement state, 45 cells deep. The install cycle of ``saw_tc_repl`` is the
+longest by reading: the ages, owners and valid bits of the requested set are
+selected from 128 sets, eight keys are ranked in a three-level tree, and the
+victim way then drives the enables of the tag arrays and data macros and the
+age update, all in one cycle. The flash invalidate compares the owner of
+every one of the 1,024 lines with the flash request, and the lines held per
+site are an OR over 1,024 lines, which ``saw_tc`` registers before use. In
+the earlier synthesis of the unit, before its touch walks, two paths shared
+its worst slack of 846 ps, one from the registered set index into the valid
+bits and ages of the replacement state, 44 cells deep, and one from
+``i_run_slot`` through the choice of a register fetch into the read address
+of the tag arrays, 34 cells after the input delay.
 
 The search for the oldest read of a slot queue that holds no miss register
 (microarchitecture document, section 3.5) runs over the 16 entries of each
 of the three queues in the issue cycle and feeds the same issue multiplexer.
 An OpenSTA report from the queue state registers to the tag arrays, run on
-the netlist of ``make synth-unit-tc``, gives 1,108 ps for it, 43 cells deep,
+the netlist of that earlier synthesis, gives 1,108 ps for it, 43 cells deep,
 which is 262 ps more than the path from ``i_run_slot`` into the same
 multiplexer. The search was therefore left in the issue cycle, since a
 register after it would not raise the worst slack of the unit.
@@ -513,28 +520,51 @@ The synthesized netlists of ``saw_fault``, ``saw_sched`` and ``saw_q`` are
 simulated under their own unit testbenches with the platform's RVT
 standard-cell models, at zero delay. ``make gate`` synthesizes a unit again
 when its netlist is missing or older than its sources, and then runs each
-unit in four steps (``make gate-<name>`` runs one).
+unit in five steps (``make gate-<name>`` runs one).
 
 #. The unit testbench runs in Verilator on the RTL and must pass. A trace
    module bound to the unit writes the value of every port at every rising
-   edge.
+   edge, and a state trace bound to the testbench writes a hash of every
+   register that the testbench and its checkers read inside the unit.
 #. The same testbench runs in Verilator on the netlist, which sits in a shell
-   with the unit's own module name and port list, and must pass as well.
-#. The two traces must be equal in every cycle and every port bit. Both runs
-   start every flop from zero, because random start values are drawn from the
-   generator of the testbench and would change its stimulus.
+   with the unit's own module name and port list, and must pass as well. The
+   checkers that the testbench binds to the unit (the wait-bound checker of
+   ``saw_sched``) are bound to the shell and run on the netlist too.
+#. The two port traces must be equal in every cycle and every port bit. Both
+   runs start every flop from zero, because random start values are drawn
+   from the generator of the testbench and would change its stimulus.
+#. The two state traces must be equal in every cycle.
 #. Icarus drives the netlist with the inputs of the RTL trace
    (``dv/gate/tb_gate.sv``), with every flop and input unknown at the start.
    From the first cycle with reset released after a reset edge, every output
    must be known and equal to the output of the RTL in the same cycle.
 
-The trace module and the shell are generated into the build folder by
+The trace modules and the shell are generated into the build folder by
 ``dv/gate/gate_shell.py`` at each run, from the port list of the unit's RTL,
 so they follow every change of the ports. The shell packs unpacked ports as
 synthesis does, with element 0 at the top, and rebuilds from the netlist's
-flops any register that the unit testbench reads inside the unit (the site
-states of ``saw_fault``). The script fails when the ports of the netlist
-differ from those of the RTL or when a port line cannot be read.
+flops every register that the unit testbench or a checker bound to the unit
+reads inside the unit. These are the site states of ``saw_fault`` and 16
+registers of ``saw_sched``, among them its registered pick, its turn, the
+deficit and pending work of each site and the wait and occupancy counts of
+each context. A register is found by the instance names of its flops, which
+Yosys derives from the register name, because the netlist renames or drops
+many of the wires that carry it. A register that drives an output port
+without logic has flops named after the port (``pick_ctx_r``, whose flops
+are those of ``o_pick_ctx``) and is found through the plain assignments of
+the RTL. Yosys keeps an unpacked array either as one vector with element 0
+at the top, with one index per flop, or as a memory of wide words with
+element 0 at the bottom of word 0, with a word and a bit index per flop
+(``wait_r`` of ``saw_sched`` is two words of eight counts). The script
+fails when the ports of the netlist differ from those of the RTL, when a
+port line cannot be read, or when a register read by the testbench has no
+flops or lacks some of them, as a bit that synthesis folded to a constant
+would. A register rebuilt in the wrong order, width or polarity fails the
+comparison of the state traces. A copy of the ``saw_sched`` shell whose
+``wait_r`` took the vector order was run to check this, and its state
+trace differed from that of the RTL from cycle 3,186,853, where the
+reversed order first changed the value, while its testbench had not failed
+when the run was stopped at about cycle 3,890,000.
 
 The benches use unpacked structures, which Icarus does not compile, so they
 run in Verilator, which has no unknown values. The unknown-value check is
@@ -547,26 +577,29 @@ difference between the traces, an unknown or differing output in the
 replay, or a replay with no cycle after reset. The results are given in the
 following table.
 
-=========  ======  =====  ==========  =========  ======  ========  ======
-Unit       Cells   Flops  Checks      Cycles     Traces  Unknown   Result
-=========  ======  =====  ==========  =========  ======  ========  ======
-saw_fault  416     72     1,884,896   63,747     equal   0         pass
-saw_sched  10,950  755    36,218      3,449,171  equal   0         pass
-saw_q      18,891  3,178  1,796,699   86,348     equal   0         pass
-=========  ======  =====  ==========  =========  ======  ========  ======
+=========  ======  =====  =========  ==========  =========  ======  =======  ======
+Unit       Cells   Flops  Registers  Checks      Cycles     Traces  Unknown  Result
+=========  ======  =====  =========  ==========  =========  ======  =======  ======
+saw_fault  414     72     1          1,884,896   63,747     equal   0        pass
+saw_sched  13,220  804    16         49,983      4,789,280  equal   0        pass
+saw_q      18,631  3,178  0          1,796,699   86,348     equal   0        pass
+=========  ======  =====  =========  ==========  =========  ======  =======  ======
 
-Checks are the passing checks of the unit testbench, the same on the RTL and
-on the netlist, and cycles the length of each trace. Unknown is the number of
-cycles after reset in which the replay saw an unknown output. No replay found
-a known output that differs from the RTL. The table was measured with
-``make gate`` on the current RTL of each unit, and the cells and flops are
-those of the netlists that it simulated. After the unit benches were changed
-to keep their inputs off the sampling edge, ``make gate`` was run again for
-``saw_fault``, which gave the same figures, and for ``saw_sched``, whose
-benches passed on RTL and netlist with traces of 3,449,260 cycles equal. That
-replay was stopped before its end when the disk of the build machine filled,
-so the unknown column of ``saw_sched`` is that of the earlier run on the same
-RTL. ``saw_q`` was not run again.
+Registers are the registers inside the unit that the testbench and its bound
+checkers read, which the shell rebuilds and the state traces compare. Checks
+are the passing checks of the unit testbench, the same on the RTL and on the
+netlist, and cycles the length of each trace. Traces are the port and state
+traces, and unknown is the number of cycles after reset in which the replay
+saw an unknown output. No replay found a known output that differs from the
+RTL. The table was measured with ``make gate-fault``, ``make gate-sched`` and
+``make gate-q`` on the current RTL, and the cells and flops are those of the
+netlists that they simulated. The netlist of
+``saw_sched`` was made with ``make synth-flow-sched`` just before, on the
+same RTL. The scheduler bench has grown since the earlier run of the table
+(36,218 checks over 3,449,171 cycles), and its netlist now runs with the
+wait-bound checker bound to it, which the earlier runs left out. The checker
+reported its induction invariants checked in 1,547,054 cycles on the netlist,
+as on the RTL. The replay of ``saw_sched`` took about 29 minutes.
 
 ``saw_sched`` left ``o_offer_ctx`` and ``o_disp`` unknown in the first four
 cycles after reset on an earlier RTL, because the offer register had no
