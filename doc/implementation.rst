@@ -591,8 +591,9 @@ are the passing checks of the unit testbench, the same on the RTL and on the
 netlist, and cycles the length of each trace. Traces are the port and state
 traces, and unknown is the number of cycles after reset in which the replay
 saw an unknown output. No replay found a known output that differs from the
-RTL. The table was measured with ``make gate-fault``, ``make gate-sched`` and
-``make gate-q`` on the current RTL, and the cells and flops are those of the
+RTL. The table was measured with ``make gate`` on the current RTL, which
+gave the same figures as the runs of ``make gate-fault``, ``make gate-sched``
+and ``make gate-q`` before it, and the cells and flops are those of the
 netlists that they simulated. The netlist of
 ``saw_sched`` was made with ``make synth-flow-sched`` just before, on the
 same RTL. The scheduler bench has grown since the earlier run of the table
