@@ -37,6 +37,8 @@ sched_wait.sites2_alone     saw_sched  wait bound, flags dropped    as sites2   
                                        alone                                               yices     k-induction
 sched_wait.sites2_drops     saw_sched  wait bound plus one cycle    as sites2              smtbmc    unbounded     pass
                                        per flag dropped alone                              yices     k-induction
+sched_wait.sites2_weights   saw_sched  as sites2_drops, every       2 sites, 16-cycle      smtbmc    unbounded     pass
+                                       weight from 0 to 3           pulses                 yices     k-induction
 sched_wait.steady2          saw_sched  wait bound, site backlogged  2 sites, 32-cycle      smtbmc    unbounded     pass
                                        from reset                   pulses                 yices     k-induction
 sched_wait.steady3          saw_sched  as above                     3 sites, 16-cycle      smtbmc    unbounded     pass
@@ -151,6 +153,15 @@ formal-sched_wait.sites2_drops`` was run on it with ``FORMAL_JOBS=1`` and
 ``FORMAL_TIMEOUT=7200`` on a machine at a load average of about 20, and
 passed in 1,050 s of CPU time and 4,852 s of wall time.
 
+The harness then gained the ``LIGHT`` parameter (section 4.7). With it
+clear, Yosys builds the netlist of every other task of the configuration
+with the same number of cells of every type as before. ``make
+formal-sched_wait.sites2_drops`` was run on it with ``FORMAL_JOBS=2`` and
+``FORMAL_TIMEOUT=7200`` on a machine at a load average of 12 to 20 on eight
+cores, and passed in 557 s of CPU time and 1,083 s of wall time. ``make
+formal-sched_wait.borrow2_cover`` passed in 2 s. The other scheduler proofs
+were not run on it.
+
 ``tc_exclusive.bmc`` was run again with ``FORMAL_JOBS=1`` and
 ``FORMAL_TIMEOUT=7200`` on the cache that gives the reads of the running
 pulse precedence (specification, section 9.3), with one core to itself, and
@@ -169,7 +180,7 @@ tc_exclusive_small.prove8   quick  smtbmc bitwuzla  k-induction  unbounded  pass
 tc_exclusive_small.cover    quick  smtbmc           cover        24         pass     46 s
 xcor_slot.small to large    quick  abc pdr          PDR          unbounded  pass     under 2 min \*
 rr_arb.n4 to n32            quick  abc pdr          PDR          unbounded  pass     under 2 min \*
-sched_wait.borrow2_cover    quick  smtbmc yices     cover        40         pass     7 s
+sched_wait.borrow2_cover    quick  smtbmc yices     cover        40         pass     2 s
 seg_refs.bmc                CI     abc bmc3         bounded      7          pass     328 s \*
 seg_refs.prove8             CI     smtbmc yices     k-induction  unbounded  pass     500 s \*
 sched_wait.sites2           CI     smtbmc yices     k-induction  unbounded  pass     590 s \*
@@ -179,7 +190,8 @@ tc_preempt.lemma            CI     smtbmc bitwuzla  k-induction  unbounded  pass
 tc_exclusive.bmc            CI     abc bmc3         bounded      16         pass     570 s
 tc_exclusive.cover          CI     smtbmc yices     cover        16         pass     237 s
 sched_wait.sites2_alone     slow   smtbmc yices     k-induction  -          fail     stopped
-sched_wait.sites2_drops     slow   smtbmc yices     k-induction  unbounded  pass     1,050 s
+sched_wait.sites2_drops     slow   smtbmc yices     k-induction  unbounded  pass     557 s
+sched_wait.sites2_weights   slow   smtbmc yices     k-induction  unbounded  pass     2,209 s
 sched_wait.steady3          slow   smtbmc yices     k-induction  unbounded  pass     525 s \*
 sched_wait.steady4          slow   smtbmc yices     k-induction  unbounded  pass     348 s \*
 sched_wait.borrow2          slow   abc bmc3         bounded      -          stopped  142 s
@@ -349,33 +361,37 @@ issues it, once neither the pick nor the offer names the context, and the
 context is not ready until then. B is then the number of other sites.
 
 The builds are listed in the following table. The scheduler sees the window
-only through the pulse work, so the proofs use short pulses. Every weight is
-at least the one whose credit covers an exhaustive pulse, because a site with
-a smaller credit needs several visits to run one pulse and the formula does
-not apply to it. A visit tests the projected deficit only when the turn
-passes over such a site (specification, section 8.2), so the proofs cover the
-deficit test of the visit alone.
+only through the pulse work, so the proofs use short pulses. In every proof
+but sites2_weights each weight is at least the one whose credit covers an
+exhaustive pulse, so V_s of T_wait is 1, no X_t term applies and no visit
+tests the projected deficit (specification, sections 8.2 and 8.4). With
+``LIGHT`` set, as in sites2_weights, a weight may be as low as 0, which the
+scheduler takes as 1, and ``a_wait_bound_drops`` checks T_wait with its V_s
+and X_t terms (section 4.7).
 
-=============  =====  ========  =====  ========  ===========  =======  ========
-Proof          Sites  Contexts  Q      W_EXH     Modes        Weights  T_wait
-=============  =====  ========  =====  ========  ===========  =======  ========
-sites2         2      4         2048   32        both         4 to 6   at most
-                                                                       80
-steady2        2      4         2048   32        both         4 to 6   at most
-                                                                       80
-steady3        3      6         2048   16        exhaustive   2 to 3   at most
-                                                                       80
-steady4        4      4         2048   16        exhaustive   2        96
-borrow2        2      2         16     8         exhaustive   1 to 2   at most
-                                                                       64
-=============  =====  ========  =====  ========  ===========  =======  ========
+==============  =====  ========  =====  ========  ===========  =======  ========
+Proof           Sites  Contexts  Q      W_EXH     Modes        Weights  T_wait
+==============  =====  ========  =====  ========  ===========  =======  ========
+sites2          2      4         2048   32        both         4 to 6   at most
+                                                                        80
+steady2         2      4         2048   32        both         4 to 6   at most
+                                                                        80
+steady3         3      6         2048   16        exhaustive   2 to 3   at most
+                                                                        80
+steady4         4      4         2048   16        exhaustive   2        96
+borrow2         2      2         16     8         exhaustive   1 to 2   at most
+                                                                        64
+sites2_weights  2      4         2048   16        exhaustive   0 to 3   at most
+                                                                        80
+==============  =====  ========  =====  ========  ===========  =======  ========
 
 The steady proofs keep the watched site backlogged from reset on. The others
 let it become backlogged at any time, in particular after another site has run
 alone. sites2, steady2 and steady3 keep ``LONE_DROP`` clear, and sites2_alone
 and sites2_drops set it on the build of sites2, without and with
-``DROP_SLACK``. steady4, borrow2 and borrow2_induct have one context per site,
-where no flag can drop alone, so ``LONE_DROP`` makes no difference to them.
+``DROP_SLACK``. sites2_weights sets both on its own build. steady4, borrow2
+and borrow2_induct have one context per site, where no flag can drop alone,
+so ``LONE_DROP`` makes no difference to them.
 
 4.2 Invariants
 --------------
@@ -648,6 +664,99 @@ pulse back from the next slot and a real-time job that would withdraw one
 waits for the hold count instead. No proof covers the withdraw, which the
 scheduler and correlator benches check (``make test-unit-sched``, ``make
 test-unit-xcor``).
+
+4.7 Light Weights
+-----------------
+
+WEIGHT_s takes every value from 0 to 255, and 0 acts as 1, so the credit of
+a visit runs from 8 to 2,040 cycles. A site whose credit is below W_EXH (a
+weight below 64 in the default build) needs several visits to clear the debt
+of its last pulse, which can reach W_EXH less one cycle, and every other
+site runs up to one credit at each of those visits. T_wait of the
+specification, section 8.4, counts these visits with its factor V_s. A turn
+that passes over such a site while it has work ready gives the next site the
+projected-deficit test of section 8.2, which adds the credit to a deficit
+that still holds the uncharged part of its running pulse, and the X_t term
+allows that site one more pulse. With every credit at least W_EXH, V_s is 1,
+no X_t term applies and the bound is the one the other proofs check.
+
+A random simulation of the harness in Verilator, which is not kept in the
+project, ran the configuration of sites2_weights and, with coarse-then-fine
+pulses as well, the build of sites2 with weights 0 to 6. Ready flags rose and
+dropped at random, whole sites dropped, and a flag dropped alone stayed low
+for ``LOW_MIN`` cycles, with every assumption and assertion of the harness
+checked. Over 4,000 runs of 3,000 cycles each on the first build and 3,000
+on the second, waits passed the former T_wait by up to 10 cycles on the first
+and by up to 112 cycles on the second, and passed a bound with the X_t term but
+without V_s by up to 80 cycles on the second, where V_s reaches 4. None passed
+the bound of section 8.4, and the longest waits reached it exactly on the
+first build. No run needed the X_t term, and neither did a bounded run of
+the configuration of sites2_weights with the term left out (``abc bmc3``,
+depth 90, on a scratch copy of the harness, passed). It is kept, because by
+the visit rule the site after a light site can hold such a credit when the
+waiting site drops all its ready flags and becomes ready again, which starts
+a new wait, and no proof bounds that credit more closely.
+
+``sites2_weights`` proves ``a_wait_bound_drops`` with the bound of section
+8.4 by k-induction of depth 90, with lone drops, one cycle allowed per flag
+dropped alone and free group ends as in sites2_drops. Its build has two sites
+with two contexts each and a W_EXH of 16 cycles (a window of 16 samples and
+two phases), so weights 0 and 1 give a credit below one pulse and weights 2
+and 3 one at least as large. Light, heavy and mixed pairs all occur, and V_s
+reaches 2. Coarse-then-fine pulses of this build take 28 cycles, more than
+W_EXH, so its pulses are exhaustive, as in steady3. Weights up to 3 keep
+T_wait at or below 80 cycles, within the depth of 90. On the build of sites2
+(W_EXH of 32) the light weights 0 to 3 give V_s up to 4, and a proof that
+included a heavy weight would need a depth of about 200, which was not
+tried. Weights above 3 give longer waits than any induction depth that has
+been run, and no proof covers them.
+
+With ``LIGHT`` set, ``a_credit_cap`` does not hold, because the
+projected-deficit test can add a credit to a positive deficit. The
+invariants of the following table take its place.
+
+==================  ===========================================================
+Assertion           Statement
+==================  ===========================================================
+a_projected_cap     the deficit less the pending work of a site never exceeds
+                    one credit
+a_carry_cap         the deficit of a site never exceeds one credit plus the
+                    rest of its pulse that occupies the correlator
+==================  ===========================================================
+
+``make formal-sched_wait.sites2_weights`` was run with ``FORMAL_JOBS=2`` and
+``FORMAL_TIMEOUT=7200`` beside the run of sites2_drops, on the machine of
+section 2. Its induction step passed after 11 minutes, and the base case to
+step 90 after 45 minutes, so the proof passed in its first attempt, in 2,209 s
+of CPU time and 2,718 s of wall time.
+
+The scheduler bench checks the same bound in the default build. The wait
+checker bound to saw_sched (``saw_sched_wait_sva``) counts the wait of every
+site whenever the weights hold still, whatever their value, and checks it
+against T_wait with its V_s and X_t terms. The share cases of ``make
+test-unit-sched`` also check the longest wait of every site against the
+bound that the testbench computes. The longest waits of the last run (49,995
+checks, none failed) are given in the following table, with T_wait and the
+former bound.
+
+=================  ======  =======  =======  ============
+Weights            Site    Longest  T_wait   Former bound
+=================  ======  =======  =======  ============
+8, 40, 80, 128     0       15,872   18,944   3,520
+                   1       3,584    6,528    3,264
+                   2       2,048    4,480    2,944
+                   3       2,048    4,096    2,560
+232, 8, 8, 8       0       1,536    3,264    1,728
+                   1 to 3  15,872   18,944   3,520
+64, 64, 64, 64     each    1,536    3,072    3,072
+=================  ======  =======  =======  ============
+
+The model's ``wait_bound()`` follows section 8.4, and its self-test, which
+``make -f dv/top/top.mk build/top/model.ok`` runs ahead of every top-level
+run, checks it against the longest run of other sites' pulses between two
+pulses of one site in ``share_order()`` for six weight sets. With weights 1
+and 255, site 0 waits 130,560 cycles there against a T_wait of 131,584, and
+the former bound gave 2,552.
 
 5. Template Cache
 =================

@@ -611,21 +611,33 @@ which for k of 0 or 1 is within the required N x W_pulse + 2,048 + 64.
 
 A backlogged site s waits for the correlator no longer than
 
-   T_wait(s) = sum over t != s of (8 x WEIGHT_t + W_EXH) + B x (2Q + W_EXH) + R
+   T_wait(s) = sum over t != s of (V_s x 8 x WEIGHT_t + W_EXH + X_t) + B x (2Q + W_EXH) + R
 
-where B is the number of other sites that may borrow through real-time
-preemption, and R is the number of times during the wait that a ready
-context became not ready while another context of its site stayed ready (a
-TMPL_BASE write, a poisoned fill or a watchdog expiry). Each such drop can
-cost the scheduler one cycle, because a pick already registered for that
-context loads nothing in its load cycle. The bound applies when
-8 x WEIGHT_t is at least W_EXH for every site t, because a site with a
-smaller credit needs several visits to run one pulse, and a turn that passes
-over it can come back to a site whose last pulse is still running
-(section 8.2). The debt of
-a site stays within 2Q plus one pulse while its pulses run at their nominal
-work. Stall and recompute cycles are charged as well and deepen the debt by
-their number.
+where a weight of 0 counts as 1. V_s is the number of visits that site s
+needs to clear a debt of just under one pulse, the smallest integer for which
+V_s x 8 x WEIGHT_s is at least W_EXH, so V_s is 1 when the credit of s covers
+an exhaustive pulse. Each other site runs at most one credit per visit of s
+and one pulse of overshoot. X_t is W_EXH when some site other than t has a
+credit 8 x WEIGHT below W_EXH, and 0 otherwise. A visit that the turn brings
+to t past such a site tests the projected deficit (section 8.2), so t keeps
+the credit that its running pulse has yet to be charged and can run one more
+pulse during the wait. B is the number of other sites that may borrow through
+real-time preemption, and R is the number of times during the wait that a
+ready context became not ready while another context of its site stayed
+ready (a TMPL_BASE write, a poisoned fill or a watchdog expiry). Each such
+drop can cost the scheduler one cycle, because a pick already registered for
+that context loads nothing in its load cycle.
+
+When every credit is at least W_EXH, V_s is 1 and every X_t is 0, and the
+bound is the sum over t != s of (8 x WEIGHT_t + W_EXH), plus the borrowing and
+drop terms. In the default build (W_EXH = 512) with the reset weights of 64 it
+is 3,072 cycles. With weights 232, 8, 8 and 8 it is 3,264 cycles for site 0
+and 18,944 cycles for each of the others, which need eight visits for one
+pulse.
+
+The debt of a site stays within 2Q plus one pulse while its pulses run at
+their nominal work. Stall and recompute cycles are charged as well and deepen
+the debt by their number.
 
 9. Template Cache
 =================

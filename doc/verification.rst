@@ -1231,6 +1231,12 @@ rule. ``make test-unit-sched`` checks it with weights 232, 8, 8 and 8 over
 bench. The case passes with share errors of 0.01 % and -0.06 %, and with the
 former test it fails on the share of site 1 (13.29 % over).
 
+A site with a credit below W_EXH waits for several visits of its own, and
+T_wait now counts them (specification, section 8.4). The wait checker of the
+scheduler bench applies the bound to every weight, and the share cases check
+the longest wait of every site against it. The bound is proved for weights 0
+to 3 on a two-site build (formal verification document, section 4.7).
+
 9. Coverage
 ===========
 

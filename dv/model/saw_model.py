@@ -1012,10 +1012,26 @@ def resume_work(build, mode, done):
 
 
 def wait_bound(build, weights, site, borrowers=0):
-    """T_wait of a backlogged site."""
-    others = sum(credit(w) + build.w_exh
-                 for s, w in enumerate(weights) if s != site)
+    """T_wait of a backlogged site, for any weights.
+
+    The site needs up to V visits to clear a debt just under one pulse. A
+    site that the turn can reach past another site with a credit below one
+    pulse may run one more pulse.
+    """
+    visits = -(-build.w_exh // credit(weights[site]))
+    light = [credit(w) < build.w_exh for w in weights]
+    others = 0
+    for s, w in enumerate(weights):
+        if s != site:
+            passed = any(light[t] for t in range(len(weights)) if t != s)
+            others += visits * credit(w) + (2 if passed else 1) * build.w_exh
     return others + borrowers * (2 * QUANTUM + build.w_exh)
+
+
+def longest_gap(order, site, work):
+    """Longest run of other sites' pulses between two pulses of a site."""
+    served = [k for k, s in enumerate(order) if s == site]
+    return max(b - a - 1 for a, b in zip(served, served[1:])) * work
 
 
 def share_order(weights, backlogged, work, pulses):
@@ -1547,6 +1563,17 @@ def _selftest_scheduling():
     assert fairness_applies(weights) and share(weights, 2) == 0.25
     assert not fairness_applies([16, 16, 16, 1])
     assert credit(0) == 8
+    # Light weights, one visit each below W_EXH
+    assert wait_bound(build, [64, 8, 8, 8], 0) == 3 * (64 + 2 * 512)
+    assert wait_bound(build, [64, 8, 8, 8], 1) == 8 * (512 + 64 + 64) + 3 * 1024
+    assert wait_bound(build, [1, 255], 0) == 64 * 2040 + 2 * 512
+    assert wait_bound(build, [1, 255], 1) == 8 + 512
+    for weights in ([232, 8, 8, 8], [128, 80, 40, 8], [248, 8], [112, 48, 48, 48],
+                    [1, 255], [0, 64, 64, 64]):
+        order = share_order(weights, [True] * len(weights), build.w_exh, 4096)
+        for site in range(len(weights)):
+            assert longest_gap(order[64:], site, build.w_exh) <= \
+                wait_bound(build, weights, site)
     # A weight of 8 beside 248 runs one 384-cycle pulse in 32
     order = share_order([248, 8], [True, True], 384, 3200)
     flooded = [k for k, site in enumerate(order) if site == 1]

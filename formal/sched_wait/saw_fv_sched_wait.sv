@@ -12,7 +12,8 @@ module saw_fv_sched_wait
     parameter bit          INDUCT     = 1'b0,
     parameter bit          LONE_DROP  = 1'b1,
     parameter int unsigned LOW_MIN    = 2,
-    parameter bit          DROP_SLACK = 1'b0
+    parameter bit          DROP_SLACK = 1'b0,
+    parameter bit          LIGHT      = 1'b0
 ) (
     input logic                      i_clk,
     input logic                      i_rst_n,
@@ -65,10 +66,10 @@ module saw_fv_sched_wait
     end
   end
 
-  // The credit of every site covers one exhaustive pulse. With smaller
-  // weights a site needs several visits to run one pulse, and the wait bound
-  // of the specification does not hold.
-  localparam int unsigned WEIGHT_MIN = (PULSE_WORK_EXH + CREDIT_UNIT - 1) / CREDIT_UNIT;
+  // Without LIGHT the credit of every site covers one exhaustive pulse. With
+  // LIGHT a weight may be as low as 0, which the scheduler takes as 1.
+  localparam int unsigned WEIGHT_HEAVY = (PULSE_WORK_EXH + CREDIT_UNIT - 1) / CREDIT_UNIT;
+  localparam int unsigned WEIGHT_MIN = LIGHT ? 0 : WEIGHT_HEAVY;
 
   always_comb begin
     if (!i_rst_n) begin
@@ -78,6 +79,22 @@ module saw_fv_sched_wait
       end
     end
   end
+
+  function automatic int unsigned credit_of(input logic [7:0] weight);
+    return CREDIT_UNIT * ((weight == '0) ? 1 : 32'(weight));
+  endfunction
+
+  // Visits a site with a debt just under one pulse needs to reach credit
+  function automatic int unsigned visits_of(input logic [7:0] weight);
+    int unsigned visits;
+    visits = 1;
+    for (int k = PULSE_WORK_EXH / CREDIT_UNIT; k >= 1; k--) begin
+      if (k * credit_of(weight) >= PULSE_WORK_EXH) begin
+        visits = k;
+      end
+    end
+    return visits;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Scheduler
@@ -371,6 +388,7 @@ module saw_fv_sched_wait
   logic  served;
   wait_t wait_r;
   wait_t wait_bound;
+  wait_t light_bound;
 
   always_comb begin
     backlogged = 1'b0;
@@ -389,6 +407,34 @@ module saw_fv_sched_wait
         end
       end
     end
+    if (LIGHT) begin
+      wait_bound = light_bound;
+    end
+  end
+
+  // Bound for every weight
+  // The watched site needs up to V visits to clear its debt, and every other
+  // site runs one credit per visit and one pulse of overshoot. A site that
+  // the turn reaches past a light site keeps the uncharged part of its
+  // running pulse, which can add one more pulse.
+  always_comb begin
+    wait_t credits;
+    logic  passed;
+    light_bound = '0;
+    credits     = '0;
+    for (int s = 0; s < NUM_SITES; s++) begin
+      if (site_t'(s) != watch_r) begin
+        passed = 1'b0;
+        for (int t = 0; t < NUM_SITES; t++) begin
+          if ((t != s) && (credit_of(weight_r[t]) < PULSE_WORK_EXH)) begin
+            passed = 1'b1;
+          end
+        end
+        credits     = credits + wait_t'(credit_of(weight_r[s]));
+        light_bound = light_bound + wait_t'(passed ? 2 * PULSE_WORK_EXH : PULSE_WORK_EXH);
+      end
+    end
+    light_bound = light_bound + wait_t'(visits_of(weight_r[watch_r])) * credits;
   end
 
   assign served = run_valid_r && (ctx_site(run_ctx_r) == watch_r);
@@ -532,7 +578,14 @@ module saw_fv_sched_wait
     deficit_t credit;
     deficit_t projected;
 
-    assign credit = deficit_t'(CREDIT_UNIT) * deficit_t'(weight_r[s]);
+    deficit_t running;
+
+    assign credit = LIGHT ? deficit_t'(credit_of(
+        weight_r[s]
+    )) : deficit_t'(CREDIT_UNIT) * deficit_t'(weight_r[s]);
+    assign running = (run_valid_r && (ctx_site(
+        run_ctx_r
+    ) == site_t'(s))) ? deficit_t'(run_left_r) : '0;
     assign projected = deficit_t'(u_sched.deficit_r[s]) - deficit_t'(u_sched.pending_r[s]);
 
     always_comb begin
@@ -540,7 +593,12 @@ module saw_fv_sched_wait
         a_weight_range :
         assert ((32'(weight_r[s]) >= WEIGHT_MIN) && (32'(weight_r[s]) <= WEIGHT_MAX));
         a_rr_range : assert (32'(u_sched.rr_r[s]) < CTX_PER);
-        a_credit_cap : assert (deficit_t'(u_sched.deficit_r[s]) <= credit);
+        if (LIGHT) begin
+          a_projected_cap : assert (projected <= credit);
+          a_carry_cap : assert (deficit_t'(u_sched.deficit_r[s]) <= credit + running);
+        end else begin
+          a_credit_cap : assert (deficit_t'(u_sched.deficit_r[s]) <= credit);
+        end
         a_debt_bound :
         assert (deficit_t'(u_sched.deficit_r[s]) >= -deficit_t'(2 * QUANTUM + PULSE_WORK_EXH));
         a_pending_range : assert (32'(u_sched.pending_r[s]) <= 16 * PULSE_WORK_EXH);

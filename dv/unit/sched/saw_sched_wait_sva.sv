@@ -51,7 +51,7 @@ module saw_sched_wait_sva
     input logic        [ RT_CNT_W-1:0] wait_r          [  NUM_CTX]
 );
 
-  localparam int unsigned WAIT_W = 16;
+  localparam int unsigned WAIT_W = 24;
   localparam int unsigned SLOTS = 4;
   localparam int unsigned WEIGHT_MIN = (PULSE_WORK_EXH + CREDIT_UNIT - 1) / CREDIT_UNIT;
 
@@ -62,6 +62,22 @@ module saw_sched_wait_sva
 
   function automatic int unsigned work_of(input mode_e mode);
     return (mode == MODE_COARSE_FINE) ? PULSE_WORK_CF : PULSE_WORK_EXH;
+  endfunction
+
+  function automatic int unsigned credit_of(input logic [7:0] weight);
+    return CREDIT_UNIT * ((weight == '0) ? 1 : 32'(weight));
+  endfunction
+
+  // Visits a site with a debt just under one pulse needs to reach credit
+  function automatic int unsigned visits_of(input logic [7:0] weight);
+    int unsigned visits;
+    visits = 1;
+    while (visits * credit_of(
+        weight
+    ) < PULSE_WORK_EXH) begin
+      visits++;
+    end
+    return visits;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -279,25 +295,29 @@ module saw_sched_wait_sva
   // ---------------------------------------------------------------------------
   // Conditions of the proofs
   // ---------------------------------------------------------------------------
-  // The wait bound needs every credit to cover an exhaustive pulse and the
-  // weights to hold still. The invariants of the induction also need
-  // background work only, at nominal speed, with no load or switch gaps
-  // between pulses, which a cleared nominal_r records.
-  logic  [7:0] weight_r   [NUM_SITES];
+  // The wait bound needs the weights to hold still. The credit cap and the
+  // invariants of the induction also need every credit to cover an
+  // exhaustive pulse, and background work only, at nominal speed, with no
+  // load or switch gaps between pulses, which a cleared nominal_r records.
+  logic  [7:0] weight_r     [NUM_SITES];
+  logic        weights_held;
   logic        weights_ok;
   logic        borrow_r;
   logic        nominal_r;
   logic        capped_r;
   logic        in_flight;
   logic        all_idle;
-  wide_t       excess_r   [NUM_SITES];
+  wide_t       excess_r     [NUM_SITES];
 
   always_comb begin
-    weights_ok = i_global_enable && (i_site_rst == '0);
-    in_flight  = o_disp_valid;
+    weights_held = i_global_enable && (i_site_rst == '0);
+    weights_ok   = 1'b1;
+    in_flight    = o_disp_valid;
     for (int s = 0; s < NUM_SITES; s++) begin
-      weights_ok = weights_ok && (i_weight[s] == weight_r[s]) && (32'(i_weight[s]) >= WEIGHT_MIN);
+      weights_held = weights_held && (i_weight[s] == weight_r[s]);
+      weights_ok   = weights_ok && (32'(i_weight[s]) >= WEIGHT_MIN);
     end
+    weights_ok = weights_ok && weights_held;
     for (int c = 0; c < NUM_CTX; c++) begin
       in_flight = in_flight || (flight_bg_r[c] != '0) || (flight_rt_r[c] != '0);
     end
@@ -366,10 +386,19 @@ module saw_sched_wait_sva
           backlogged = 1'b1;
         end
       end
+      // A site that the turn can reach past a light site may run one more pulse
       bound = '0;
       for (int t = 0; t < NUM_SITES; t++) begin
         if (t != s) begin
-          bound = bound + wait_t'(CREDIT_UNIT) * wait_t'(i_weight[t]) + wait_t'(PULSE_WORK_EXH);
+          logic passed;
+          passed = 1'b0;
+          for (int u = 0; u < NUM_SITES; u++) begin
+            if ((u != t) && (credit_of(i_weight[u]) < PULSE_WORK_EXH)) begin
+              passed = 1'b1;
+            end
+          end
+          bound = bound + wait_t'(visits_of(i_weight[s]) * credit_of(i_weight[t])) +
+              wait_t'(passed ? 2 * PULSE_WORK_EXH : PULSE_WORK_EXH);
           if (borrow_r) begin
             bound = bound + wait_t'(2 * QUANTUM + PULSE_WORK_EXH);
           end
@@ -383,7 +412,7 @@ module saw_sched_wait_sva
     assign projected = wide_t'(deficit_r[s]) - wide_t'({1'b0, pending_r[s]});
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n || !weights_ok || !backlogged || served) begin
+      if (!i_rst_n || !weights_held || !backlogged || served) begin
         site_wait_r[s] <= '0;
       end else if (counted && (site_wait_r[s] != '1)) begin
         site_wait_r[s] <= site_wait_r[s] + 1'b1;

@@ -556,6 +556,45 @@ module tb_sched;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Wait bound of a backlogged site, any weights, no borrowing
+  // ---------------------------------------------------------------------------
+  function automatic int credit_of(input int site_weight);
+    return CREDIT_UNIT * ((site_weight == 0) ? 1 : site_weight);
+  endfunction
+
+  function automatic int wait_bound(input int w[NUM_SITES], input int s);
+    int visits;
+    int bound;
+    visits = 1;
+    while (visits * credit_of(w[s]) < PULSE_WORK_EXH) visits++;
+    bound = 0;
+    for (int t = 0; t < NUM_SITES; t++) begin
+      if (t != s) begin
+        bit past_light;
+        past_light = 0;
+        for (int u = 0; u < NUM_SITES; u++) begin
+          if (u != t && credit_of(w[u]) < PULSE_WORK_EXH) past_light = 1;
+        end
+        bound += visits * credit_of(w[t]) + (past_light ? 2 : 1) * PULSE_WORK_EXH;
+      end
+    end
+    return bound;
+  endfunction
+
+  // Longest wait of every site while measuring, as the wait checker counts it
+  int worst_wait[NUM_SITES];
+
+  always @(posedge clk) begin
+    if (measuring) begin
+      for (int s = 0; s < NUM_SITES; s++) begin
+        if (int'(dut.u_wait_sva.site_wait_r[s]) > worst_wait[s]) begin
+          worst_wait[s] <= int'(dut.u_wait_sva.site_wait_r[s]);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Test helpers
   // ---------------------------------------------------------------------------
   task automatic reset_all();
@@ -598,6 +637,7 @@ module tb_sched;
     end
     for (int s = 0; s < NUM_SITES; s++) begin
       occ_site[s] = 0;
+      worst_wait[s] = 0;
       site_hold[s] = 0;
       weight[s] = 8'(256 / NUM_SITES);
     end
@@ -673,6 +713,13 @@ module tb_sched;
                s, w[s], occ_site[s], ideal, 100.0 * (share - ideal) / ideal);
       check(share >= 0.98 * ideal && share <= 1.02 * ideal, $sformatf(
             "%s share of site %0d", name, s));
+    end
+
+    // Longest wait against T_wait, light weights included
+    for (int s = 0; s < NUM_SITES; s++) begin
+      $display("tb_sched: %s site %0d longest wait %0d, T_wait %0d", name, s, worst_wait[s],
+               wait_bound(w, s));
+      check(worst_wait[s] <= wait_bound(w, s), $sformatf("%s wait of site %0d", name, s));
     end
 
     // Dispatch order equals the reference round robin
