@@ -41,6 +41,8 @@ sched_wait.sites2_weights   saw_sched  as sites2_drops, every       2 sites, 16-
                                        weight from 0 to 3           pulses                 yices     k-induction
 sched_wait.sites2_light     saw_sched  as sites2_drops, weights     as sites2              smtbmc    unbounded     pass
                                        0 and 1                                             yices     k-induction
+sched_wait.sites3_light     saw_sched  as above                     3 sites, 16-cycle      smtbmc    unbounded     pass
+                                                                    pulses                 yices     k-induction
 sched_wait.steady2          saw_sched  wait bound, site backlogged  2 sites, 32-cycle      smtbmc    unbounded     pass
                                        from reset                   pulses                 yices     k-induction
 sched_wait.steady3          saw_sched  as above                     3 sites, 16-cycle      smtbmc    unbounded     pass
@@ -195,6 +197,7 @@ sched_wait.sites2_alone     slow   smtbmc yices     k-induction  -          fail
 sched_wait.sites2_drops     slow   smtbmc yices     k-induction  unbounded  pass     557 s
 sched_wait.sites2_weights   slow   smtbmc yices     k-induction  unbounded  pass     2,209 s
 sched_wait.sites2_light     slow   smtbmc yices     k-induction  unbounded  pass     677 s
+sched_wait.sites3_light     slow   smtbmc yices     k-induction  unbounded  pass     1,246 s
 sched_wait.steady3          slow   smtbmc yices     k-induction  unbounded  pass     525 s \*
 sched_wait.steady4          slow   smtbmc yices     k-induction  unbounded  pass     348 s \*
 sched_wait.borrow2          slow   abc bmc3         bounded      -          stopped  142 s
@@ -365,12 +368,12 @@ context is not ready until then. B is then the number of other sites.
 
 The builds are listed in the following table. The scheduler sees the window
 only through the pulse work, so the proofs use short pulses. In every proof
-but sites2_weights and sites2_light each weight is at least the one whose
-credit covers an exhaustive pulse, so V_s of T_wait is 1, no X_t term applies
-and no visit tests the projected deficit (specification, sections 8.2 and
-8.4). With ``LIGHT`` set, as in those two, a weight may be as low as 0, which
-the scheduler takes as 1, and ``a_wait_bound_drops`` checks T_wait with its
-V_s and X_t terms (section 4.7).
+but sites2_weights, sites2_light and sites3_light each weight is at least the
+one whose credit covers an exhaustive pulse, so V_s of T_wait is 1, no X_t
+term applies and no visit tests the projected deficit (specification,
+sections 8.2 and 8.4). With ``LIGHT`` set, as in those three, a weight may be
+as low as 0, which the scheduler takes as 1, and ``a_wait_bound_drops``
+checks T_wait with its V_s and X_t terms (section 4.7).
 
 ==============  =====  ========  =====  ========  ===========  =======  ========
 Proof           Sites  Contexts  Q      W_EXH     Modes        Weights  T_wait
@@ -387,13 +390,14 @@ borrow2         2      2         16     8         exhaustive   1 to 2   at most
 sites2_weights  2      4         2048   16        exhaustive   0 to 3   at most
                                                                         80
 sites2_light    2      4         2048   32        both         0 to 1   96
+sites3_light    3      6         2048   16        exhaustive   0 to 1   96
 ==============  =====  ========  =====  ========  ===========  =======  ========
 
 The steady proofs keep the watched site backlogged from reset on. The others
 let it become backlogged at any time, in particular after another site has run
 alone. sites2, steady2 and steady3 keep ``LONE_DROP`` clear, and sites2_alone
 and sites2_drops set it on the build of sites2, without and with
-``DROP_SLACK``. sites2_weights and sites2_light set both. steady4, borrow2
+``DROP_SLACK``. The three proofs with ``LIGHT`` set both. steady4, borrow2
 and borrow2_induct have one context per site, where no flag can drop alone,
 so ``LONE_DROP`` makes no difference to them.
 
@@ -714,11 +718,15 @@ T_wait at or below 80 cycles, within the depth of 90.
 ``sites2_light`` proves the same bound on the build of sites2 itself (W_EXH of
 32 cycles, both modes) with weights 0 and 1, which both give a credit of 8
 cycles, so V_s is 4 and every X_t term applies, and T_wait is 96 cycles. Its
-induction depth is 106. Weights up to 3 on this build would give waits up to
-160 cycles, and a heavy weight beside a light one up to 192, which would need
-depths that have not been tried. Weights above those of the two proofs give
-longer waits than any induction depth that has been run, and no proof covers
-them, nor three or more sites with light weights.
+induction depth is 106. ``sites3_light`` proves it on three sites of two
+contexts each, with the W_EXH of 16 cycles and the exhaustive pulses of
+sites2_weights and weights 0 and 1, where V_s is 2, every X_t term applies
+and T_wait is 96 cycles, by k-induction of depth 106. Weights up to 3 on the
+build of sites2 would give waits up to 160 cycles, and a heavy weight beside
+a light one up to 192, which would need depths that have not been tried.
+Weights above those of the three proofs give longer waits than any induction
+depth that has been run, and no proof covers them, nor four or more sites
+with light weights.
 
 With ``LIGHT`` set, ``a_credit_cap`` does not hold, because the
 projected-deficit test can add a credit to a positive deficit. The
@@ -738,8 +746,10 @@ a_carry_cap         the deficit of a site never exceeds one credit plus the
 section 2. Its induction step passed after 11 minutes, and the base case to
 step 90 after 45 minutes, so the proof passed in its first attempt, in 2,209 s
 of CPU time and 2,718 s of wall time. ``make formal-sched_wait.sites2_light``
-was run afterwards in the same way at a load average of about 8, and passed
-in its first attempt in 677 s of CPU time and 466 s of wall time.
+and ``make formal-sched_wait.sites3_light`` were run afterwards in the same
+way at a load average of 2 to 8, and passed in their first attempts, in 677 s
+of CPU time and 466 s of wall time, and in 1,246 s of CPU time and 866 s of
+wall time.
 
 The scheduler bench checks the same bound in the default build. The wait
 checker bound to saw_sched (``saw_sched_wait_sva``) counts the wait of every

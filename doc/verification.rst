@@ -1234,9 +1234,9 @@ former test it fails on the share of site 1 (13.29 % over).
 A site with a credit below W_EXH waits for several visits of its own, and
 T_wait now counts them (specification, section 8.4). The wait checker of the
 scheduler bench applies the bound to every weight, and the share cases check
-the longest wait of every site against it. The bound is proved on two sites
-for weights 0 to 3 and for weights 0 and 1 on two builds (formal verification
-document, section 4.7).
+the longest wait of every site against it. The bound is proved for weights
+0 to 3 on two sites and for weights 0 and 1 on two and three sites (formal
+verification document, section 4.7).
 
 9. Coverage
 ===========
