@@ -1563,7 +1563,7 @@ def _selftest_scheduling():
     assert fairness_applies(weights) and share(weights, 2) == 0.25
     assert not fairness_applies([16, 16, 16, 1])
     assert credit(0) == 8
-    # Light weights, one visit each below W_EXH
+    # A credit below W_EXH needs several visits for one pulse
     assert wait_bound(build, [64, 8, 8, 8], 0) == 3 * (64 + 2 * 512)
     assert wait_bound(build, [64, 8, 8, 8], 1) == 8 * (512 + 64 + 64) + 3 * 1024
     assert wait_bound(build, [1, 255], 0) == 64 * 2040 + 2 * 512
