@@ -689,3 +689,135 @@ one cycle to T_wait for every ready flag that drops alone during the wait,
 which ``make formal-sched_wait.sites2_drops`` proves on that build and
 ``make test-unit-sched`` checks in the default build with lone drops in
 mid-turn and during a real-time turn.
+
+8. Review of the Landed RTL
+===========================
+
+The scheduler, the correlator sequencer and the normalizer were read again
+after the warm-before-run change, the withdraw of a next-slot pulse and the
+visit rule had landed, together with the list of known issues. The findings,
+and those of the runs added for them, are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - A next-slot pulse that is the last of its job is withdrawn while its
+       context's offer already names the next job, in the other mode.
+       saw_sched refunded the work of the offer's mode, so the site's
+       pending work and projected deficit stayed off by W_EXH - W_CF until
+       the site drained. saw_ctx keeps the active job in its offer until
+       that job ends, so the assembled block did not reach the case.
+     - low
+     - saw_xcor_seq reports the mode of the released slot with the withdraw,
+       and saw_sched refunds the work of that mode.
+     - ``make test-unit-sched`` (an exhaustive pulse withdrawn ahead of a
+       coarse-then-fine job and the reverse, pending work and deficit checked
+       every cycle against the bench's ledger; both fail on the old RTL),
+       ``make test-unit-xcor`` (the reported mode on every withdraw).
+   * - L2
+     - A withdraw reported in a cycle that also loaded a pulse was not
+       refunded from the work that the wait-bound check counts for other
+       waiting sites, which stayed one pulse high (1,536 against 1,024).
+     - low
+     - The load and the refund are applied in the same cycle.
+     - ``make test-unit-sched`` (withdraw and load in one cycle; fails on the
+       old RTL).
+   * - L3
+     - The wait bound of the specification, section 8.4, was stated only for
+       weights that give every site a credit of at least W_EXH. With a
+       lighter site a waiting site can wait one more pulse, and no proof
+       reached that visit.
+     - medium
+     - T_wait now holds for every weight (specification, section 8.4). Its
+       factor V_s counts the visits that a light waiting site needs to clear
+       the debt of its last pulse, during which every other site runs a
+       credit, and its term X_t allows one more pulse to a site that the turn
+       reaches past a light site. With weights 8, 40, 80 and 128 the bench
+       saw site 0 wait 15,872 cycles, against 3,520 by the former formula
+       and 18,944 by the new one. No RTL changed.
+     - ``make formal-sched_wait.sites2_weights`` (two sites, weights 0 to
+       3), ``sites2_light`` and ``sites3_light`` (weights 0 and 1), each
+       unbounded by k-induction in ``make formal-slow``,
+       ``make test-unit-sched`` (every weight; larger weights and four sites
+       are checked only there and by the model's self-test).
+   * - L4
+     - The displacement path of saw_xcor_seq (a preemption while the
+       suspended slot is held), proved unreachable, was still built, with an
+       abandon report into the rewind of saw_ctx that served only it and an
+       excluded cover bin.
+     - low
+     - The path, its report and that use of the rewind are removed. The
+       assertion ``a_no_displace`` now states that no preemption starts
+       while the suspended slot is held, and the proof holds it.
+     - ``make formal-xcor_slot.default`` (and ``.small``, ``.large``),
+       ``make test-unit-xcor``, ``make test-unit-ctx``.
+   * - L5
+     - The normalizer's per-slot tables were sized for four slots, while the
+       correlator has three (row V9).
+     - low
+     - Sized by XCOR_SLOTS, shared with saw_xcor and the cache, with an
+       elaboration check.
+     - ``make test-unit-norm``, ``make test-unit-xnorm`` and their other
+       builds, ``make synth-unit-norm`` (7,427 cells fewer).
+   * - L6
+     - No top-level run aborted a pulse while it was in the correlator.
+     - medium
+     - Three runs of the default build abort a pulse that is running (by its
+       watchdog, by an errored refill of an evicted line of a warm context)
+       or suspended by a real-time pulse of another site (by a poisoned
+       refill), each against the same run without the fault (test plan,
+       section 4.4).
+     - ``make test-top-default-abort_running_watchdog``,
+       ``make test-top-default-abort_running_fill_error``,
+       ``make test-top-default-abort_suspended_poison``.
+   * - L7
+     - The refills of an aborted pulse were on the template bus when its
+       job's watchdog expired, and they were installed. The specification,
+       section 9.3, discarded every fill of an aborted job, while section
+       11.2 keeps the lines of a job ended by its watchdog as its valid
+       template.
+     - low
+     - The specification, section 9.3, now installs a fill still on the bus
+       at a watchdog expiry and discards only those of a poisoned job, a site
+       reset or a swap. The RTL already did so.
+     - ``make test-top-default-abort_running_watchdog`` (the evicted lines
+       requested before the job record, four of them answered after it, are
+       not filled again, and the others are).
+   * - L8
+     - A poisoned refill of a background pulse suspended by another site's
+       real-time pulse dropped its site's only pulse in flight, and the
+       site's pending work (640 cycles) was cleared. The site then ran two
+       sibling pulses where the run without the fault resumed its pulse and
+       ran one more, and a record of another site came 360 cycles late
+       against one lag group (specification, section 11.3).
+     - medium
+     - saw_ctx marks an abandon granted in a job-abort drain as final.
+       saw_sched then keeps the site's pending work and charges it one cycle
+       at a time while the site has no pulse in flight (specification,
+       section 8.2). Charging it at once was tried first and was not enough,
+       because the next visit to the site found its deficit below zero and
+       added a full credit.
+     - ``make test-top-default-abort_suspended_poison`` (other sites at most
+       0 cycles later), ``make test-unit-sched`` (two abort cases against the
+       ledger; both fail on the old RTL), ``make test-unit-ctx`` (the final
+       flag by cause).
+   * - L9
+     - saw_tc had not been synthesized since its touch walks and the
+       precedence of the running pulse's reads, and ``make gate-sched``
+       stopped before it simulated, because the scheduler bench reads
+       registers that the netlist keeps only as flops.
+     - low
+     - saw_tc, saw_xcor, saw_ctx, saw_norm and saw_sched were synthesized on
+       the current RTL, with no negative slack. The gate-level shell
+       rebuilds the registers that the bench and its wait checker read from
+       the netlist's flops and compares a hash of them with the RTL's in
+       every cycle.
+     - ``make synth-unit-<name>`` (implementation document, section 4),
+       ``make gate`` (section 7).

@@ -122,13 +122,13 @@ saw_cap    4       60,930     8,017        0       1,102    1,391    2.2 min   0
 saw_seg    1       61,852     94,998       32      936      1,394    13 min    0.8 GB
 saw_norm   1       288,369    38,481       0       774      774      19 min    1.3 GB
 saw_xcor   1       952,147    106,374      0       1,002    1,698    17 min    12.9 GB
-saw_ctx    1       114,347    15,032       0       734      1,189    41 min    n/a
+saw_ctx    1       115,919    15,178       0       721      1,190    19 min    0.8 GB
 saw_tc     1       324,723    64,733       8       724      929      28 min    3.2 GB
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 
-The units hold 2,133,739 cells and 370,872 um2, with ``saw_cap`` counted four
+The units hold 2,135,311 cells and 371,018 um2, with ``saw_cap`` counted four
 times and the 40 macros included, and the worst setup slack of the block is
-724 ps in ``saw_tc``. ``make synth-summary`` prints these totals when the reports of every
+721 ps in ``saw_ctx``. ``make synth-summary`` prints these totals when the reports of every
 unit are present. Here they were added up from the rows of the table, because
 the rows come from runs made at different times.
 
@@ -139,13 +139,13 @@ simulations beside them, so their times are not comparable with the older
 rows. ABC took 89 % of the Yosys time of ``saw_tc`` and 83 % of that of
 ``saw_norm``. The per-slot tables of ``saw_norm`` now hold the three
 correlator slots (microarchitecture document, section 3.6), which removed
-7,427 cells. ``saw_xcor`` grew by 133,820 cells over its row before the
-warm-before-run change, which latched the template base and generation of
-every slot. The rows of ``saw_q`` and ``saw_fault`` come from the syntheses
+7,427 cells. ``saw_xcor`` grew by 133,820 cells over its row from before the
+warm-before-run change, and the growth was not traced to its logic. The rows of ``saw_q`` and ``saw_fault`` come from the syntheses
 that ``make gate`` simulates in section 7, made of the current RTL. Before
 these runs the rows read 312,789 cells and 846 ps for ``saw_tc``, 818,327
 cells and 1,013 ps for ``saw_xcor``, 295,796 cells and 739 ps for
-``saw_norm``, 13,226 cells and 786 ps for ``saw_sched``, 18,891 cells for
+``saw_norm``, 114,347 cells and 734 ps for ``saw_ctx``, 13,226 cells and
+786 ps for ``saw_sched``, 18,891 cells for
 ``saw_q`` and 416 cells for ``saw_fault``.
 
 The rows of ``saw_regs`` and ``saw_seg`` were taken with
@@ -200,8 +200,8 @@ them start at an input port, because inputs arrive at a fifth of the cycle.
 =========  ==========================  ===================================  ========
 Unit       Start                       End                                  Slack
 =========  ==========================  ===================================  ========
+saw_ctx    ``i_res``                   ``u_context.o_last``                 721 ps
 saw_tc     ``i_run_slot``              ``u_lookup.g_tag[1].u_tag.mem_r``    724 ps
-saw_ctx    ``i_res``                   ``u_context.o_last``                 734 ps
 saw_norm   ``u_search.o_rec``          ``u_peak.u_peak_cmp.parts_b_r``      774 ps
 saw_norm   record slot (merged flop)   ``u_peak.u_peak_cmp.parts_a_r``      789 ps
 saw_sched  ``i_pulse``                 ``o_pick_valid``                     805 ps
