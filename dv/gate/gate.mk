@@ -69,7 +69,9 @@ $(GATE)/%/shell.sv: rtl/units/saw_%.sv $(GATE)/%/netlist.v $$(call GATE_BENCH,$$
 # Benches on the RTL and on the netlist, replay in Icarus
 # -----------------------------------------------------------------------------
 # Both benches carry the same port trace, bound to the unit by name, and the
-# same state trace, bound to the bench
+# same state trace, bound to the bench. The netlist bench is built with
+# SAW_GATE, which leaves out the bench checks of assertion state that only the
+# RTL keeps.
 GATE_TRACE = dv/gate/saw_gate_trace.sv $(GATE)/$*/trace.sv $(GATE)/$*/state.sv
 
 $(GATE)/%/rtl/Vtb: dv/unit/$$*/files.f $$(shell grep -v '^+' dv/unit/$$*/files.f) \
@@ -86,7 +88,7 @@ $(GATE)/%/obj/Vtb: $(GATE)/%/netlist.v $(GATE)/%/shell.sv dv/gate/saw_gate_trace
     $(GATE)/%/trace.sv $(GATE)/%/state.sv $$(call GATE_BENCH,$$*) rtl/saw_pkg.sv | runtime
 	@test -n "$(GATE_LIBS)" || { echo "gate: no ASAP7 cell models in $(GATE_CELLS)"; exit 1; }
 	@echo "gate: building saw_$* netlist"
-	@$(VERILATOR) $(GATE_VFLAGS) $(shell grep '^+define' dv/unit/$*/files.f) rtl/saw_pkg.sv \
+	@$(VERILATOR) $(GATE_VFLAGS) +define+SAW_GATE $(shell grep '^+define' dv/unit/$*/files.f) rtl/saw_pkg.sv \
 	  $< $(GATE)/$*/shell.sv $(GATE_TRACE) $(call GATE_BENCH,$*) $(GATE_LIBS) \
 	  --top-module tb_$* --Mdir $(GATE)/$*/obj -o Vtb $(UNIT_LINK) > $(GATE)/$*/build.log 2>&1 \
 	  || { tail -40 $(GATE)/$*/build.log; exit 1; }

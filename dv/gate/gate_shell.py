@@ -121,20 +121,26 @@ def netlist_ports(netlist, unit):
     return [p.strip() for p in match.group(1).split(",") if p.strip()], text
 
 
+def bench_text(bench):
+    """Testbench source without its RTL-only checks, which a netlist cannot serve."""
+    text = Path(bench).read_text()
+    return re.sub(r"^\s*`ifndef\s+SAW_GATE\b.*?^\s*`endif\b", "", text, flags=re.M | re.S)
+
+
 def bench_state(benches, unit, ports):
     """Internal signals that the testbench and the checkers bound to the unit read."""
     port_names = [p[1] for p in ports]
     names = []
     instances = []
     for bench in benches:
-        text = Path(bench).read_text()
+        text = bench_text(bench)
         for binding in re.finditer(rf"^\s*bind\s+{unit}\s+\w+\s+(\w+)\s*\((.*?)\);", text, re.M | re.S):
             instances.append(binding.group(1))
             for name in re.findall(r"\.\w+\s*\(\s*(\w+)\s*\)", binding.group(2)):
                 if name not in names and name not in port_names:
                     names.append(name)
     for bench in benches:
-        text = Path(bench).read_text()
+        text = bench_text(bench)
         for instance in re.findall(rf"^\s*{unit}\s+(\w+)\s*\(", text, re.M):
             for name in re.findall(rf"\b{instance}\.(\w+)", text):
                 if name not in names and name not in port_names and name not in instances:

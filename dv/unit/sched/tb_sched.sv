@@ -716,10 +716,13 @@ module tb_sched;
         ledger_pending[s] = pending;
         ledger_deficit[s] = deficit;
         wait_work[s] = (sample_own[s] || visit || !sample_ready[s]) ? 0 : sample_wait[s];
+        // The wait count is assertion state, which a netlist does not keep
+`ifndef SAW_GATE
         if (wait_check[s] && int'(dut.wait_work_r[s]) != wait_work[s]) begin
           check(0, $sformatf("site %0d work dispatched to others during its wait %0d, ledger %0d",
                              s, int'(dut.wait_work_r[s]), wait_work[s]));
         end
+`endif
       end
       if (ledger_on) ledger_cycles++;
     end
