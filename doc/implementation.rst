@@ -587,7 +587,7 @@ following table.
 Unit       Cells   Flops  Registers  Checks      Cycles     Traces  Unknown  Result
 =========  ======  =====  =========  ==========  =========  ======  =======  ======
 saw_fault  414     72     1          1,884,896   63,747     equal   0        pass
-saw_sched  13,220  804    16         49,983      4,789,280  equal   0        pass
+saw_sched  13,113  808    16         50,256      4,824,703  equal   0        pass
 saw_q      18,631  3,178  0          1,796,699   86,348     equal   0        pass
 =========  ======  =====  =========  ==========  =========  ======  =======  ======
 
@@ -597,16 +597,19 @@ are the passing checks of the unit testbench, the same on the RTL and on the
 netlist, and cycles the length of each trace. Traces are the port and state
 traces, and unknown is the number of cycles after reset in which the replay
 saw an unknown output. No replay found a known output that differs from the
-RTL. The table was measured with ``make gate`` on the current RTL, which
-gave the same figures as the runs of ``make gate-fault``, ``make gate-sched``
-and ``make gate-q`` before it, and the cells and flops are those of the
-netlists that they simulated. The netlist of
-``saw_sched`` was made with ``make synth-flow-sched`` just before, on the
-same RTL. The scheduler bench has grown since the earlier run of the table
-(36,218 checks over 3,449,171 cycles), and its netlist now runs with the
-wait-bound checker bound to it, which the earlier runs left out. The checker
-reported its induction invariants checked in 1,547,054 cycles on the netlist,
-as on the RTL. The replay of ``saw_sched`` took about 29 minutes.
+RTL. The rows of ``saw_fault`` and ``saw_q`` were measured with ``make gate``
+on the current RTL of those units, which gave the same figures as the runs
+of ``make gate-fault`` and ``make gate-q`` before it, and the cells and flops
+are those of the netlists that they simulated. The row of ``saw_sched`` was
+measured with ``make gate-sched`` on its current RTL, with the refunds of a
+withdrawn pulse by the reported mode and the charge of an aborted job's
+work, and its netlist has the figures of ``make synth-unit-sched`` in section
+4. Its bench now runs with the wait-bound checker bound to the netlist as
+well, which earlier runs left out. The bench's check of the assertion count
+``wait_work_r``, which only the RTL keeps, is built out of the netlist bench
+(``SAW_GATE``), so that count is checked on the RTL only. The replay of
+``saw_sched`` took about 25 minutes, and the earlier run of the table had
+36,218 checks over 3,449,171 cycles.
 
 ``saw_sched`` left ``o_offer_ctx`` and ``o_disp`` unknown in the first four
 cycles after reset on an earlier RTL, because the offer register had no
