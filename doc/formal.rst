@@ -43,6 +43,8 @@ sched_wait.sites2_light     saw_sched  as sites2_drops, weights     as sites2   
                                        0 and 1                                             yices     k-induction
 sched_wait.sites3_light     saw_sched  as above                     3 sites, 16-cycle      smtbmc    unbounded     pass
                                                                     pulses                 yices     k-induction
+sched_wait.sites2_full_bmc  saw_sched  as sites2_drops, every       as sites2              abc bmc3  bounded, 100  pass
+                                       weight from 0 to 255
 sched_wait.steady2          saw_sched  wait bound, site backlogged  2 sites, 32-cycle      smtbmc    unbounded     pass
                                        from reset                   pulses                 yices     k-induction
 sched_wait.steady3          saw_sched  as above                     3 sites, 16-cycle      smtbmc    unbounded     pass
@@ -198,6 +200,7 @@ sched_wait.sites2_drops     slow   smtbmc yices     k-induction  unbounded  pass
 sched_wait.sites2_weights   slow   smtbmc yices     k-induction  unbounded  pass     2,209 s
 sched_wait.sites2_light     slow   smtbmc yices     k-induction  unbounded  pass     677 s
 sched_wait.sites3_light     slow   smtbmc yices     k-induction  unbounded  pass     1,246 s
+sched_wait.sites2_full_bmc  slow   abc bmc3         bounded      100        pass     1,184 s
 sched_wait.steady3          slow   smtbmc yices     k-induction  unbounded  pass     525 s \*
 sched_wait.steady4          slow   smtbmc yices     k-induction  unbounded  pass     348 s \*
 sched_wait.borrow2          slow   abc bmc3         bounded      -          stopped  142 s
@@ -375,23 +378,25 @@ sections 8.2 and 8.4). With ``LIGHT`` set, as in those three, a weight may be
 as low as 0, which the scheduler takes as 1, and ``a_wait_bound_drops``
 checks T_wait with its V_s and X_t terms (section 4.7).
 
-==============  =====  ========  =====  ========  ===========  =======  ========
-Proof           Sites  Contexts  Q      W_EXH     Modes        Weights  T_wait
-==============  =====  ========  =====  ========  ===========  =======  ========
-sites2          2      4         2048   32        both         4 to 6   at most
-                                                                        80
-steady2         2      4         2048   32        both         4 to 6   at most
-                                                                        80
-steady3         3      6         2048   16        exhaustive   2 to 3   at most
-                                                                        80
-steady4         4      4         2048   16        exhaustive   2        96
-borrow2         2      2         16     8         exhaustive   1 to 2   at most
-                                                                        64
-sites2_weights  2      4         2048   16        exhaustive   0 to 3   at most
-                                                                        80
-sites2_light    2      4         2048   32        both         0 to 1   96
-sites3_light    3      6         2048   16        exhaustive   0 to 1   96
-==============  =====  ========  =====  ========  ===========  =======  ========
+===============  =====  ========  =====  ========  ===========  =======  ========
+Proof            Sites  Contexts  Q      W_EXH     Modes        Weights  T_wait
+===============  =====  ========  =====  ========  ===========  =======  ========
+sites2           2      4         2048   32        both         4 to 6   at most
+                                                                         80
+steady2          2      4         2048   32        both         4 to 6   at most
+                                                                         80
+steady3          3      6         2048   16        exhaustive   2 to 3   at most
+                                                                         80
+steady4          4      4         2048   16        exhaustive   2        96
+borrow2          2      2         16     8         exhaustive   1 to 2   at most
+                                                                         64
+sites2_weights   2      4         2048   16        exhaustive   0 to 3   at most
+                                                                         80
+sites2_light     2      4         2048   32        both         0 to 1   96
+sites3_light     3      6         2048   16        exhaustive   0 to 1   96
+sites2_full_bmc  2      4         2048   32        both         0 to     8,224
+                                                                255
+===============  =====  ========  =====  ========  ===========  =======  ========
 
 The steady proofs keep the watched site backlogged from reset on. The others
 let it become backlogged at any time, in particular after another site has run
@@ -760,6 +765,19 @@ and ``make formal-sched_wait.sites3_light`` were run afterwards in the same
 way at a load average of 2 to 8, and passed in their first attempts, in 677 s
 of CPU time and 466 s of wall time, and in 1,246 s of CPU time and 866 s of
 wall time.
+
+The same bound with the weights free over their whole range, 0 to 255, was
+attempted on the build of sites2, where T_wait reaches 8,224 cycles (a light
+site needs four visits behind a weight of 255), with the wait count of
+the harness widened to 16 bits for these runs. The k-induction of depth 90
+(smtbmc yices) failed its induction step after 8 minutes, because a wait
+that outlasts the depth is not bounded by the invariants of the harness.
+A second attempt with abc pdr was stopped undecided after 31 minutes at
+frame 38, with its clause sets still growing. Neither is kept. ``sites2_full_bmc`` keeps the
+deepest bounded run that finished, abc bmc3 to a depth of 100 cycles, which
+passed in 1,184 s of CPU time and runs in ``make formal-slow``. It checks
+the wait bound for every weight pair only for waits that start and end
+within those 100 cycles, and the invariants of the harness over them.
 
 The scheduler bench checks the same bound in the default build. The wait
 checker bound to saw_sched (``saw_sched_wait_sva``) counts the wait of every

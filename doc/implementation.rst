@@ -428,8 +428,14 @@ the full array is expected to be lower than in the entry.
 take the same ``syn/config.mk``. The macro halo is 2 um (``MACRO_PLACE_HALO``)
 and the power grid is the platform default, whose macro grid joins the M4
 power pins of ``fakeram7_256x256`` to the M5 straps with a 2 um halo.
-Neither ``seg`` nor ``tc_lookup`` has been laid out, so this grid has not yet
-been checked on a routed macro.
+The first layout of ``seg`` (``make pnr-seg@default`` with ``SYN_CORES=4``)
+placed its 32 macros with the macro placer and their 2 um halos, and the
+power grid step inserted a macro grid over each of the 32 without an error.
+It reached global routing, where the router was still removing overflow in
+its extra iterations after about two hours, beside other runs on the
+machine, when this tree landed. No routed macro has been checked, so the
+pin connections of the grid, the halos and the routing around the macros
+are not known.
 
 The synthesis of ``tc_lookup`` first ran for more than 1 hour 45 minutes
 without leaving ABC. The loop that set the flag of each site over the 1,024
@@ -513,9 +519,9 @@ attempt was stopped in clock tree synthesis for lack of machine time.
 ``ctx@small`` (42,768 cells after synthesis) was started with ``make
 pnr-ctx@small`` on two cores and was stopped in its detailed routing,
 with 491 violations left, after about 3 hours 40 minutes, so it has no
-figures. The
-entries ``seg``, ``cap``, ``stat`` and ``norm_finish@small``
-were not run, so the routing, hold and DRC of these units are not known. The
+figures. The first layout of ``seg`` is described above. The entries
+``cap``, ``stat`` and ``norm_finish@small`` were not run, so the routing,
+hold and DRC of these units and of ``seg`` are not known. The
 routing time of ``saw_seg`` with its 32 macros, ``saw_cap`` and ``saw_stat``,
 each near 60,000 cells, is expected to be two hours or more.
 
@@ -603,9 +609,9 @@ of ``make gate-fault`` and ``make gate-q`` before it, and the cells and flops
 are those of the netlists that they simulated. The row of ``saw_sched`` was
 measured with ``make gate-sched`` on its current RTL, with the refunds of a
 withdrawn pulse by the reported mode and the charge of an aborted job's
-work, and its netlist has the figures of ``make synth-unit-sched`` in section
-4. Its bench now runs with the wait-bound checker bound to the netlist as
-well, which earlier runs left out. The bench's check of the assertion count
+work, and its netlist has the figures of ``make synth-unit-sched`` in
+section 4. Its bench now runs with the wait-bound checker bound to the
+netlist as well, which earlier runs left out. The bench's check of the assertion count
 ``wait_work_r``, which only the RTL keeps, is built out of the netlist bench
 (``SAW_GATE``), so that count is checked on the RTL only. The replay of
 ``saw_sched`` took about 25 minutes, and the earlier run of the table had

@@ -54,6 +54,7 @@ FORMAL_SLOW := sched_wait.sites2_alone \
                sched_wait.sites2_weights \
                sched_wait.sites2_light \
                sched_wait.sites3_light \
+               sched_wait.sites2_full_bmc \
                sched_wait.steady3 \
                sched_wait.steady4 \
                sched_wait.borrow2 \

@@ -27,8 +27,10 @@ module saw_fv_sched_wait
     input logic                      i_boundary
 );
 
+  // Waits past 4,095 cycles need the wider count, which only the runs with
+  // the full weight range take
   localparam int unsigned WORK_W = 8;
-  localparam int unsigned WAIT_W = 12;
+  localparam int unsigned WAIT_W = (WEIGHT_MAX > 6) ? 16 : 12;
 
   typedef logic [SITE_W-1:0] site_t;
   typedef logic [CTX_W-1:0] ctx_t;

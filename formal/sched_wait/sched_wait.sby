@@ -5,6 +5,7 @@ sites2_drops
 sites2_weights
 sites2_light
 sites3_light
+sites2_full_bmc
 steady2
 steady3
 steady4
@@ -25,6 +26,8 @@ sites2_light: mode prove
 sites2_light: depth 106
 sites3_light: mode prove
 sites3_light: depth 106
+sites2_full_bmc: mode bmc
+sites2_full_bmc: depth 100
 steady2: mode prove
 steady2: depth 90
 steady3: mode prove
@@ -45,6 +48,7 @@ sites2_drops: smtbmc yices
 sites2_weights: smtbmc yices
 sites2_light: smtbmc yices
 sites3_light: smtbmc yices
+sites2_full_bmc: abc bmc3
 steady2: smtbmc yices
 steady3: smtbmc yices
 steady4: smtbmc yices
@@ -58,6 +62,7 @@ sites2_alone: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 
 sites2_drops: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=16 -D SAW_NUM_PHASES=4 -G WEIGHT_MAX=6 -G DROP_SLACK=1 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
 sites2_weights: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=16 -D SAW_NUM_PHASES=2 -G WEIGHT_MAX=3 -G EXH_ONLY=1 -G DROP_SLACK=1 -G LIGHT=1 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
 sites2_light: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=16 -D SAW_NUM_PHASES=4 -G WEIGHT_MAX=1 -G DROP_SLACK=1 -G LIGHT=1 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
+sites2_full_bmc: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=16 -D SAW_NUM_PHASES=4 -G WEIGHT_MAX=255 -G DROP_SLACK=1 -G LIGHT=1 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
 sites3_light: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=3 -D SAW_NUM_CTX=6 -D SAW_WIN_LEN=16 -D SAW_NUM_PHASES=2 -G WEIGHT_MAX=1 -G EXH_ONLY=1 -G DROP_SLACK=1 -G LIGHT=1 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
 steady2: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=2 -D SAW_NUM_CTX=4 -D SAW_WIN_LEN=16 -D SAW_NUM_PHASES=4 -G WEIGHT_MAX=6 -G STEADY=1 -G LONE_DROP=0 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait
 steady3: read_slang --no-implicit-memories -D SYNTHESIS -D SAW_NUM_PORTS=3 -D SAW_NUM_CTX=6 -D SAW_WIN_LEN=16 -D SAW_NUM_PHASES=2 -G WEIGHT_MAX=3 -G STEADY=1 -G EXH_ONLY=1 -G LONE_DROP=0 saw_pkg.sv saw_sched.sv saw_fv_sched_wait.sv --top saw_fv_sched_wait

@@ -40,7 +40,8 @@ reported as a known failure and does not fail the run. The steps are:
   in the microarchitecture document,
 - every unit bench, built with coverage,
 - the top-level runs of the CI set (`make test-top`): every default-build run
-  but the share run over 10^6 cycles, and one_port, four_ports, site_reset and
+  but the share runs over 10^6 cycles (`fair4_skewed_long` and
+  `bad_device_long`), and one_port, four_ports, site_reset and
   accuracy in the other builds where they apply, without the accuracy parts
   of the mid and large builds,
 - `make formal-quick`, the proofs of the CI set that took under two CPU
@@ -64,25 +65,31 @@ proof sets (`make formal` and `make formal-slow`), every mutant
 every unit. Each step runs alone as well, for example `make test-unit-seg`,
 `make test-top-default-isolation`, `make mutants` or `make formal`.
 
+A clean-clone `.ci/run` with an empty HOME, restricted to two cores
+(`taskset -c 0,1`) of an eight-core machine that ran a layout, a synthesis
+and simulations beside it, took 34 minutes 9 seconds and 67.8 CPU minutes
+(3,922 s user, 146 s system) at commit 00c303c, with the RTL and tests of
+this tree (later commits changed documents and the slow proof set), with 103
+steps passed and none failed. The mutant sample was its longest step (976 s).
+
 The checks that CI does not run are listed below with the target that runs
 each and its last known result.
 
 | Check | Make target | Last known result |
 |-------|-------------|-------------------|
-| share error over 10^6 cycles, flooding port, skewed weights | `make test-top-default-fair4_skewed_long` | 0.00 % over 1,015,830 cycles, 3,804 checks passed |
-| rho error over 2,000 pulses, mid and large builds | `make -f dv/top/top.mk long`, then `make test-top-mid-accuracy_total` and `make test-top-large-accuracy_total` | 3.05e-5, lag and phase exact, in both |
-| real-time latency and preemption loss, large build | `make test-top-large-isolation`, `make test-top-large-rt_sites` | isolation 91, 87 and 90 cycles over own work on sites 0, 1 and 2, and 116 preemptions, each resumed within its remaining work; rt_sites 1,080, 2,097 and 3,093 with k of 1, 2 and 3, no preemption |
-| share error with a flooding port, mid and large builds, 250,000 cycles | `make test-top-mid-fair_equal`, `make test-top-mid-fair_skewed`, `make test-top-large-fair_equal`, `make test-top-large-fair_skewed` | 0.26 % (mid) and 0.24 % (large) worst |
-| share error over 10^6 cycles, the other `fair*_long` runs | `make -f dv/top/top.mk extra` | 0.06 % worst (default/fair3_skewed_long) in the default and large runs, and 0.00 % in mid/fair_skewed_long (`make test-top-mid-fair_skewed_long`), all passing |
+| share error over 10^6 cycles, flooding port, skewed weights | `make test-top-default-fair4_skewed_long` | 0.00 % over 1,015,830 cycles, 3,792 checks passed |
+| share error over 10^6 cycles beside a bad device | `make test-top-default-bad_device_long` | 0.21 % worst over 1,001,789 cycles, records of the other sites at most 1 cycle later than without the fault, 738 real-time jobs at most 75 cycles over own work, 10,288 checks passed |
+| real-time latency and preemption loss, large build | `make test-top-large-isolation`, `make test-top-large-rt_sites` | isolation 91, 87 and 91 cycles over own work on sites 0, 1 and 2, 114 preemptions each resumed within its remaining work (at most 60 cycles of work done twice); rt_sites 1,080, 2,097 and 3,093 with k of 1, 2 and 3, no preemption |
+| share error with a flooding port, mid and large builds, 250,000 cycles | `make test-top-mid-fair_skewed`, `make test-top-large-fair_skewed`, and the two `fair_equal` runs | 0.26 % (mid) and 0.24 % (large) in the skewed runs; the equal runs were last run before the review fixes of the design review record, section 8 |
+| share error over 10^6 cycles, the other `fair*_long` runs | `make -f dv/top/top.mk extra` | 0.00 % in mid/fair_skewed_long; the default and large runs gave 0.06 % worst (default/fair3_skewed_long) before the review fixes |
+| rho error over 2,000 pulses, mid and large builds | `make -f dv/top/top.mk long`, then `make test-top-mid-accuracy_total` and `make test-top-large-accuracy_total` | 3.05e-5, lag and phase exact, in both, before the review fixes |
 | single 2,000-pulse accuracy runs of the mid, default and large builds | `make -f dv/top/top.mk extra` | not recorded |
-| proofs of the CI set that took two CPU minutes or more | `make formal` | listed in the next table |
-| slow proofs | `make formal-slow` | sites2_alone fails (known issue) and sites2_drops passes (1,050 s CPU, 4,852 s wall at a load of about 20, with `FORMAL_TIMEOUT=7200`); steady3 and steady4 passed before the harness took lone drops, which steady3 leaves out and steady4 cannot have; borrow2 and borrow2_induct passed before the harness took lone drops and free group ends, and on the current harness were stopped without a failure on a machine at a load of about 20, while the induction step and the base case of borrow2_induct, run apart on scratch copies of its configuration, passed (formal verification document, section 4.6); tc_exclusive.prove undecided and tc_exclusive.pdr stopped (known issues) |
-| the other 25 mutant rows | `make mutants` | 43 of 43 rows killed or proven equivalent before the warm-before-run change; on the current RTL every one of the 39 rows was run, by its id or in the CI sample, 35 killed and 4 proven equivalent (mutant table, sections 6.5 and 6.6); a full `make mutants` has not been run on it |
-| coverage of every unit over the whole set | `make coverage` or `make signoff` | 99.1 % line (saw_norm) and 99.2 % branch (saw_tc) worst, every cover item hit |
+| proofs of the CI set that took two CPU minutes or more | `make formal` | listed in the formal verification document, section 2 |
+| slow proofs | `make formal-slow` | sites2_alone fails (known issue); sites2_drops passes (557 s CPU), and so do sites2_weights, sites2_light and sites3_light, the wait bound with light weights (2,209, 677 and 1,246 s CPU, formal verification document, section 4.7); sites2_full_bmc, the bound with the weights free from 0 to 255, passes bounded to 100 cycles (1,184 s CPU), and its unbounded proof failed twice (section 4.7); sites2 and steady2 pass on the current harness (386 and 258 s CPU); steady3 and steady4 passed before the harness took lone drops; borrow2 and borrow2_induct passed before the harness took lone drops and free group ends, and their later runs were stopped without a result (section 4.6); tc_exclusive.prove undecided and tc_exclusive.pdr stopped (known issues) |
+| every mutant row | `make mutants` | every row run on the RTL of its last move, by its id or in the CI sample, killed or proven equivalent (mutant table, sections 6.5 to 6.14); a full `make mutants` has not been run on the current RTL |
+| coverage of every unit over the whole set | `make coverage` or `make signoff` | 99.1 % line (saw_norm) and 99.2 % branch (saw_tc) worst, every cover item hit, on the RTL before the warm-before-run change |
 
-The share and latency figures are those of the measured results below. The
-proofs that `make formal` runs beyond CI, with their last results and CPU
-times, are listed in the formal verification document, section 2.
+The last results above are of the current RTL unless they say otherwise.
 
 `make formal` prints one line per proof with its engine, depth or
 "unbounded", result and CPU time, and fails on any proof that fails, errors,
@@ -133,14 +140,12 @@ The builds are listed below. Each file list sets the build parameters.
 
 ## Measured results
 
-Each figure below names the make target that measured it. The accuracy,
-throughput and top-level share figures were measured again on the
-warm-before-run RTL, the share figures with the streams of the fairness runs
-started once every template is warm (test plan, section 8.3). On the RTL
-with the withdraw of a next-slot pulse, the cache order and the visit rule,
-the accuracy runs of the mid and large builds (3.05e-5 in both), the
-`fair_skewed` runs of those builds (0.26 % and 0.24 % worst) and the CI set
-were run again, and the other long runs were not.
+Each figure below names the make target that measured it, on the current
+RTL unless the row or the table of checks outside CI says otherwise. The
+accuracy runs of the mid and large builds, the `fair_equal` runs of those
+builds and the other share runs over 10^6 cycles of the default and large
+builds were last run before the review fixes of the design review record,
+section 8, and `make signoff` has not run whole.
 
 | Figure | Target | Measured | Make target |
 |--------|--------|----------|-------------|
@@ -150,13 +155,16 @@ were run again, and the other long runs were not.
 | rho error, large build, 2,048 pulses | 2^-12 | 3.05e-5, lag and phase exact | `make test-top-large-accuracy1` to `16`, then `make test-top-large-accuracy_total` |
 | real-time latency over own work, three backlogged sites and a flooding port, 120 jobs | 2,048 + 64 | 454 worst | `make test-top-default-isolation` |
 | the same, real-time and background contexts of each site on one template | 2,048 + 64 | 454 worst | `make test-top-default-isolation_shared` |
-| the same in the large build (W = 128, eight ports) | 2,048 + 64 | 91 (site 0), 87 (site 1) and 90 (site 2) worst | `make test-top-large-isolation` |
+| the same in the large build (W = 128, eight ports) | 2,048 + 64 | 91 (site 0), 87 (site 1) and 91 (site 2) worst | `make test-top-large-isolation` |
 | real-time latency over own work with 1, 2 and 3 other real-time sites | k x 2,048 + 64 | 1,592, 2,616 and 3,128 | `make test-top-default-rt_sites` |
 | the same in the large build | k x 2,048 + 64 | 1,080, 2,097 and 3,093 | `make test-top-large-rt_sites` |
 | cycles a preempted background pulse takes after the real-time pulses beyond its work from the first lag group of its phase, default isolation runs | 16 (one switch) | 0 worst over 116 preemptions in each run, at most 24 cycles of work done twice | `make test-top-default-isolation`, `make test-top-default-isolation_shared` |
-| the same in the large build | 16 | 0 worst over 116 preemptions, at most 60 cycles of work done twice | `make test-top-large-isolation` |
+| the same in the large build | 16 | 0 worst over 114 preemptions, at most 60 cycles of work done twice | `make test-top-large-isolation` |
 | records of other sites later than without the fault, after a poisoned job and a watchdog expiry, with and without real-time jobs of another site | one lag group (8 cycles) | none later | `make test-top-default-site_abort`, `make test-top-default-site_abort_rt` |
-| the same, with every job of one site ending by watchdog or poisoned touch, three sites backlogged, one with real-time jobs | one lag group, 2 % shares, L_RT | at most 8 cycles later (site 2), shares within 0.41 % over 250,000 cycles, real-time jobs at most 75 cycles over their own work | `make test-top-default-bad_device` |
+| the same, with every job of one site ending by watchdog or poisoned touch, three sites backlogged, one with real-time jobs | one lag group, 2 % shares, L_RT | at most 8 cycles later (site 2), shares within 0.41 % over 250,000 cycles, real-time jobs at most 77 cycles over their own work | `make test-top-default-bad_device` |
+| the same over 10^6 cycles | one lag group, 2 %, L_RT | at most 1 cycle later, 0.21 % over 1,001,789 cycles, at most 75 cycles | `make test-top-default-bad_device_long` |
+| records of other sites later than without the fault, after a watchdog expiry or an errored refill of a running pulse, and a poisoned refill of a pulse suspended by another site's real-time pulse | one lag group (8 cycles) | at most 3, 0 and 0 cycles later, real-time jobs at most 72 cycles over own work, the aborted site's segments freed and its next job exact | `make test-top-default-abort_running_watchdog`, `make test-top-default-abort_running_fill_error`, `make test-top-default-abort_suspended_poison` |
+| occupancy of the real-time job of the large four-port run, admitted at exactly Q, bound from its job record | 2,048 | at most 2,011 (margin 37) | `make test-top-large-four_ports` |
 | real-time latency of an idle warm context after another site's swap with a full cache | L_RT | 2,105, 3,127 and 571 cycles against 3,648 and 2,624 | `make test-top-default-warm_rt_idle` |
 | cold context of another site during a site reset, job issue to ready | 19,456 (touch bound of the specification, section 9.5) | 5,533, with 62 lines of the reset site filled during that touch | `make test-top-default-warm_site_reset` |
 | share error at the top, 10^6 cycles, flooding port, skewed weights | 2 % | 0.00 % over 1,015,830 cycles | `make test-top-default-fair4_skewed_long` |
@@ -174,16 +182,16 @@ were run again, and the other long runs were not.
 | coarse-then-fine pulse | 160 + T_CF, T_CF at most 16 | 172 (T_CF 13) | `make test-unit-xnorm` |
 | last MAC to records | 64 | 45 (41 to the result) | `make test-unit-xnorm` |
 | preemption point to first MAC | 16 | 1 | `make test-unit-xcor` |
-| later real-time pulse behind a background pulse of the running context in the next slot, ready or window to first MAC, bench model with a 16-cycle load, 8-cycle lag groups and an 8-cycle switch | load, one lag group and the switch | 29 to 35 (was up to 399), 33 and 41 in the withdraw cases (the second with no dispatch taken for 6 cycles after the withdraw), 37 worst over the sparse real-time windows | `make test-unit-sched` |
-| worst setup slack at the slow corner before placement, every unit | 0 ps | 734 ps (saw_ctx, 114,347 cells, on the warm-before-run RTL); saw_tc was not synthesized again after its touch walks | `make synth-unit-<name>`, then `make synth-summary` |
+| later real-time pulse behind a background pulse of the running context in the next slot, ready or window to first MAC, bench model with a 16-cycle load, 8-cycle lag groups and an 8-cycle switch | load, one lag group and the switch | 29 to 35, 33 and 41 in the withdraw cases (the second with no dispatch taken for 6 cycles after the withdraw), 37 worst over the sparse real-time windows | `make test-unit-sched` |
+| worst setup slack at the slow corner before placement, every unit | 0 ps | 721 ps (saw_ctx, 115,919 cells), with saw_sched, saw_xcor, saw_ctx, saw_norm and saw_tc taken on the current RTL (implementation document, section 4) | `make synth-unit-<name>`, then `make synth-summary` |
 | chains between saw_frac and saw_xcor, before placement | 0 ps | 1,047 and 959 ps | `make chain-timing` |
-| layout of saw_fault, saw_sched, saw_regs, saw_q, saw_frac, the miss registers of saw_tc, the sequencer and window rows of saw_xcor, and one of the 16 lag rows of its MAC array (43,051 cells, setup 1,211 ps at WC): worst setup and hold slack at WC and BC, DRC, unrouted nets | 0 ps, 0, 0 | setup 456 ps, hold 3 ps, 0 DRC, 0 unrouted (implementation document, section 6) | `make pnr-<entry>`, then `make pnr-summary` |
-| gate-level netlist of saw_fault (416 cells, 72 flops) under its unit testbench, 1,884,896 checks over 63,747 cycles, replayed from unknown start values: cycles with an unknown output after reset, outputs that differ from the RTL | 0 | 0 and 0 | `make gate` |
-| the same for saw_sched (10,950 cells, 755 flops), 36,218 checks over 3,449,171 cycles | 0 | 0 and 0 | `make gate` |
-| the same for saw_q (18,891 cells, 3,178 flops), 1,796,699 checks over 86,348 cycles | 0 | 0 and 0 | `make gate` |
-| line and branch coverage of the unit benches, every unit, current RTL, in a run whose small correlator bench failed and was not counted | 90 % | 98.5 % line (saw_tc) and 94.3 % branch (saw_sched) worst | `make ci` (its `coverage-unit-report` step) |
+| layout of saw_fault, saw_sched, saw_regs, saw_q, saw_frac, the miss registers of saw_tc, the sequencer and window rows of saw_xcor, and one of the 16 lag rows of its MAC array (43,051 cells, setup 1,211 ps at WC): worst setup and hold slack at WC and BC, DRC, unrouted nets | 0 ps, 0, 0 | setup 456 ps, hold 3 ps, 0 DRC, 0 unrouted (implementation document, section 6); saw_sched, saw_q and saw_xcor_seq changed after their layouts | `make pnr-<entry>`, then `make pnr-summary` |
+| gate-level netlist of saw_fault (414 cells, 72 flops) under its unit testbench, 1,884,896 checks over 63,747 cycles, replayed from unknown start values: cycles with an unknown output after reset, outputs that differ from the RTL | 0 | 0 and 0 | `make gate` |
+| the same for saw_sched (13,113 cells, 808 flops), 50,256 checks over 4,824,703 cycles, with the wait checker bound to the netlist and the 16 registers that the bench reads inside the unit equal to the RTL's in every cycle | 0 | 0 and 0 | `make gate-sched` |
+| the same for saw_q (18,631 cells, 3,178 flops), 1,796,699 checks over 86,348 cycles | 0 | 0 and 0 | `make gate` |
+| line and branch coverage of the unit benches alone, every unit | 90 % | 98.5 % line (saw_tc) and 96.8 % branch (saw_sched) worst; CI's report checks no threshold, which `make signoff` checks over the whole set | `make ci` (its `coverage-unit-report` step) |
 | line and branch coverage, every unit, on the RTL before the warm-before-run change | 90 % | 99.1 % line (saw_norm) and 99.2 % branch (saw_tc) worst, every cover item of the test plan hit | `make signoff` (or `make coverage`), which ends with `make coverage-report` |
-| mutants killed or proven equivalent | every row | 39 of 39 on the current RTL (35 killed, 4 proven equivalent); the four rows whose lines the touch walks removed left the table (mutant table, section 6.1) | `make mutants-ci` and `make mutants MUTANT_FLAGS='--jobs 2 --threads 2 --ids ...'`, by groups of rows (mutant table, sections 6.5 and 6.6) |
+| mutants killed or proven equivalent | every row | every row on the RTL of its last move, killed or proven equivalent, the moved rows run again on the merged tree (mutant table, sections 6.10 to 6.14); the CI sample of 14 rows passes | `make mutants-ci` and `make mutants MUTANT_FLAGS='--ids ...'` |
 
 The coverage of each unit, merged over the unit and top-level runs by
 `make coverage-report` on the RTL before the warm-before-run change, is given
@@ -200,254 +208,116 @@ below. It has not been measured on the current RTL.
 | common | 12/12 | 32/32 | | | |
 
 Synthesis of the default build, unit by unit because the whole block does
-not fit one run in 24 GiB (`make synth-unit-<name>`), gives 1,995,787 cells
-and 357,603 um2, with saw_cap counted four times and the 40 RAM macros
+not fit one run in 24 GiB (`make synth-unit-<name>`), gives 2,135,311 cells
+and 371,018 um2, with saw_cap counted four times and the 40 RAM macros
 (fakeram7_256x256, 32 in the window buffer and 8 in the template cache)
-included. The figures per unit are in
-`doc/implementation.rst`. Layout (`make pnr`) takes the units one at a time
+included. The figures per unit are in the implementation document, section
+4. Layout (`make pnr`) takes the units one at a time
 from the same configuration and SDC, because the block and its largest units
 are far past 40,000 cells.
 
 ## Known issues
 
-Each line names a missing feature, a failing test or a missed target, with its
-reason.
+Each line names a missing feature, a failing test, a missed target or a
+weakness, with its reason.
 
-- `make gate-sched` stops before it simulates. The scheduler bench reads
-  registers inside saw_sched (`pick_ctx_r` among them) that the netlist no
-  longer keeps as bit wires, so the shell cannot rebuild them. The shell now
-  takes single-bit registers, and the bench computes the load condition
-  from the ports, but the last gate-level run of saw_sched predates the
-  warm-before-run change. The unit was synthesized on its current RTL by
-  that target (13,226 cells, 786 ps worst setup slack at the slow corner).
-- `make test-top-large-four_ports` passes (458 checks) since the restart of
-  the scheduler's hold count at every lag-group end, and failed from the
-  warm-before-run change until then. Its coarse-then-fine real-time job of
-  site 2, admitted at exactly Q (32 + 6 x 336), was demoted with RT_OVERRUN,
-  because pulses 2 to 5 stalled 15 to 23 cycles each while the cache lookup
-  served installs, replays and register fetches of other streams ahead of
-  the fine pass, and the job reached Q in its sixth pulse. Reads of the
-  running pulse now go first in the cache (specification, section 9.3). The
-  cache bench (`make test-unit-tc`) reads a resident template 64 beats in 64
-  cycles, each at the latency of a lone hit, past pending installs, replays
-  and fetches of other slots, and the run passes with this order as well.
-  The occupancy of its pulses was not measured again, so its margin is not
-  known. The stimulus does not keep the real-time templates resident
-  between their acceptance touch and first window, which the
-  specification's promise requires (sections 8.3 and 9.5), because the
-  templates of eight ports outgrow the cache and the pulses of other ports
-  install lines in between. The run checks instead that the admitted
-  template is filled by its touch alone, so a lost line fails the run, and
-  it can fail again when the cache timing changes.
-- No top-level run places the abandon of a running, next or suspended pulse
-  of the correlator on the last MAC cycle of a pulse. The correlator bench
-  does (`make test-unit-xcor`): the switch in that cycle passes over the
-  dropped slots, and the following pulse of another site starts on the same
-  cycle as in the run without the abandon.
-- Exclusive ownership is proved unbounded on a reduced cache of the same
-  RTL, 4 and 8 sets with 2 sites and 4 contexts
-  (`make formal-tc_exclusive_small`), and to a depth of 16 cycles at full
-  size (`make formal-tc_exclusive.bmc`, which passed in 570 s of CPU time
-  on the current cache).
-  The full-size induction with the
-  same invariants failed its step on `a_addr_range` twice, and the reduced
-  proofs leave out the full-width set-index skew and wrap their templates in
-  a small address space. Their invariants have no simulation counterpart.
-- The warm-before-run change touched saw_sched (a real-time turn blocks a
-  waiting job only while its context is ready) and saw_xcor_seq (the pulse
-  switch after an abandon) after their last layouts and the last gate-level
-  run of saw_sched, and so did the restart of the scheduler's hold count at
-  every lag-group end, the withdraw of a next-slot pulse (saw_sched,
-  saw_xcor_seq, saw_ctx) and the visit rule of deficit round robin
-  (saw_sched). saw_tc was not synthesized again after its touch walks and
-  the precedence of the running pulse's reads in saw_tc_issue. The synthesis of saw_tc_lookup alone
-  (`make synth-pnr-tc_lookup@default`) has not been finished. A chain of
-  1,024 multiplexers in the per-site line flags of saw_tc_repl kept the
-  first run in ABC for more than 1 hour 45 minutes. The flags are now an OR
-  reduction, proven equivalent at 16 sets, and the entry is mapped with the
-  ABC area script, but the rerun on a machine at a load of about 20 was
-  still in ABC after 20 CPU minutes (implementation document, section 6), so
-  its cells, slack and floorplan are not known.
-- The wait bound of the specification, section 8.4, is stated only for
-  weights that give every site a credit of at least W_EXH. A visit that
-  follows a site with a smaller credit and ready work tests the projected
-  deficit (section 8.2), which keeps the shares (`make
-  test-top-mid-fair_skewed_long`, 0.00 %), but a waiting site can then wait
-  up to one more pulse. No proof reaches that visit, because every proof
-  build gives each site a credit of at least W_EXH, and only the scheduler
-  bench and the mid-build share runs exercise it. A site whose deficit is
-  lowered by stall or real-time cycles still gets the deficit test when the
-  turn passes over such a site, so the site after it can lose the credit of
-  its running pulse.
-- The scheduler proofs tie the correlator's withdraw report low, so no proof
-  covers the withdraw of a next-slot pulse (formal verification document,
-  section 4.6). The scheduler, correlator and job-table benches check it.
-- A ready flag that drops alone while another context of its site stays
-  ready (a TMPL_BASE write, a poisoned fill or a watchdog expiry) can make
-  the registered pick of saw_sched stale and cost one cycle of dispatch,
-  which the specification, section 8.4, now counts in T_wait as its term R.
-  Without R the wait exceeds the bound by one cycle (73 against 72), and
-  `make formal-sched_wait.sites2_alone`, which checks the bound without R,
-  fails as a listed known failure of `make formal-slow` (formal verification
-  document, section 4.5). A scheduler that picked around the dropped
-  context would not need R. The bound with R is proved on the two-site build
-  only (`make formal-sched_wait.sites2_drops`), and the steady proofs of
-  three and four sites still run without lone drops. No harness models the
-  abandon of a job aborted by a poisoned fill or a watchdog, nor a flag that
-  drops for ring or record room and returns in the next cycle. The
-  scheduler bench (`make test-unit-sched`) drops flags alone in the default
-  build, in mid-turn and during a real-time turn.
-- T_FILL of the touch bound (specification, section 9.5) is computed from
-  the top-level memory model, not measured, and the bound leaves out cycles
-  taken by correlator reads, which have precedence over touch lines. Touches
-  that took all four miss registers while the correlator was idle keep them
-  when a pulse starts, so its first misses wait for those fills.
-- Which correlator slot a pulse takes, and whether a background pulse was
-  abandoned in the correlator or dropped from its next slot, is not visible
-  at the ports. `make test-top-default-cold_neighbour_slow` therefore shows
-  the case of a real-time pulse behind an abandoned slot's misses only
-  through its effects. A warm neighbour context of site 1, whose lines were
-  evicted, refills on 1,500-cycle fills when a resident real-time job of
-  site 0 arrives, and one of its refills is on the bus from 44 cycles before
-  the job is ready until 1,483 cycles after. The real-time job ends first,
-  1,628 cycles after ready against 3,648, without RT_OVERRUN, so none of its
-  pulses waited for that fill, and every fill is the model's. The run used
-  four cold neighbours before, which are no longer dispatched and left the
-  correlator idle. Cold neighbours are still run with fills of 300 and 400
-  cycles (`cold_neighbour`, `cold_single_slow`). `preempt_repeat` checks the
-  mid-fill preemption of its first real-time pulse only.
-- No top-level run aborts a pulse that is in the correlator because of a
-  watchdog expiry or a poisoned fill. In `make test-top-default-bad_device`
-  the bad site captures nothing, so its jobs end by a poisoned touch or a
-  watchdog with no pulse run, and in `make test-top-default-site_abort` the
-  watchdog expires between pulses and the poisoned jobs are caught by their
-  touches. A fill answered with an error for a running pulse of a warm
-  context whose lines were evicted (specification, section 9.3) is checked
-  in the cache bench only, so the containment of section 11.3 is not shown
-  for it at the top level.
-- saw_top (699 lines that are neither blank nor comment), saw_sched (682)
-  and saw_seg (644) are past the house limit of about 600 lines of logic for
-  one module when their assertions are counted. Without them only saw_top
-  (686) is past it, and it is nearly all declarations and port connections
-  of the units.
-- The segment proofs are unbounded only at 8 segments
-  (`make formal-seg_refs.prove8`). The same induction at 16 segments did not
-  finish in 30 minutes, and the full 256 segments are proved to a depth of 7
-  cycles (`make formal-seg_refs.bmc`).
+- `make signoff` has never run whole, so the coverage over every run, the
+  full `make mutants` and several long runs were last measured on older RTL
+  (the table of checks that CI does not run gives each last result).
+- Layouts: only saw_fault, saw_sched, saw_regs, saw_q, saw_frac, the miss
+  registers of saw_tc (`tc_mshr`), the sequencer and window rows of
+  saw_xcor and one lag row of its MAC array pass, and saw_sched, saw_q and
+  saw_xcor_seq changed after their layouts. The first layout of saw_seg with
+  its 32 macros (`make pnr-seg@default`) placed them with their 2 um halos
+  and inserted a power grid over each, and was still in global routing,
+  removing overflow, when this tree landed, so its figures are not known.
+  saw_cap, saw_stat and saw_ctx (`ctx@small`, stopped once in detailed routing with 491
+  violations after 3 h 40 min on two cores) were not laid out.
+  `tc_lookup` stopped twice in synthesis (ABC), so its cells and slack are
+  not known. The replacement state of saw_tc (`tc_repl`, 77,172 cells) and
+  the peak search of saw_norm (`norm_peak@small`) were each stopped once
+  before routing finished, and `norm_finish@small` was never started
+  (implementation document, section 6).
+- saw_sched has 654 lines of logic besides its assertions, past the house
+  limit of about 600 for one module, and saw_top 698, nearly all
+  declarations and port connections of the units. Neither was split.
+- The wait bound of the specification, section 8.4, holds for every weight.
+  It is proved unbounded only where the waits fit an induction depth of
+  about 100 cycles: two sites with weights 0 to 3
+  (`make formal-sched_wait.sites2_weights`), and two and three sites with
+  weights 0 and 1 (`sites2_light`, `sites3_light`). With the weights free
+  from 0 to 255 the bound is proved to a depth of 100 cycles only
+  (`make formal-sched_wait.sites2_full_bmc`), because a k-induction of depth
+  90 failed its step and a PDR run was stopped undecided after 31 minutes.
+  Larger weights, four or more sites with a light weight and the default
+  build are checked by the scheduler bench (`make test-unit-sched`) and the
+  model's self-test only.
+  No run has needed the term X_t of the bound.
+- The steady proofs of three and four sites run without lone drops of ready
+  flags, and `make formal-sched_wait.sites2_alone`, which checks the bound
+  without its term R, fails as a listed failure of `make formal-slow`,
+  because a pick registered for a context that turns not ready costs one
+  cycle (formal verification document, section 4.5).
+- No proof covers the withdraw of a next-slot pulse or the charge of an
+  aborted job's unrun work, because the scheduler harness ties the
+  correlator's withdraw report and the final flag of an abandon low. The
+  scheduler, correlator and job-table benches check both. The charge also
+  takes any other work of the site not yet charged, such as that of a pulse
+  evicted for a real-time job, and is spread over the cycles in which the
+  site has no pulse in flight.
 - The wait bound and debt limit with real-time borrowing are proved
-  unbounded (`make formal-sched_wait.borrow2_induct`) only on a build of two
-  sites with one context each and a Q of 16, at nominal pulse work. That
-  proof takes about 15 CPU minutes and runs in `make formal-slow`, outside
-  CI, with the other proofs of the slow set (the formal verification
-  document gives their last results). The borrowing checks bound into the scheduler bench see real-time
-  work in only 829 cycles.
-- The debt limit of the specification, section 8.4, holds at nominal pulse
-  work. Stall and recompute cycles are charged to the site and deepen it.
-- `make test-top-large-isolation` passes, with 91, 87 and 90 cycles over
-  own work on sites 0, 1 and 2 and 116 preemptions each resumed within its
-  remaining work, since the hold count of saw_sched restarts at every
-  lag-group end and the test starts its traffic once every line of every
-  template has been filled (test plan, section 4.2). Before, it waited a
-  fixed 8,000 cycles for touches that ended near cycle 25,000. The wait
-  counts fills on the template bus, so it holds only while the cache starts
-  empty and no line is filled twice. `make test-top-large-rt_sites` still
-  waits a fixed 8,000 cycles while its eight 8 KiB templates are touched,
-  so its first windows may come before its contexts are warm. It passes and
-  was not changed.
-- The preemption check judges 116 preemptions in each of
-  `make test-top-default-isolation` and
-  `make test-top-default-isolation_shared`, all within their remaining work
-  (0 cycles beyond it, at most 24 cycles of work done twice), so the rerun
-  of a 512-cycle pulse that an earlier probe saw does not occur there. The
-  check cannot tell a rerun from a resume for a pulse preempted within its
-  first phase and 32 cycles (48 behind a coarse-then-fine pulse), and the
-  rt_sites runs of both builds have no preemption, so it judges nothing in
-  them.
-  The correlator bench (`make test-unit-xcor`) checks every preemption of
-  its own runs the same way at unit level, in both modes and in every build.
-- At the top level a context holds at most one line of its template per set,
-  so no top-level test tells Selfish-LRU victims from plain LRU. The victim
-  order is checked by the cache unit bench, its proofs and the model's
-  self-test.
-- Mutant M16 (a default of the cache's hit way) is proven equivalent on a
-  reduced cache of the same RTL (8 sets and 4 contexts) only. At full size
-  the partition of the replacement state was still unproven after 24
-  minutes, when the run was stopped.
-- CI runs no share measurement over 10^6 cycles. Those runs and the
-  large-build isolation runs are in `make signoff` (section "Building and
-  testing"), and CI's share runs span 250,000 cycles.
-- The record queue reservation of saw_ctx, which holds off dispatch while
-  the completion write channel stalls, is checked by simulation only
-  (`make test-unit-ctx`, case record_stall, `make test-top-default-cpl_stall`
-  and assertions). No proof covers it.
-- That the 12-entry record queue never holds back a pulse while the write
-  channel flows was seen with a probe on an instrumented copy in default-build
-  runs (microarchitecture document, section 3.8), not with a standing check.
-- In the large build, windows that arrive on four ports at once, 40 beats
-  apart, exceed the one row write per cycle of the window buffer and are
-  dropped with CAP_DROP_DRAIN, as the specification allows. The large-build
-  real-time tests space their bursts 80 beats apart, and the fairness runs
-  space the first windows of their ports by up to 140 beats.
+  unbounded (`make formal-sched_wait.borrow2_induct`) only on two sites with
+  one context each and a Q of 16, at nominal pulse work, and that proof was
+  last finished before the harness took lone drops. The debt limit holds at
+  nominal pulse work, and stall, recompute and abort charges deepen it.
+- Exclusive ownership of cache lines is proved unbounded only on a reduced
+  cache of the same RTL (4 and 8 sets, `make formal-tc_exclusive_small`) and
+  to a depth of 16 cycles at full size (`make formal-tc_exclusive.bmc`). The
+  full-size induction failed its step on `a_addr_range` twice.
+- The segment proofs are unbounded only at 8 segments
+  (`make formal-seg_refs.prove8`) and bounded to 7 cycles at 256.
+- Mutant M16 is proven equivalent on a reduced cache (8 sets, 4 contexts)
+  only.
+- T_FILL of the touch bound (specification, section 9.5) is computed from
+  the top-level memory model, not measured, and leaves out cycles taken by
+  correlator reads, which go first. Touches that took all four miss
+  registers while the correlator was idle keep them when a pulse starts.
+- The correlator slot that a pulse takes, and whether a pulse was abandoned
+  or withdrawn, are not visible at the ports, so the top-level runs show
+  these only through timing. No top-level run places an abandon on the last
+  MAC cycle of a pulse; the correlator bench does.
+- The preemption check of the isolation runs cannot tell a rerun from a
+  resume for a pulse preempted within its first phase and 32 cycles, and
+  the rt_sites runs have no preemption for it to judge.
+- At the top level a context holds at most one line of its template per
+  set, so no top-level test tells Selfish-LRU victims from plain LRU. The
+  cache bench, its proofs and the model's self-test check the victim order.
+- The coarse-then-fine real-time job of `make test-top-large-four_ports` is
+  admitted at exactly Q, and its job record bounds its occupancy to 2,011
+  cycles, a margin of 37. Its windows come first and every other port
+  starts after them, so the run no longer has other streams' installs
+  during its fine pass, which the cache bench (`make test-unit-tc`) checks.
+- The record queue reservation of saw_ctx is checked by simulation and
+  assertions only, and that the 12-entry queue never holds back a pulse
+  while the write channel flows was seen with a probe, not a standing check.
+- In the large build, windows on four ports at once, 40 beats apart, exceed
+  the one row write per cycle of the window buffer and are dropped with
+  CAP_DROP_DRAIN, as the specification allows.
 - Only saw_fault, saw_sched and saw_q are simulated at gate level
-  (`make gate`), at zero delay, and no top-level test has run on a netlist.
-  In another unit, a register array that is written only under conditions
-  and reset in the same process may leave reset unknown in its netlist, as
-  the ring indices of saw_q did, and no gate-level run would show it yet.
-- Two chains between saw_frac and saw_xcor remain, through `o_beat_full` and
-  `o_switch_ready`. They meet timing with 1,047 and 959 ps before placement
-  (`make chain-timing`). The reset chain through `o_frac_target_valid` is a
-  false path and is not timed.
-- Only saw_fault, saw_sched, saw_regs, saw_q, saw_frac, the miss registers
-  of saw_tc (`tc_mshr`), the sequencer and window rows of saw_xcor
-  (`xcor_seq`, `xcor_win`) and one lag row of its MAC array
-  (`xcor_array@lag1`) are laid out. saw_q was laid out before its ring
-  indices were rewritten and its payload registers given a reset. saw_seg
-  with its macros, saw_cap, saw_stat, saw_ctx, the cache lookup with its
-  macros (`tc_lookup`) and the other submodules of saw_tc and saw_norm were
-  not laid out for lack of machine time. The layout of saw_ctx from the
-  small build (`make pnr-ctx@small`, 42,768 cells) was stopped in detailed
-  routing, with 491 violations left, after 3 hours 40 minutes on two cores,
-  when this tree landed (its first attempt). The replacement state of saw_tc (`tc_repl`, 77,172 cells)
-  and the peak search of saw_norm (`norm_peak@small`) were each stopped once
-  before routing finished (implementation document, section 6).
-- Verilator 5.052 does not count an `if` arm that leaves a function through
-  `return`, so three such points of saw_norm_side and saw_tc_repl count as
-  uncovered although they are reached.
-- The displacement path of saw_xcor_seq (a second preemption with the
-  suspended slot taken) and the rewind of saw_ctx that serves it are proved
-  unreachable (proof xcor_slot) but are still in the RTL, and its cover bin is
-  excluded with that reason.
-- The normalizer's per-slot tables are sized for four slots, the range of
-  the slot number, although the correlator has three, so a quarter of those
-  flops is never used. saw_seg sizes its reserve sums for at most eight
-  sites with no elaboration check, and the margins of four entries in the
-  capture history and staging depths carry no stated derivation (design
-  review record, row V9).
+  (`make gate`), at zero delay, and no top-level test runs on a netlist.
+  The scheduler bench's check of the assertion counter `wait_work_r` runs
+  on the RTL only, because a netlist does not keep it.
+- Two chains between saw_frac and saw_xcor remain, through `o_beat_full`
+  and `o_switch_ready`, with 1,047 and 959 ps of slack before placement
+  (`make chain-timing`, last run before the warm-before-run change).
+- The margins of four entries in the capture history and staging depths of
+  saw_cap carry no stated derivation (design review record, row V9).
 - saw_frac's error-report registers are read only by the assertions of
   saw_top, because a fill error poisons its job through the cache.
 - The reference-energy order of the normalizer is checked by the assertions
-  `a_energy_ready` and `a_energy_latency` only. Probes on copies showed that
-  they fire, but no bench case sends the tokens out of order.
-- A clean-clone `.ci/run` with an empty HOME, on two cores (taskset -c 0,1)
-  of a six-core machine that ran a layout and other work beside it, took 66
-  minutes 24 seconds and 131.0 CPU minutes (7,541 s user, 317 s system) at
-  commit efa9906, the tree with the restart of the hold count. It reported
-  99 steps passed and 1 failed (rt_room_return, which the withdraw of a
-  next-slot pulse later fixed), and the mutant sample was its longest step
-  (1,774 s). The landed tree was not measured on two cores. Its RTL, with
-  the withdraw, the cache order and the visit rule (commit 95fe3a3), was
-  run the same way on three cores and took 46 minutes 33 seconds and 137.6
-  CPU minutes, with 97 steps passed and 3 failed: touch_poison, the small
-  correlator bench and the unit coverage report, which failed on that
-  bench. touch_poison timed the job record of its watchdog case as soon as
-  the context went idle, before the record had reached the ring. It now
-  waits for the record first, and `make test-top-default-touch_poison`
-  passes (135 checks, the expiry 2,456 cycles after the touch against 2,048
-  to 2,510). The bench's case of one context on two template
-  copies relied on random fill latencies to load the real-time pulse within
-  the 48 cycles left to the preempted pulse of the small build. Its fills
-  now never miss, and `make test-unit-xcor_small`, `test-unit-xcor`,
-  `test-unit-xcor_mid` and `test-unit-xcor_large` pass. Later commits also
-  changed documents, the gate-level shell and the scheduler bench, whose
-  `make test-unit-sched` passed. The whole
-  set of `make signoff` has not been timed.
+  `a_energy_ready` and `a_energy_latency` only, and no bench case sends the
+  tokens out of order.
+- Verilator 5.052 does not count an `if` arm that leaves a function through
+  `return`, so three such points of saw_norm_side and saw_tc_repl count as
+  uncovered although they are reached.
+
