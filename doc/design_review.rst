@@ -745,8 +745,11 @@ and those of the runs added for them, are listed in the following table.
      - ``make formal-sched_wait.sites2_weights`` (two sites, weights 0 to
        3), ``sites2_light`` and ``sites3_light`` (weights 0 and 1), each
        unbounded by k-induction in ``make formal-slow``,
-       ``make test-unit-sched`` (every weight; larger weights and four sites
-       are checked only there and by the model's self-test).
+       ``make formal-sched_wait.sites2_full_bmc`` (weights 0 to 255, bounded
+       to 100 cycles, because the unbounded proof over that range failed
+       twice; listed in the README), ``make test-unit-sched`` (every weight;
+       larger weights and four sites are checked only there and by the
+       model's self-test).
    * - L4
      - The displacement path of saw_xcor_seq (a preemption while the
        suspended slot is held), proved unreachable, was still built, with an
