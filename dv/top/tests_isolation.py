@@ -231,6 +231,17 @@ def set_weights(sc, weights):
         sc.write(sm.reg_global("WEIGHT", site), weight)
 
 
+def wait_touched(sc, build, sites):
+    """Waits until every line of every template with jobs has been filled,
+    within the touch bound of the sites' longest queue of contexts."""
+    sc.note("every template touched before the first window")
+    touching = [state for state in sc.contexts.values() if state.jobs]
+    queued = max(sum(1 for state in touching if state.site == site)
+                 for site in sites)
+    g.fill_wait_all(sc, touching,
+                    g.touch_bound(build, queued, latency_max=MEMORY[1]))
+
+
 def test_isolation(sc, bursts=40, fast=3, shared=False):
     """Real-time jobs of three backlogged sites beside a flooding port.
 
@@ -299,12 +310,7 @@ def test_isolation(sc, bursts=40, fast=3, shared=False):
     # deficit below -Q, outside the latency bound. The cache is empty, so
     # every line of every template is filled once, and each site walks its
     # two contexts one after the other.
-    sc.note("every template touched before the first window")
-    touching = [state for state in sc.contexts.values() if state.jobs]
-    queued = max(sum(1 for state in touching if state.site == site)
-                 for site in active)
-    g.fill_wait_all(sc, touching,
-                    g.touch_bound(build, queued, latency_max=MEMORY[1]))
+    wait_touched(sc, build, active)
 
     sc.note("traffic, the flooding port without end")
     segment_watch(sc, quota, 32, sites)
@@ -488,12 +494,7 @@ def test_rt_sites(sc, period=None):
     # short fixed wait, so the streams start once every line of every
     # template has been filled. The cache is empty and the templates fit,
     # so each line is filled exactly once.
-    sc.note("every template touched before the first window")
-    touching = [state for state in sc.contexts.values() if state.jobs]
-    queued = max(sum(1 for state in touching if state.site == site)
-                 for site in sites)
-    g.fill_wait_all(sc, touching,
-                    g.touch_bound(build, queued, latency_max=MEMORY[1]))
+    wait_touched(sc, build, sites)
 
     sc.note("traffic")
     for site in sites:
