@@ -80,9 +80,9 @@ each and its last known result.
 | share error over 10^6 cycles, flooding port, skewed weights | `make test-top-default-fair4_skewed_long` | 0.00 % over 1,015,830 cycles, 3,792 checks passed |
 | share error over 10^6 cycles beside a bad device | `make test-top-default-bad_device_long` | 0.21 % worst over 1,001,789 cycles, records of the other sites at most 1 cycle later than without the fault, 738 real-time jobs at most 75 cycles over own work, 10,288 checks passed |
 | real-time latency and preemption loss, large build | `make test-top-large-isolation`, `make test-top-large-rt_sites` | isolation 91, 87 and 91 cycles over own work on sites 0, 1 and 2, 114 preemptions each resumed within its remaining work (at most 60 cycles of work done twice); rt_sites 1,080, 2,097 and 3,093 with k of 1, 2 and 3, no preemption |
-| share error with a flooding port, mid and large builds, 250,000 cycles | `make test-top-mid-fair_skewed`, `make test-top-large-fair_skewed`, and the two `fair_equal` runs | 0.26 % (mid) and 0.24 % (large) in the skewed runs; the equal runs were last run before the review fixes of the design review record, section 8 |
-| share error over 10^6 cycles, the other `fair*_long` runs | `make -f dv/top/top.mk extra` | 0.00 % in mid/fair_skewed_long; the default and large runs gave 0.06 % worst (default/fair3_skewed_long) before the review fixes |
-| rho error over 2,000 pulses, mid and large builds | `make -f dv/top/top.mk long`, then `make test-top-mid-accuracy_total` and `make test-top-large-accuracy_total` | 3.05e-5, lag and phase exact, in both, before the review fixes |
+| share error with a flooding port, mid and large builds, 250,000 cycles | `make test-top-mid-fair_skewed`, `make test-top-large-fair_skewed`, `make test-top-mid-fair_equal`, `make test-top-large-fair_equal` | 0.26 % (mid) and 0.24 % (large) in the skewed runs, 0.15 % and 0.00 % in the equal runs |
+| share error over 10^6 cycles, the other `fair*_long` runs | `make -f dv/top/top.mk extra` | 0.06 % worst (default/fair3_skewed_long), 0.00 % in the others, mid/fair_skewed_long included |
+| rho error over 2,000 pulses, mid and large builds | `make -f dv/top/top.mk long`, then `make test-top-mid-accuracy_total` and `make test-top-large-accuracy_total` | 3.05e-5, lag and phase exact, in both (2,000 and 2,048 pulses) |
 | single 2,000-pulse accuracy runs of the mid, default and large builds | `make -f dv/top/top.mk extra` | not recorded |
 | proofs of the CI set that took two CPU minutes or more | `make formal` | listed in the formal verification document, section 2 |
 | slow proofs | `make formal-slow` | sites2_alone fails (known issue); sites2_drops passes (557 s CPU), and so do sites2_weights, sites2_light and sites3_light, the wait bound with light weights (2,209, 677 and 1,246 s CPU, formal verification document, section 4.7); sites2_full_bmc, the bound with the weights free from 0 to 255, passes bounded to 100 cycles (1,184 s CPU), and its unbounded proof failed twice (section 4.7); sites2 and steady2 pass on the current harness (386 and 258 s CPU); steady3 and steady4 passed before the harness took lone drops; borrow2 and borrow2_induct passed before the harness took lone drops and free group ends, and their later runs were stopped without a result (section 4.6); tc_exclusive.prove undecided and tc_exclusive.pdr stopped (known issues) |
@@ -141,11 +141,8 @@ The builds are listed below. Each file list sets the build parameters.
 ## Measured results
 
 Each figure below names the make target that measured it, on the current
-RTL unless the row or the table of checks outside CI says otherwise. The
-accuracy runs of the mid and large builds, the `fair_equal` runs of those
-builds and the other share runs over 10^6 cycles of the default and large
-builds were last run before the review fixes of the design review record,
-section 8, and `make signoff` has not run whole.
+RTL unless the row says otherwise. The single 2,000-pulse accuracy runs of
+the extra set were not run on it, and `make signoff` has not run whole.
 
 | Figure | Target | Measured | Make target |
 |--------|--------|----------|-------------|
@@ -221,9 +218,11 @@ are far past 40,000 cells.
 Each line names a missing feature, a failing test, a missed target or a
 weakness, with its reason.
 
-- `make signoff` has never run whole, so the coverage over every run, the
-  full `make mutants` and several long runs were last measured on older RTL
-  (the table of checks that CI does not run gives each last result).
+- `make signoff` has never run whole. Its long runs were run one by one on
+  the current RTL, but the coverage over every run was last measured before
+  the warm-before-run change, and a full `make mutants` has not run on the
+  current RTL (the table of checks that CI does not run gives each last
+  result).
 - Layouts: only saw_fault, saw_sched, saw_regs, saw_q, saw_frac, the miss
   registers of saw_tc (`tc_mshr`), the sequencer and window rows of
   saw_xcor and one lag row of its MAC array pass, and saw_sched, saw_q and
