@@ -137,7 +137,8 @@ including one presented in the first cycle after ``i_rst_n`` rises.
 A sample is a 12-bit two's complement I and Q pair. Beat lane i (bits 24i + 23
 to 24i of ``i_cap_tdata``) carries I in its low 12 bits and Q in its high 12
 bits, and lane 0 is the earliest sample. Each port accepts one beat per cycle
-while it is enabled and out of reset, and never applies backpressure. The
+while CAP_CTRL.ENABLE and SITE_CTRL.ENABLE of its site are both set and the
+site is out of reset and abort, and never applies backpressure then. The
 sample index n counts the samples accepted on the port since the end of the
 global reset, so a beat accepted as the k-th transfer holds samples 8k to
 8k + 7. A cycle without a transfer does not advance the index. Samples with a
@@ -150,8 +151,10 @@ The detector forms E8[n] = sum of I^2 + Q^2 over samples n - 7 to n. A trigger
 fires at sample n when E8[n] is at least CAP_THRESHOLD and no trigger fired at
 samples n - H + 1 to n - 1, where H = max(CAP_HOLDOFF, W). The timestamp of the
 pulse is n. Its window holds samples n - PRE to n - PRE + W - 1, where
-PRE = min(CAP_PRE, W - 1). Triggers are counted whether or not the window is
-stored.
+PRE = min(CAP_PRE, W - 1). H is taken when the earlier trigger fires. A change
+of CAP_THRESHOLD, CAP_HOLDOFF or CAP_PRE while the port is enabled applies from
+a sample that is not specified. Triggers are counted whether or not the window
+is stored.
 
 At the trigger the port requests a segment of the window buffer. A refused
 request drops the window and counts it in CAP_DROP_NOSEG. A window whose rows
@@ -163,14 +166,25 @@ that is written while its site is in reset or abort commits nothing, because
 the window buffer frees the segment with the site's others. It is not counted,
 and its sequence number is given to the next committed window.
 
+The window buffer writes one row or one header per cycle for all ports
+together, so a window takes W/8 + 1 writes. The rows that the correlator loads
+at the start of a pulse take their cycles first. No window is dropped with
+CAP_DROP_DRAIN while the windows of all ports together need at most four fifths
+of the write cycles, that is while each of the P ports in use starts its
+windows at least 5 x P x (W/8 + 1) / 4 cycles apart. Denser windows can be
+dropped.
+
 The capture counters wrap at 2^32. TREADY of a port rises one cycle after the
-port is enabled. CAP_CTRL resets to 0, so after a global reset a port accepts
+later of CAP_CTRL.ENABLE and SITE_CTRL.ENABLE of its site reads 1, and falls
+one cycle after either reads 0. CAP_CTRL resets to 0, so after a global reset a port accepts
 nothing until software enables it, and a beat presented meanwhile is held by
 the source and becomes sample 0. A site reset clears the
 counters and the sequence number of the site's port, cancels its windows in
 flight and leaves the sample index running. TREADY is low from the first cycle
-of a site reset or site-error abort, in which IN_RESET first reads 1, and
-rises, if the port is enabled, in the second cycle after the reset ends.
+of a site reset or site-error abort, in which IN_RESET first reads 1. A site
+reset returns CAP_CTRL to 0 and a site-error abort clears SITE_CTRL.ENABLE, so
+TREADY rises again only after software enables the port, or restarts the site
+with ENABLE, as above.
 
 The window buffer holds 256 segments of 1 KiB. Allocation for site s succeeds
 only when s holds fewer than QUOTA_s segments and either holds fewer than
@@ -462,7 +476,13 @@ entry behind the consumer index.
 
 While ENABLE of the site is set, the block reads the descriptor at DQ_CONS
 whenever DQ_PROD differs from DQ_CONS, and advances DQ_CONS once the read has
-completed. It holds at most one fetched descriptor per site, which is accepted
+completed. A descriptor is read as one 32-byte INCR burst of two beats at its
+entry's address. A descriptor read answered with an error does not advance
+DQ_CONS, so the descriptor is read again when the site is restarted. A
+descriptor read in flight when ENABLE is cleared completes, DQ_CONS advances
+and its job is accepted. The block holds at most one fetched descriptor per
+site and has at most one descriptor read outstanding per site. The fetched
+descriptor is accepted
 as soon as its context has a free job slot and at least two entries of the
 completion ring are neither occupied nor reserved. The last entry is kept for
 pulse records, so job reservations alone can never fill the ring, and CQ_SIZE
@@ -474,7 +494,8 @@ The block writes each completion record at CQ_PROD as one 32-byte write, and
 advances CQ_PROD and sets IRQ_STATUS.CPL only after the write response of that
 record has returned OKAY. Records of one site are posted in the order they were
 produced. Records of one context keep pulse order, and a job record follows the
-last pulse record of its job. Room in the completion ring is reserved for every
+last pulse record of its job. Records of one context keep job order, so a job
+record precedes every record of the context's next job. Room in the completion ring is reserved for every
 record before the work that produces it starts, so a full completion ring
 delays the site's own work and never the work of another site.
 
@@ -556,7 +577,7 @@ no ready pulse and no pulse in the correlator is clamped to at most zero.
 Within a site real-time jobs go first, then contexts are served round robin.
 
 Over 10^6 cycles the share of a backlogged site is within 2 % of
-WEIGHT_s / sum of WEIGHT when the weights sum to at most 256 and every share is
+WEIGHT_s / sum of WEIGHT, relative to that share, when the weights sum to at most 256 and every share is
 at least 8/256. Outside this range the error is bounded by one credit and one
 pulse per round.
 
