@@ -226,6 +226,7 @@ module saw_top
   result_t                          res;
   logic                             stat_res_valid;
   result_t                          stat_res;
+  logic                             stat_res_count;
   logic                             stat_rd_valid;
   logic           [      CTX_W-1:0] stat_rd_ctx;
   logic           [STAT_WORD_W-1:0] stat_rd_word;
@@ -464,6 +465,7 @@ module saw_top
       .i_res       (res),
       .o_res_valid (stat_res_valid),
       .o_res       (stat_res),
+      .i_res_count (stat_res_count),
       .i_rd_valid  (stat_rd_valid),
       .i_rd_ctx    (stat_rd_ctx),
       .i_rd_word   (stat_rd_word),
@@ -557,6 +559,7 @@ module saw_top
       .i_withdrawn_ctx   (withdrawn_ctx),
       .i_res_valid       (stat_res_valid),
       .i_res             (stat_res),
+      .o_res_count       (stat_res_count),
       .o_maint_valid     (maint_valid),
       .i_maint_ready     (maint_ready),
       .o_maint           (maint),

@@ -52,6 +52,7 @@ module saw_ctx
     input  logic    [CTX_W-1:0] i_withdrawn_ctx,
     input  logic                i_res_valid,
     input  result_t             i_res,
+    output logic                o_res_count,
 
     // Template cache
     output logic                      o_maint_valid,
@@ -166,6 +167,7 @@ module saw_ctx
   logic                          res_discard;
   logic                          res_close;
   logic                          res_release;
+  logic                          res_count_r;
   lctx_field_t                   res_lctx;
   job_report_t                   res_report_done;
   rec_entry_t                    res_pulse_entry;
@@ -401,6 +403,17 @@ module saw_ctx
   assign res_discard = res_match && (res_state == CTX_ABORT_DRAIN);
   assign res_close = res_normal && ((res_report.done + 1'b1) == res_pulses);
   assign res_release = res_normal || res_discard;
+
+  // Results taken, reported to the statistics
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_count_r <= 1'b0;
+    end else begin
+      res_count_r <= res_normal;
+    end
+  end
+
+  assign o_res_count = res_count_r;
 
   // Records of the result
   assign res_lctx = local_ctx(i_res.ctx);

@@ -16,6 +16,9 @@ module saw_stat
     output logic    o_res_valid,
     output result_t o_res,
 
+    // Results taken by their jobs
+    input logic i_res_count,
+
     // Register read
     input  logic                   i_rd_valid,
     input  logic [      CTX_W-1:0] i_rd_ctx,
@@ -152,38 +155,73 @@ module saw_stat
   ctx_stat_t               upd_stat;
 
   // ---------------------------------------------------------------------------
-  // Stage 1: decode and read the context
+  // Result pass-through
   // ---------------------------------------------------------------------------
-  // A result that follows another of its context in the next cycle takes the
-  // value being written, because the array still holds the older one.
-  logic                    arrive_count;
-  logic                    forward;
-  ctx_stat_t               arrive_old;
   logic                    s1_valid_r;
-  logic                    s1_count_r;
   result_t                 s1_res_r;
-  incr_t                   s1_incr_r;
-  ctx_stat_t               s1_old_r;
-
-  assign arrive_count = i_res_valid && !i_site_clear[ctx_site(i_res.ctx)];
-  assign forward      = s1_count_r && (s1_res_r.ctx == i_res.ctx);
-  assign arrive_old   = forward ? upd_stat : stat_r[i_res.ctx];
+  logic                    out_valid_r;
+  result_t                 out_res_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s1_valid_r <= 1'b0;
-      s1_count_r <= 1'b0;
+      s1_valid_r  <= 1'b0;
+      out_valid_r <= 1'b0;
     end else begin
-      s1_valid_r <= i_res_valid;
-      s1_count_r <= arrive_count;
+      s1_valid_r  <= i_res_valid;
+      out_valid_r <= s1_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_res_valid) begin
-      s1_res_r  <= i_res;
-      s1_incr_r <= decode(i_res.valid, i_res.pass, i_res.edge_hit, i_res.rho, i_res.lag);
-      s1_old_r  <= arrive_old;
+      s1_res_r <= i_res;
+    end
+    if (s1_valid_r) begin
+      out_res_r <= s1_res_r;
+    end
+  end
+
+  assign o_res_valid = out_valid_r;
+  assign o_res       = out_res_r;
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: decode and read the context
+  // ---------------------------------------------------------------------------
+  // saw_ctx judges the result in the cycle in which it leaves o_res and
+  // answers on i_res_count one cycle later. The read runs in the judging
+  // cycle and the update waits for the answer, so a result that its job
+  // drops is counted nowhere. A result that follows another of its context
+  // takes the value being written, because the array still holds the older
+  // one.
+  logic                  read_count;
+  logic                  upd_take;
+  logic                  forward;
+  ctx_stat_t             read_old;
+  logic                  upd_count_r;
+  logic      [CTX_W-1:0] upd_ctx_r;
+  incr_t                 upd_incr_r;
+  ctx_stat_t             upd_old_r;
+
+  assign read_count = out_valid_r && !i_site_clear[ctx_site(out_res_r.ctx)];
+  assign upd_take   = upd_count_r && i_res_count;
+  assign forward    = upd_take && (upd_ctx_r == out_res_r.ctx);
+  assign read_old   = forward ? upd_stat : stat_r[out_res_r.ctx];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upd_count_r <= 1'b0;
+    end else begin
+      upd_count_r <= read_count;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_valid_r) begin
+      upd_ctx_r <= out_res_r.ctx;
+      upd_incr_r <= decode(
+          out_res_r.valid, out_res_r.pass, out_res_r.edge_hit, out_res_r.rho, out_res_r.lag
+      );
+      upd_old_r <= read_old;
     end
   end
 
@@ -192,40 +230,17 @@ module saw_stat
   // ---------------------------------------------------------------------------
   // A site clear in the update cycle wins over the update, so a result that
   // meets a clear in either of its two cycles leaves no trace.
-  assign upd_stat = apply(s1_old_r, s1_incr_r);
+  assign upd_stat = apply(upd_old_r, upd_incr_r);
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CTX; c++) begin
       if (!i_rst_n || i_site_clear[ctx_site(CTX_W'(c))]) begin
         stat_r[c] <= STAT_RESET;
-      end else if (s1_count_r && (s1_res_r.ctx == CTX_W'(c))) begin
+      end else if (upd_take && (upd_ctx_r == CTX_W'(c))) begin
         stat_r[c] <= upd_stat;
       end
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Result output
-  // ---------------------------------------------------------------------------
-  logic    out_valid_r;
-  result_t out_res_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
-    end else begin
-      out_valid_r <= s1_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (s1_valid_r) begin
-      out_res_r <= s1_res_r;
-    end
-  end
-
-  assign o_res_valid = out_valid_r;
-  assign o_res       = out_res_r;
 
   // ---------------------------------------------------------------------------
   // Register read
@@ -265,6 +280,9 @@ module saw_stat
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_valid |-> $past(
       i_res, 2
   ) == o_res);
+
+  a_count_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_res_count |-> $past(o_res_valid));
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_check
     count_t hist_total;

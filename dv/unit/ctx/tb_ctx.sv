@@ -60,6 +60,7 @@ module tb_ctx;
   logic      [    CTX_W-1:0] withdrawn_ctx;
   logic                      res_valid;
   result_t                   res;
+  logic                      res_count;
   logic                      maint_valid;
   logic                      maint_ready;
   tc_maint_t                 maint;
@@ -126,6 +127,7 @@ module tb_ctx;
       .i_withdrawn_ctx   (withdrawn_ctx),
       .i_res_valid       (res_valid),
       .i_res             (res),
+      .o_res_count       (res_count),
       .o_maint_valid     (maint_valid),
       .i_maint_ready     (maint_ready),
       .o_maint           (maint),
@@ -273,6 +275,10 @@ module tb_ctx;
   int             n_bad           [NUM_SITES];
   int             n_records;
   int             n_results;
+  bit             take_now;
+  bit             take_prev;
+  int             n_taken = 0;
+  int             n_dropped = 0;
   int             exp_present     [  NUM_CTX] [$];
   bit             check_latency;
   int             n_latency;
@@ -423,6 +429,7 @@ module tb_ctx;
     int a;
     c = int'(x.ctx);
     a = mact[c];
+    take_now = 0;
     if (mdown[c/CPS]) return;
     check(fseg[c].size() > 0 && mdisp[c] > 0, "result with no dispatched claim");
     check(int'(x.seg) == fseg[c][0], "result segment is the oldest claim");
@@ -438,6 +445,7 @@ module tb_ctx;
       exp_rec[c].push_back(pulse_rec(c % CPS, mj[c][a], x));
       exp_present[c].push_back(check_latency ? now + 1 : -1);
     end
+    take_now = 1;
     mj[c][a].done++;
     if (!x.valid) mj[c][a].invalid++;
     else if (x.pass) mj[c][a].passed++;
@@ -593,6 +601,7 @@ module tb_ctx;
   int commit_site_q[$];
   int commit_gap;
   bit auto_results;
+  bit keep_site_flights;
   int poison_req_mask;
   bit poison_req;
   int rewind_req;
@@ -626,6 +635,7 @@ module tb_ctx;
       site_err_valid <= 1'b0;
       touch_done_valid <= 1'b0;
       prev_maint_valid <= 1'b0;
+      take_prev = 0;
     end else begin
       automatic int now = cyc;
 
@@ -735,12 +745,24 @@ module tb_ctx;
       end
       stamp_step(now);
 
-      // Result presented this cycle, before an abort of the same cycle
+      // Take report for the result of the previous cycle
+      check(res_count == take_prev, $sformatf(
+            "take report %0d for the result of the previous cycle, expected %0d", res_count,
+            take_prev));
+
+      // Result presented this cycle, before an abort of the same cycle. A
+      // result that meets its site down is dropped, like one of an aborted
+      // job, and only a result that reaches its job's counts is reported.
       for (int c = 0; c < NUM_CTX; c++) closed_now[c] = 0;
+      take_now = 0;
       if (res_valid) begin
         n_results++;
         model_result(res, now);
+        take_now = take_now && !site_down[int'(res.ctx)/CPS];
+        if (take_now) n_taken++;
+        else n_dropped++;
       end
+      take_prev = take_now;
 
       // Watchdog expiry in the model
       watchdog_step(now);
@@ -902,7 +924,10 @@ module tb_ctx;
       for (int s = 0; s < NUM_SITES; s++) begin
         if (site_rst[s] && !mdown[s]) begin
           model_site_down(s, now);
-          for (int i = flight.size() - 1; i >= 0; i--) if (flight[i].c / CPS == s) flight.delete(i);
+          if (!keep_site_flights) begin
+            for (int i = flight.size() - 1; i >= 0; i--)
+            if (flight[i].c / CPS == s) flight.delete(i);
+          end
         end
         if (site_flush[s]) begin
           flush_seen[s]++;
@@ -1110,6 +1135,7 @@ module tb_ctx;
     allow = '1;
     rr_last = NUM_CTX - 1;
     auto_results = 1;
+    keep_site_flights = 0;
     commit_gap = 0;
     rewind_pct = 0;
     rewind_req = -1;

@@ -268,6 +268,105 @@ task automatic test_poison();
 endtask
 
 // ---------------------------------------------------------------------------
+// Results that meet an abort: counted in no record and never reported taken
+// ---------------------------------------------------------------------------
+// Wait until a pulse of context c has passed its last MAC cycle
+task automatic wait_mac_done(input int c);
+  bit found;
+  found = 0;
+  while (!found) begin
+    foreach (flight[i]) if (flight[i].c == c && flight[i].mac_done < cyc) found = 1;
+    if (!found) run(1);
+  end
+endtask
+
+// The second pulse of each job finishes its MAC cycles before the abort, and
+// its result is held back until the abort has been taken.
+task automatic test_abort_results();
+  int c;
+  int d;
+  int e;
+  int s;
+  int taken;
+  int dropped;
+  int waited;
+  reset_all();
+  $display("tb_ctx: case abort_results from cycle %0d", cyc);
+  c = 1 * CPS + 1;
+  d = 2 * CPS + 2;
+  s = 3;
+  e = s * CPS;
+
+  // Watchdog expiry
+  post(1, make_desc(1, 2, 0, 1, 1, 32'hAB00_0001));
+  run(4);
+  commits(1, 1);
+  while (mj[c][mact[c]].done < 1) run(1);
+  auto_results = 0;
+  commits(1, 1);
+  wait_mac_done(c);
+  taken = n_taken;
+  dropped = n_dropped;
+  while (abort_at[c] < 0) run(1);
+  auto_results = 1;
+  run(FLUSH + 40);
+  check(n_taken == taken && n_dropped == dropped + 1,
+        "result after a watchdog expiry dropped and not reported");
+  check(!job_active[c] && exp_rec[c].size() == 0, "TIMEOUT record with one pulse done");
+
+  // Poisoned fill
+  post(2, make_desc(2, 2, 0, 1, 0, 32'hAB00_0002));
+  run(4);
+  commits(2, 1);
+  while (mj[d][mact[d]].done < 1) run(1);
+  auto_results = 0;
+  commits(2, 1);
+  wait_mac_done(d);
+  taken = n_taken;
+  dropped = n_dropped;
+  poison_req_mask = 1 << d;
+  poison_req = 1;
+  while (abort_at[d] < 0) run(1);
+  auto_results = 1;
+  run(FLUSH + 40);
+  check(n_taken == taken && n_dropped == dropped + 1,
+        "result after a poisoned fill dropped and not reported");
+  check(!job_active[d] && exp_rec[d].size() == 0, "POISONED record with one pulse done");
+
+  // Site reset
+  keep_site_flights = 1;
+  post(s, make_desc(0, 2, 0, 1, 0, 32'hAB00_0003));
+  run(4);
+  commits(s, 1);
+  while (mj[e][mact[e]].done < 1) run(1);
+  auto_results = 0;
+  commits(s, 1);
+  wait_mac_done(e);
+  taken = n_taken;
+  dropped = n_dropped;
+  reset_hold[s] = 1'b1;
+  while (!site_down[s]) run(1);
+  auto_results = 1;
+  waited = 0;
+  while (!(site_flush[s] && site_quiet[s]) && waited < 2000) begin
+    run(1);
+    waited++;
+  end
+  check(n_taken == taken && n_dropped == dropped + 1,
+        "result after a site reset dropped and not reported");
+  run(50);
+  reset_hold[s] = 1'b0;
+  keep_site_flights = 0;
+  repeat (3) @(negedge clk);
+  post(s, make_desc(0, 1, 0, 1, 0, 32'hAB00_0004));
+  commits(s, 1);
+  settle(20000);
+  $display("tb_ctx: abort_results: %0d results taken, %0d dropped", n_taken, n_dropped);
+  expect_drained("abort_results");
+  expect_no_leak("abort_results");
+endtask
+
+// ---------------------------------------------------------------------------
 // Rewinds before and after demotion
 // ---------------------------------------------------------------------------
 task automatic test_rewind();
@@ -603,6 +702,7 @@ initial begin
   test_mode_change();
   test_watchdog();
   test_poison();
+  test_abort_results();
   test_rewind();
   test_withdraw();
   test_site_reset(0);
@@ -621,6 +721,8 @@ initial begin
   test_random(1500, 0);
   test_random(1500, 1);
   $display("tb_ctx: %0d records checked in the last case", n_records);
+  $display("tb_ctx: %0d results taken, %0d dropped", n_taken, n_dropped);
+  check(n_dropped > 0, "no result dropped");
   $display("tb_ctx: %0d passed, 0 failed", passed);
   $finish;
 end

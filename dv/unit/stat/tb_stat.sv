@@ -10,6 +10,7 @@ module tb_stat #(
   localparam int CLK_HALF = 5;
   localparam int WATCHDOG = 600000;
   localparam int LATENCY = 2;
+  localparam int TAKE_PCT = 75;
   localparam int WORDS = 16;
   localparam int SEED = 32'h5a17_0001;
   localparam int RANDOM_CYCLES = 60000;
@@ -36,6 +37,8 @@ module tb_stat #(
   result_t                   res;
   logic                      out_valid;
   result_t                   out_res;
+  logic                      res_count;
+  bit                        res_take;
   logic                      rd_valid;
   logic    [      CTX_W-1:0] rd_ctx;
   logic    [            3:0] rd_word;
@@ -51,6 +54,7 @@ module tb_stat #(
       .i_res       (res),
       .o_res_valid (out_valid),
       .o_res       (out_res),
+      .i_res_count (res_count),
       .i_rd_valid  (rd_valid),
       .i_rd_ctx    (rd_ctx),
       .i_rd_word   (rd_word),
@@ -83,19 +87,21 @@ module tb_stat #(
   // Reference model
   // ---------------------------------------------------------------------------
   // The model holds what a read issued in the current cycle must return. A
-  // result arriving in cycle T is applied at the end of cycle T + LATENCY - 1,
-  // unless a clear of its site is high in either cycle, and a clear is applied
-  // at the end of its own cycle.
+  // result arriving in cycle T leaves in cycle T + LATENCY, where the job
+  // table judges it, and the job table reports a take in cycle T + LATENCY +
+  // 1. A taken result is applied at the end of that cycle, unless a clear of
+  // its site is high in either of the last two cycles, and a clear is applied
+  // at the end of its own cycle. A result that is not taken is never applied.
   typedef struct {
     int      arrival;
     result_t res;
+    bit      take;
+    bit      clear_free;
   } expect_t;
 
   bit      [31:0] m_stat              [NUM_CTX] [WORDS];
-  bit             m_pending;
-  bit             m_pending_count;
-  result_t        m_pending_res;
   expect_t        m_out               [      $];
+  expect_t        m_judge             [      $];
   bit             m_rd_pending;
   bit      [31:0] m_rd_expect;
   bit             m_applied;
@@ -106,7 +112,9 @@ module tb_stat #(
   // Coverage tallies
   int             n_counted;
   int             n_uncounted;
+  int             n_dropped;
   int             n_forward;
+  int             n_forward_dropped;
   int             n_read_same;
   int             n_read_after;
   int             n_clears;
@@ -116,6 +124,7 @@ module tb_stat #(
   int             n_reads;
   int             prev_ctx;
   bit             prev_valid;
+  bit             prev_take;
   bit             prev_rst_n;
 
   function automatic void model_reset_ctx(int c);
@@ -178,7 +187,6 @@ module tb_stat #(
       if ((m_out.size() > 0) && (m_out[0].arrival + LATENCY == cycle)) begin
         check(out_valid, $sformatf("result of cycle %0d not passed on", m_out[0].arrival));
         check(out_res == m_out[0].res, $sformatf("result of cycle %0d changed", m_out[0].arrival));
-        void'(m_out.pop_front());
         n_outputs++;
       end else begin
         check(!out_valid, "unexpected result output");
@@ -191,7 +199,8 @@ module tb_stat #(
       m_rd_ctx     = int'(rd_ctx);
       m_rd_word    = int'(rd_word);
       m_rd_expect  = m_stat[m_rd_ctx][m_rd_word];
-      if (m_pending && m_pending_count && (int'(m_pending_res.ctx) == m_rd_ctx)) begin
+      if ((m_judge.size() > 0) && (m_judge[0].arrival + LATENCY + 1 == cycle) &&
+          m_judge[0].take && m_judge[0].clear_free && (int'(m_judge[0].res.ctx) == m_rd_ctx)) begin
         n_read_same++;
       end
       if (m_applied && (m_applied_ctx == m_rd_ctx)) begin
@@ -204,40 +213,61 @@ module tb_stat #(
       for (int c = 0; c < NUM_CTX; c++) begin
         model_reset_ctx(c);
       end
-      m_pending = 1'b0;
       m_applied = 1'b0;
       m_out.delete();
+      m_judge.delete();
       prev_valid = 1'b0;
     end else begin
-      m_applied     = m_pending && m_pending_count;
-      m_applied_ctx = int'(m_pending_res.ctx);
-      if (m_applied) begin
-        model_apply(m_pending_res);
+      // Take reported in this cycle
+      m_applied = 1'b0;
+      if ((m_judge.size() > 0) && (m_judge[0].arrival + LATENCY + 1 == cycle)) begin
+        expect_t e;
+        e = m_judge.pop_front();
+        e.clear_free = e.clear_free && !site_clear[site_of(int'(e.res.ctx))];
+        m_applied = e.take && e.clear_free;
+        m_applied_ctx = int'(e.res.ctx);
+        if (m_applied) begin
+          model_apply(e.res);
+          n_counted++;
+        end else if (e.take) begin
+          n_uncounted++;
+        end else begin
+          n_dropped++;
+        end
       end
       for (int c = 0; c < NUM_CTX; c++) begin
         if (site_clear[site_of(c)]) begin
           model_reset_ctx(c);
         end
       end
-      m_pending = res_valid;
+
+      // Result judged in this cycle
+      if ((m_out.size() > 0) && (m_out[0].arrival + LATENCY == cycle)) begin
+        expect_t e;
+        e = m_out.pop_front();
+        e.clear_free = !site_clear[site_of(int'(e.res.ctx))];
+        if (prev_valid && (prev_ctx == int'(e.res.ctx))) begin
+          if (prev_take) begin
+            n_forward++;
+          end else begin
+            n_forward_dropped++;
+          end
+        end
+        prev_valid = e.clear_free;
+        prev_take  = e.take;
+        prev_ctx   = int'(e.res.ctx);
+        m_judge.push_back(e);
+      end else begin
+        prev_valid = 1'b0;
+      end
+
+      // Result arriving in this cycle
       if (res_valid) begin
-        m_pending_res   = res;
-        m_pending_count = !site_clear[site_of(int'(res.ctx))];
-        m_out.push_back('{arrival: cycle, res: res});
-        if (m_pending_count) begin
-          n_counted++;
-        end else begin
-          n_uncounted++;
-        end
-        if (prev_valid && m_pending_count && (prev_ctx == int'(res.ctx))) begin
-          n_forward++;
-        end
+        m_out.push_back('{arrival: cycle, res: res, take: res_take, clear_free: 1'b1});
         if (!prev_rst_n) begin
           n_first_after_reset++;
         end
       end
-      prev_valid = res_valid && m_pending_count;
-      prev_ctx   = int'(res.ctx);
     end
     prev_rst_n = rst_n;
     cycle++;
@@ -290,11 +320,19 @@ module tb_stat #(
     return $urandom_range(0, NUM_CTX - 1);
   endfunction
 
+  // The job table reports a take in the cycle after it judged the result
+  function automatic bit take_due();
+    return rst_n && (m_judge.size() > 0) && (m_judge[0].arrival + LATENCY + 1 == cycle) &&
+        m_judge[0].take;
+  endfunction
+
   task automatic idle();
     res_valid  = 1'b0;
     rd_valid   = 1'b0;
     site_clear = '0;
     res        = random_result(random_ctx());
+    res_take   = ($urandom_range(0, 99) < TAKE_PCT);
+    res_count  = take_due();
     rd_ctx     = CTX_W'(random_ctx());
     rd_word    = 4'($urandom);
   endtask
@@ -326,7 +364,7 @@ module tb_stat #(
   endtask
 
   task automatic drain();
-    repeat (LATENCY + 2) step();
+    repeat (LATENCY + 3) step();
   endtask
 
   // Reset with random traffic on the inputs, then a result and a read in
@@ -338,6 +376,7 @@ module tb_stat #(
       res_valid  = 1'($urandom_range(0, 1));
       rd_valid   = 1'($urandom_range(0, 1));
       site_clear = NUM_SITES'($urandom);
+      res_count  = 1'($urandom_range(0, 1));
       step();
     end
     rst_n = 1'b1;
@@ -351,27 +390,74 @@ module tb_stat #(
   // ---------------------------------------------------------------------------
   // Reads of one context around a single result, with fixed expected values
   // besides the model, so the read-before-update rule is checked on its own.
+  // The update is written at the end of the take cycle, LATENCY + 1 cycles
+  // after the arrival.
   task automatic test_read_timing();
     int c;
     c = NUM_CTX - 1;
+    site_clear[site_of(c)] = 1'b1;
+    step();
     send(c);
+    res_take     = 1'b1;
     res.valid    = 1'b1;
     res.pass     = 1'b1;
     res.edge_hit = 1'b0;
     res.lag      = '0;
     res.rho      = 16'h1234;
-    read(c, W_PULSES);
-    step();
-    check(rd_data == 32'd0, "read in the arrival cycle saw the update");
-    read(c, W_PULSES);
-    step();
-    check(rd_data == 32'd0, "read in the update cycle saw the update");
+    for (int k = 0; k <= LATENCY + 1; k++) begin
+      read(c, W_PULSES);
+      step();
+      check(rd_data == 32'd0, $sformatf("read %0d cycles after the arrival saw the update", k));
+    end
     read(c, W_PULSES);
     step();
     check(rd_data == 32'd1, "read after the update missed it");
     read(c, W_RHO_MIN);
     step();
     check(rd_data == 32'h1234, "minimum not taken from the first result");
+  endtask
+
+  // Results to one context on every cycle, taken and dropped in turn, so
+  // the update of a taken result meets the read of a dropped one and the
+  // other way round. Only the taken results may reach the counters.
+  task automatic test_dropped();
+    int        c;
+    int        taken;
+    bit [31:0] start [WORDS];
+    bit [31:0] after;
+    c     = 2 % NUM_CTX;
+    taken = 0;
+    for (int w = 0; w < WORDS; w++) begin
+      read(c, w);
+      step();
+      start[w] = rd_data;
+    end
+    for (int i = 0; i < 12; i++) begin
+      send(c);
+      res_take     = (i % 3) != 1;
+      res.valid    = 1'b1;
+      res.pass     = 1'b1;
+      res.edge_hit = 1'b0;
+      res.lag      = '0;
+      res.rho      = rho_t'(16'h0100 * (i + 1));
+      if (res_take) begin
+        taken++;
+      end
+      step();
+    end
+    drain();
+    read(c, W_PULSES);
+    step();
+    after = rd_data;
+    check(after - start[W_PULSES] == 32'(taken), $sformatf(
+          "context %0d counted %0d results, %0d were taken by their jobs",
+          c,
+          after - start[W_PULSES],
+          taken
+          ));
+    read(c, W_PASSED);
+    step();
+    check(rd_data - start[W_PASSED] == 32'(taken), "passed results dropped by their jobs counted");
   endtask
 
   // Peak lags at both ends of every histogram bin
@@ -448,6 +534,7 @@ module tb_stat #(
     for (int i = 0; i < results; i++) begin
       send(c);
       res.valid    = 1'b1;
+      res_take     = 1'b1;
       res.rho      = rho_t'(RHO_ONE);
       res.lag      = '0;
       res.edge_hit = 1'b0;
@@ -517,14 +604,16 @@ module tb_stat #(
     for (int c = 0; c < NUM_CTX; c++) begin
       model_reset_ctx(c);
     end
-    m_pending           = 1'b0;
     m_rd_pending        = 1'b0;
     m_applied           = 1'b0;
     prev_valid          = 1'b0;
+    prev_take           = 1'b0;
     prev_rst_n          = 1'b0;
     n_counted           = 0;
     n_uncounted         = 0;
+    n_dropped           = 0;
     n_forward           = 0;
+    n_forward_dropped   = 0;
     n_read_same         = 0;
     n_read_after        = 0;
     n_clears            = 0;
@@ -537,6 +626,7 @@ module tb_stat #(
 
     reset_pulse(4);
     drain();
+    test_dropped();
     sweep();
     test_read_timing();
     test_histogram();
@@ -553,13 +643,15 @@ module tb_stat #(
     sweep();
     step();
 
-    $display("%s: %0d results counted, %0d not counted, %0d back to back", NAME, n_counted,
-             n_uncounted, n_forward);
+    $display("%s: %0d results counted, %0d cleared, %0d dropped, %0d and %0d back to back", NAME,
+             n_counted, n_uncounted, n_dropped, n_forward, n_forward_dropped);
     $display("%s: %0d reads, %0d in an update cycle, %0d just after, %0d clears, %0d resets", NAME,
              n_reads, n_read_same, n_read_after, n_clears, n_resets);
     check(n_outputs > RANDOM_CYCLES, "too few results passed on");
     check(n_uncounted > 20, "too few results met a site clear");
+    check(n_dropped > 1000, "too few results dropped by their jobs");
     check(n_forward > 1000, "too few back-to-back results to one context");
+    check(n_forward_dropped > 300, "too few results to one context after a dropped one");
     check(n_read_same > 1000, "too few reads in an update cycle");
     check(n_read_after > 1000, "too few reads just after an update");
     check(n_clears > 50, "too few site clears");
