@@ -406,9 +406,29 @@ touch_poison          one SLVERR line in a          the touch reaching the bad l
                       on another cold context       filled again by the next job,
                                                     TIMEOUT 2,048 cycles after the
                                                     touch ends, no refill after it
+rt_lone_site          ports 0 to 2 backlogged by    every real-time job RT without      real-time bounds
+                      one exhaustive job each, a    RT_OVERRUN and within
+                      window every 150 to 400       N x W_pulse + 2,048 + 64, equal
+                      cycles, site 3 with five      shares of sites 0 to 2 within 2 %
+                      real-time jobs of three       over 120,000 cycles, every record,
+                      pulses 20,000 cycles apart    a pulse record of a job that skips
+                      and no background work        windows matched to its window by
+                                                    SEQ
+rt_spaced,            real-time jobs at the         RT set and RT_OVERRUN clear in      admission
+small/rt_spaced       admission limit and one       every job record, every record
+                      below it in both modes, each
+                      window one pulse (at least
+                      84 cycles) after the one
+                      before, on an idle
+                      correlator and, where the
+                      build has three sites,
+                      beside two backlogged sites
 ====================  ============================  ==================================  ==================
 
-The runs of the last seven rows form the list WARM_RUNS of
+The runs of the last two rows form the list RT_ADMIT_RUNS of
+``dv/top/top.mk``, which is part of the CI set.
+
+The seven runs from bad_device to touch_poison form the list WARM_RUNS of
 ``dv/top/top.mk``, each with its own target: ``make
 test-top-default-bad_device``, ``make test-top-default-warm_swap_touch``,
 ``make test-top-default-warm_all_cold``, ``make

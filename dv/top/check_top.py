@@ -13,6 +13,7 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)),
                                 "..", "model"))
 import saw_model as sm  # noqa: E402
+import check_claims  # noqa: E402
 import check_preempt  # noqa: E402
 
 RHO_LIMIT = 2.0 ** -12
@@ -65,6 +66,13 @@ def main():
     except (OSError, ValueError, KeyError) as error:
         print("check_top %s: cannot read the run: %s" % (name, error))
         return 1
+
+    # Jobs that skip windows are matched to their windows by SEQ
+    claim_lines = []
+    claim_status = 0
+    if os.path.exists(os.path.join(args.rundir, "claims.npz")):
+        claim_lines, claim_status, records = check_claims.check(args.rundir,
+                                                                records)
 
     index = {tuple(int(v) for v in key[:4]): n for n, key in enumerate(keys)}
     # A pulse that may use either of two templates lists both windows
@@ -126,6 +134,9 @@ def main():
           "%.3g (2^-%.1f), %d failed" % (name, checked, worst, bits,
                                          len(failures)))
     status = 1 if failures else 0
+    if claim_lines:
+        print("\n".join(claim_lines))
+        status |= claim_status
 
     # Runs that time their preemptions leave the settings beside the records
     if os.path.exists(os.path.join(args.rundir, "preempt.txt")):

@@ -111,9 +111,12 @@ WARM_RUNS      := default/bad_device default/warm_swap_dispatch \
 ABORT_RUNS     := default/abort_running_watchdog \
                   default/abort_running_fill_error \
                   default/abort_suspended_poison
+# A site whose only work is real-time jobs, and admitted real-time jobs whose
+# windows come one pulse apart
+RT_ADMIT_RUNS  := default/rt_lone_site default/rt_spaced small/rt_spaced
 CI_RUNS        := $(ISOLATION_RUNS) $(CI_RUNS) $(CORNER_RUNS) $(SITE_RUNS) \
                   $(CACHE_RUNS) $(COVER_RUNS) $(SCHED_RUNS) $(WARM_RUNS) \
-                  $(ABORT_RUNS)
+                  $(ABORT_RUNS) $(RT_ADMIT_RUNS)
 
 # Sign-off runs outside CI: the accuracy parts of the mid and large builds,
 # isolation and fairness in those builds, and the share runs over the 10^6

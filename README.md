@@ -291,6 +291,15 @@ weakness, with its reason.
 - At the top level a context holds at most one line of its template per
   set, so no top-level test tells Selfish-LRU victims from plain LRU. The
   cache bench, its proofs and the model's self-test check the victim order.
+- `make test-top-default-rt_lone_site` fails. A site whose only work is
+  real-time jobs is charged for their cycles but never credited, because
+  saw_sched visits only sites with background work ready. From its third
+  job on, its deficit stays below -Q, so it cannot preempt, and its jobs
+  take up to 6,082 cycles from ready to record against 3,648.
+- `make test-top-small-rt_spaced` fails. Real-time jobs admitted at the
+  limit whose windows come one pulse apart are demoted (RT_OVERRUN set),
+  because the occupancy counts the switch cycles of every pulse that starts
+  on an idle correlator, and admission leaves only 32 cycles for them.
 - The coarse-then-fine real-time job of `make test-top-large-four_ports` is
   admitted at exactly Q, and its job record bounds its occupancy to 2,011
   cycles, a margin of 37. Its windows come first and every other port
