@@ -447,9 +447,11 @@ increments GEN and raises SWAP_PENDING. A write of
 TMPL_BASE_LO while SWAP_PENDING is set is answered with SLVERR and changes
 nothing. Software must write the new template to memory before it writes
 TMPL_BASE_LO. A register of the statistics block counts across jobs and is
-cleared by a site reset. It counts every result produced for the context,
-including a result of a job that is aborted afterwards, and a result that
-meets the site reset in its arrival cycle or the next one is not counted.
+cleared by a site reset. It counts exactly the results that are added to the
+DONE count of one of the context's jobs, including a result of a job that is
+aborted afterwards. A result that its job drops, because the job was aborted
+(section 11.2) or its site is in reset or in a site-error abort (section
+11.3), has no pulse record and is not counted.
 
 7. Rings and Interrupts
 =======================
@@ -884,8 +886,11 @@ is not counted. An aborted job's pulses are dropped at once, its claims are
 released after its pulses have left the datapath, a job record with the
 status and the counts so far is written within 128 cycles of the abort, the
 matching bit of ERR_CAUSE is set, and the pending job of the context becomes
-active. A watchdog expiry keeps the context's lines, which still hold its
-valid template, so the context stays warm. A poisoned fill invalidates the
+active. A result that reaches the job table in the cycle of the abort or
+earlier belongs to the job. A result of the job that arrives later is
+dropped, so it has no pulse record, is not in the job record's counts and is
+not counted in the statistics. A watchdog expiry keeps the context's lines,
+which still hold its valid template, so the context stays warm. A poisoned fill invalidates the
 context's lines and leaves it cold. A BAD_DESCRIPTOR descriptor sets ERR_CAUSE.BAD_DESC.
 
 11.3 Site Reset and Site Errors

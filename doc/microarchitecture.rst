@@ -560,14 +560,24 @@ coarse group token.
 ---------------------------
 
 saw_norm emits one ``result_t`` per completed pulse on the strobe
-``o_res_valid``. saw_stat applies it to the context's statistics and passes
-it on unchanged exactly 2 cycles later, with the update already visible, so
-a job record can never overtake its statistics. saw_ctx takes it in that
-cycle. saw_regs reads the statistics through a port that answers one cycle
-after the request (``i_rd_ctx``, ``i_rd_word`` from 0 for STAT_PULSES to 15
-for STAT_HIST_7), and clears a site's statistics while a site reset runs. saw_ctx then releases the
-claim and forms the pulse record and, for the last pulse of a job, the job
-record.
+``o_res_valid``. saw_stat passes it on unchanged exactly 2 cycles later, and
+saw_ctx judges it in that cycle. A result that matches the head claim of its
+context while the job runs or rewinds is taken: it advances the job's counts
+and, if the job asks for them, writes a pulse record. A result that meets an
+aborting job or a site that is down is dropped. For a taken result saw_ctx
+releases the claim and forms the pulse record and, for the last pulse of a
+job, the job record.
+
+saw_ctx reports a take to saw_stat on ``o_res_count`` from a register, one
+cycle after the judging cycle. saw_stat reads the context's statistics in the
+judging cycle and writes the update at the end of the report cycle only if the
+result was taken, so the statistics and the job records count the same
+results. A register read issued two cycles after saw_ctx took a result returns
+the updated value. A result that follows another of its context takes the
+value being written, and only when that one was taken. saw_regs reads the
+statistics through a port that answers one cycle after the request
+(``i_rd_ctx``, ``i_rd_word`` from 0 for STAT_PULSES to 15 for STAT_HIST_7),
+and clears a site's statistics while a site reset runs.
 
 3.8 Job Table to Rings
 ----------------------
