@@ -147,7 +147,9 @@ write was offered on the write address channel of the ring master with the
 writes still open then (``record_cycles.txt``), the cycle of every template
 read (``template_reads.txt``), and the cycle of the first beat of every
 capture stream (``sources.txt``). In large/four_ports it also bounds the
-occupancy of the admitted real-time job from its job record (section 4).
+occupancy of the admitted real-time job from its job record (section 4),
+and in the isolation_cold runs it checks the real-time records and their
+latency with ``dv/top/check_claims.py`` (section 4.2).
 
 A unit testbench in ``dv/unit`` must not change an input of its unit in the
 time step of the rising edge at which the unit samples it, because the order
@@ -323,6 +325,12 @@ isolation_shared      as isolation with the         as isolation                
                       real-time and background
                       contexts of a site on one
                       template
+isolation_cold        as isolation, the streams     every real-time record matched      isolation
+                      started once the jobs are     to the window its SEQ names,
+                      accepted, with every          every real-time job whose
+                      real-time template still      windows come in one burst within
+                      being touched                 N x W_pulse + 2,048 + 64,
+                                                    otherwise as isolation
 site_each             each site reset in turn with  every record of the other sites,    containment
                       queued pulses while the       SEG_USED 0, the reset site's jobs
                       other three wait on windows   on fresh rings exact
@@ -585,7 +593,7 @@ default  4      16        64      16      every test of the     fair4_skewed_lon
                                           and bad_device_long
 large    8      32        128     16      one_port,             accuracy,
                                           four_ports,           isolation,
-                                          site_reset
+                                          site_reset            isolation_cold,
                                                                 rt_sites,
                                                                 fair_equal,
                                                                 fair_skewed
@@ -704,6 +712,24 @@ That gives 196,608 cycles in the large build and 49,152 in the default
 build, and a run whose fills are not all issued within it fails. rt_sites
 waited a fixed 8,000 cycles before, while the touches of the large build
 took longer.
+
+isolation_cold runs the isolation stimulus with the streams started as soon
+as every job has been accepted, and it fails unless some line of each
+real-time template is still unfilled at that point. The real-time context of
+a site then holds its active and pending jobs while its template is touched,
+so a window committed while both hold their counts is claimed by no job of
+the context (specification, section 8.1), and every later job takes later
+windows. The real-time records of the run are therefore matched after it by
+``dv/top/check_claims.py``, each pulse record to the window that its SEQ
+names. The check compares every field with the model and rho with float64,
+and it fails when the windows of a job do not follow one another in commit
+order or come before those of the job ahead of it, when a job other than the
+one claiming at the end of the stream is unfinished, or when the counts of a
+job record differ from its windows. A job whose windows span two bursts
+waits for its later windows, which the specification, section 8.4, leaves
+outside its bound. Only the other jobs are therefore held to N x W_pulse +
+2,048 + 64, and at least a quarter of the jobs of each site must be. The
+other checks are those of isolation.
 
 A span of 10^6 cycles with the flooding port takes about two minutes of
 simulation CPU time (123 s for default/fair4_skewed_long), so the other CI

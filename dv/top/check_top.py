@@ -13,6 +13,7 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)),
                                 "..", "model"))
 import saw_model as sm  # noqa: E402
+import check_claims  # noqa: E402
 import check_preempt  # noqa: E402
 
 RHO_LIMIT = 2.0 ** -12
@@ -71,6 +72,7 @@ def main():
     choices = {}
     for n, key in enumerate(keys):
         choices.setdefault(tuple(int(v) for v in key[:4]), []).append(n)
+    claimed = check_claims.contexts(args.rundir)
     failures = []
     seen = set()
     worst = 0.0
@@ -80,6 +82,8 @@ def main():
             continue
         fields = sm.record_fields(words)
         key = (site, fields["CTX"], fields["TAG"], fields["INDEX"])
+        if (site, fields["CTX"]) in claimed:
+            continue
         if key not in index:
             failures.append("record %s has no window" % (key,))
             continue
@@ -136,6 +140,10 @@ def main():
         lines, occupancy_status = check_preempt.occupancy(args.rundir)
         print("\n".join(lines))
         status |= occupancy_status
+    if os.path.exists(os.path.join(args.rundir, "claims.npz")):
+        lines, claims_status = check_claims.check(args.rundir, records)
+        print("\n".join(lines))
+        status |= claims_status
     return status
 
 

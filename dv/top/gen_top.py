@@ -91,6 +91,7 @@ class Scenario:
         self.pre = {}
         self.preempt_least = None
         self.occupancy = []
+        self.claims = {}
 
     # -------------------------------------------------------------------------
     # Script
@@ -410,6 +411,8 @@ class Scenario:
             with open(os.path.join(out, "occupancy.txt"), "w") as handle:
                 for site, tag in self.occupancy:
                     handle.write("job %d %08x\n" % (site, tag))
+        if self.claims:
+            np.savez(os.path.join(out, "claims.npz"), **self.claims)
         win = self.build.win
         count = len(self.post)
         keys = np.zeros((count, 5), dtype=np.int64)

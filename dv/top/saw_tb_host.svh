@@ -1417,6 +1417,14 @@ class saw_tb_host;
           check(fill_count(a[AXI_ADDR_W-1:0], b[AXI_ADDR_W-1:0]) >= int'(c), $sformatf(
                 "%0d fills of %h to %h not issued in %0d cycles", c, a, b, d));
         end
+        "FILLBELOW": begin
+          int issued;
+          rc = $fscanf(fd, "%h %h %d", a, b, c);
+          issued = fill_count(a[AXI_ADDR_W-1:0], b[AXI_ADDR_W-1:0]);
+          $display("tb_top %s: %0d of %0d fills of %h to %h issued", test, issued, c, a, b);
+          check(issued < int'(c), $sformatf(
+                "every one of %0d fills of %h to %h already issued", c, a, b));
+        end
         "FILLEXP": begin
           axi_addr_t lines[$];
           rc = $fscanf(fd, "%h %h %d", a, b, c);

@@ -242,7 +242,57 @@ def wait_touched(sc, build, sites):
                     g.touch_bound(build, queued, latency_max=MEMORY[1]))
 
 
-def test_isolation(sc, bursts=40, fast=3, shared=False):
+def check_cold(sc, build, sites, context):
+    """Each site's template of the given context is short of its fills."""
+    sc.note("traffic while the real-time templates are being touched")
+    lines = build.tmpl_bytes // 64
+    for site in sites:
+        base = sc.context(site, context).base
+        copies = sum(1 for state in sc.contexts.values()
+                     if state.jobs and state.base == base)
+        sc.cmd("FILLBELOW", "%x" % base, "%x" % (base + build.tmpl_bytes),
+               copies * lines)
+
+
+def expect_claimed(sc, site, ctx, windows, bursts, work):
+    """Records of real-time jobs whose windows depend on when their template
+    warms.
+
+    A context holds one active and one pending job, so a window committed
+    while both hold their counts is claimed by neither, and every later job
+    takes later windows. The records are listed with only their keys
+    compared, and check_claims.py matches each pulse record to the window
+    that its SEQ names. A job whose windows span two bursts waits for the
+    later ones, so only the other jobs are held to the bound, and at least
+    a quarter of the jobs must be.
+    """
+    state = sc.context(site, ctx)
+    jobs, state.jobs = state.jobs, []
+    keys = [0, g.MASK32] + [0] * 6
+    for job in jobs:
+        for index in range(job.pulses):
+            words = [sm.REC_PULSE | ctx << 8, job.tag, 0, 0, 0, 0,
+                     index << 16, 0]
+            sc.expect(site, words, keys, g.OPTIONAL)
+        sc.expect(site, sm.encode_job_record(ctx, job.tag), keys, g.OPTIONAL)
+    prefix = "s%d_" % site
+    settings = (site, ctx, state.gen, state.mode, state.span, state.main_min,
+                state.side_max, work, sm.QUANTUM + sm.DRAIN_MAX,
+                len(jobs) // 4)
+    sc.claims.update({
+        prefix + "setting": np.array(settings, np.int64),
+        prefix + "seq": np.array([c.seq for c in windows], np.int64),
+        prefix + "timestamp": np.array([c.timestamp for c in windows],
+                                       np.int64),
+        prefix + "burst": np.array(bursts, np.int64),
+        prefix + "window": np.array([(c.x_re, c.x_im) for c in windows],
+                                    np.int64),
+        prefix + "template": np.array(state.template, np.int64),
+        prefix + "tag": np.array([job.tag for job in jobs], np.int64),
+        prefix + "pulses": np.array([job.pulses for job in jobs], np.int64)})
+
+
+def test_isolation(sc, bursts=40, fast=3, shared=False, warm=True):
     """Real-time jobs of three backlogged sites beside a flooding port.
 
     A burst of one to three windows every period, two pulses a window,
@@ -251,7 +301,8 @@ def test_isolation(sc, bursts=40, fast=3, shared=False):
     the claim FIFO of its background context. Ports beyond the four in use
     stay idle with the least weight. With shared set, the real-time context
     of a site uses the background context's template and keeps its own copy
-    of it.
+    of it. With warm cleared, the traffic starts while the templates are
+    still being touched.
     """
     build = sc.build
     assert build.ports >= 4, "the isolation test needs four sites"
@@ -273,10 +324,13 @@ def test_isolation(sc, bursts=40, fast=3, shared=False):
         set_weights(sc, [64 if site in active else 0
                          for site in range(build.ports)])
     windows = {}
+    burst_of = {}
     reserve_sites(sc, sites, 32)
     for site in sites:
         starts = rt_schedule(bursts, fast, period, site * period // 3)
         sizes = [1 + (k + site) % limits[site] for k in range(bursts)]
+        burst_of[site] = [k for k, size in enumerate(sizes)
+                          for _ in range(size)]
         centres = []
         for start, size in zip(starts, sizes):
             centres += g.pulse_centres(size, burst_gap(build),
@@ -305,27 +359,38 @@ def test_isolation(sc, bursts=40, fast=3, shared=False):
     for site in sites:
         sc.wait_accepted(site)
 
-    # The first jobs of a site whose templates are still being touched when
-    # their windows come run back to back once warm and take the site's
-    # deficit below -Q, outside the latency bound. The cache is empty, so
-    # every line of every template is filled once, and each site walks its
-    # two contexts one after the other.
-    wait_touched(sc, build, active)
+    # The warm run starts its traffic once every line of every template has
+    # been filled. The cache is empty, so every line is filled once, and each
+    # site walks its two contexts one after the other. The cold run starts
+    # it as soon as the jobs are accepted, so that the first jobs of a site
+    # become ready together once warm and run back to back.
+    if warm:
+        wait_touched(sc, build, active)
+    else:
+        check_cold(sc, build, sites, 2)
 
     sc.note("traffic, the flooding port without end")
     segment_watch(sc, quota, 32, sites)
     start_all(sc, sites, flood)
     sc.cmd("WAITREC", sc.cycles)
+    if not warm:
+        sc.cmd("WAIT", 2 * sm.QUANTUM)
     sc.cmd("SEGEND")
 
     sc.note("own work plus 2,048 plus 64 for every real-time job")
     sc.check_preemptions(PREEMPTIONS_LEAST)
     for site in sites:
         expect_unfinished(sc, site, 0, windows[site])
+        if not warm:
+            assert len(burst_of[site]) == len(windows[site])
+            expect_claimed(sc, site, 2, windows[site], burst_of[site],
+                           build.w_pulse(modes[site]))
     finish_sites(sc, sites, windows)
     for site in sites:
         sc.read(sm.reg_ctx(site, 0, "CTX_STATUS"), 2, 0x6)
         sc.read(sm.reg_ctx(site, 0, "CTX_OVERRUN"), 0)
+    if not warm:
+        return
     if len(set(modes.values())) == 1:
         sc.cmd("RTBOUND", "%x" % RT_MASK, "%x" % RT_TAG, build.w_exh,
                sm.QUANTUM + sm.DRAIN_MAX, 100, 0)
@@ -578,6 +643,7 @@ def flooded_test(name):
 
 
 TESTS = {"isolation": test_isolation, "rt_sites": test_rt_sites,
+         "isolation_cold": lambda sc: test_isolation(sc, warm=False),
          "isolation_shared": lambda sc: test_isolation(sc, shared=True)}
 for _name in FLOODED:
     TESTS[_name] = flooded_test(_name)

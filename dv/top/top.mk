@@ -85,7 +85,8 @@ EXTRA_RUNS := large/accuracy default/accuracy mid/accuracy \
 # containment, contexts that share a template, runs written for cover items,
 # and dispatch stops and the real-time room
 ISOLATION_RUNS := default/isolation default/fair3_equal default/fair3_skewed \
-                  default/fair4_equal default/fair4_skewed default/rt_sites
+                  default/fair4_equal default/fair4_skewed default/rt_sites \
+                  default/isolation_cold
 CORNER_RUNS    := default/swap_prefetch default/cold_neighbour_slow \
                   default/preempt_fill default/preempt_share \
                   default/preempt_repeat default/preempt_next default/swap_job \
@@ -120,7 +121,8 @@ CI_RUNS        := $(ISOLATION_RUNS) $(CI_RUNS) $(CORNER_RUNS) $(SITE_RUNS) \
 # cycles of the requirement, with a flooding port and with a bad device
 LONG_RUNS      := default/fair4_skewed_long default/bad_device_long \
                   $(call ACCURACY_PARTS,large) \
-                  large/isolation large/rt_sites large/fair_equal \
+                  large/isolation large/isolation_cold large/rt_sites \
+                  large/fair_equal \
                   large/fair_skewed $(call ACCURACY_PARTS,mid) mid/fair_equal \
                   mid/fair_skewed
 

@@ -218,6 +218,16 @@ are far past 40,000 cells.
 Each line names a missing feature, a failing test, a missed target or a
 weakness, with its reason.
 
+- The real-time latency target is missed from a cold start.
+  `make test-top-default-isolation_cold` and
+  `make test-top-large-isolation_cold` start the isolation traffic as soon as
+  the jobs are accepted, while every real-time template is being touched.
+  The first jobs of a site become ready together once warm and run back to
+  back, and a later real-time job of that site then waits. The worst jobs
+  held to the bound took 1,081, 4,715 and 3,684 cycles over their own work
+  on sites 0, 1 and 2 in the default build, and 1,193, 2,901 and 2,139 in the
+  large build, against 2,048 + 64. Records, shares, segments and preemptions
+  pass in both runs.
 - `make signoff` has never run whole. Its long runs were run one by one on
   the current RTL, but the coverage over every run was last measured before
   the warm-before-run change, and a full `make mutants` has not run on the
