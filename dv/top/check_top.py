@@ -14,6 +14,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)),
                                 "..", "model"))
 import saw_model as sm  # noqa: E402
 import check_claims  # noqa: E402
+import check_cold  # noqa: E402
 import check_preempt  # noqa: E402
 
 RHO_LIMIT = 2.0 ** -12
@@ -79,6 +80,7 @@ def main():
     choices = {}
     for n, key in enumerate(keys):
         choices.setdefault(tuple(int(v) for v in key[:4]), []).append(n)
+    claimed = check_cold.contexts(args.rundir)
     failures = []
     seen = set()
     worst = 0.0
@@ -88,6 +90,8 @@ def main():
             continue
         fields = sm.record_fields(words)
         key = (site, fields["CTX"], fields["TAG"], fields["INDEX"])
+        if (site, fields["CTX"]) in claimed:
+            continue
         if key not in index:
             failures.append("record %s has no window" % (key,))
             continue
@@ -147,6 +151,10 @@ def main():
         lines, occupancy_status = check_preempt.occupancy(args.rundir)
         print("\n".join(lines))
         status |= occupancy_status
+    if os.path.exists(os.path.join(args.rundir, "cold_claims.npz")):
+        lines, cold_status = check_cold.check(args.rundir, records)
+        print("\n".join(lines))
+        status |= cold_status
     return status
 
 
