@@ -599,6 +599,15 @@ for the job record when a job is accepted and one for each pulse record when
 the pulse is dispatched, so saw_q never has to refuse a record for want of
 ring space and a full ring never stalls the correlator.
 
+saw_ctx draws each reservation against the credit of the cycle before, so
+the credit of a site falls only by the site's own reservations while its
+ring registers hold. A completion write error stops the writes of the site
+at once and its later records are dropped, but its credit is kept until the
+abort starts, which saw_ctx sees as ``i_site_down``. The credit and the
+reservations of saw_ctx are both cleared at the edge that ends the first
+cycle of the abort. A descriptor read error stops the reads of the site and
+leaves the credit alone.
+
 Records leave saw_ctx through a 12-entry record queue shared by all sites,
 because saw_norm cannot be held and a result may push a pulse record and a
 job record in the same cycle. Queue entries are reserved at dispatch in the

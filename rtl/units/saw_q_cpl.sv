@@ -303,6 +303,11 @@ module saw_q_cpl
   // reservations and aborts change it. The credit is the free space from
   // alloc up to the entry behind the consumer index, and it reflects a
   // reservation in the next cycle.
+  //
+  // A halted site keeps its credit until its abort starts. The job table
+  // learns of a write error only from the abort, and it reserves against the
+  // credit of the cycle before, so a credit that fell at the halt would be
+  // overdrawn by the reservations of the cycles in between.
   always_comb begin
     for (int s = 0; s < NUM_SITES; s++) begin
       logic [WIDE_W-1:0] sum;
@@ -319,7 +324,7 @@ module saw_q_cpl
       end
 
       gap = WIDE_W'(i_cq_cons[s]) - WIDE_W'(alloc_r[s]) - WIDE_W'(i_cpl_reserve[s]) - 1'b1;
-      if (drop[s] || i_cq_size[s] < RING_W'(2) || i_cq_cons[s] >= i_cq_size[s]) begin
+      if (i_site_rst[s] || i_cq_size[s] < RING_W'(2) || i_cq_cons[s] >= i_cq_size[s]) begin
         credit_nxt[s] = '0;
       end else if (gap[WIDE_W-1]) begin
         credit_nxt[s] = gap[RING_W-1:0] + i_cq_size[s];
@@ -360,6 +365,8 @@ module saw_q_cpl
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   logic [RING_W-1:0] unused_res_r[NUM_SITES];
+  logic [RING_W-1:0] cq_size_d   [NUM_SITES];
+  logic [RING_W-1:0] cq_cons_d   [NUM_SITES];
 
   // Records beyond the reservations of a site would overrun its ring
   always_ff @(posedge i_clk) begin
@@ -370,6 +377,13 @@ module saw_q_cpl
         unused_res_r[s] <= unused_res_r[s] + RING_W'(i_cpl_reserve[s])
             - RING_W'(i_cpl_valid && ready_r && i_cpl.site == SITE_W'(s));
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < NUM_SITES; s++) begin
+      cq_size_d[s] <= i_cq_size[s];
+      cq_cons_d[s] <= i_cq_cons[s];
     end
   end
 
@@ -410,6 +424,13 @@ module saw_q_cpl
     a_reserve_in_credit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_site_rst[s])
                      RING_W'(i_cpl_reserve[s]) <= credit_r[s]);
+
+    // The job table reserves against the credit of the cycle before, so the
+    // credit may fall only by its reservations while the ring registers hold
+    a_credit_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_site_rst[s])
+                     i_cq_size[s] == cq_size_d[s] && i_cq_cons[s] == cq_cons_d[s]
+                     |-> WIDE_W'(credit_nxt[s]) + WIDE_W'(i_cpl_reserve[s]) >= WIDE_W'(credit_r[s]));
 
     a_record_reserved :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_site_rst[s])

@@ -4,6 +4,7 @@
 
 module tb_q;
   import saw_pkg::*;
+  import saw_ctx_pkg::*;
 
   localparam int unsigned RING_W = 16;
   localparam int unsigned NSITE = NUM_SITES;
@@ -132,6 +133,50 @@ module tb_q;
   );
 
   // ---------------------------------------------------------------------------
+  // Reservation logic of the job table
+  // ---------------------------------------------------------------------------
+  // In the halt phase the reservations come from the job table's own intake,
+  // which sees the site go down only with its abort, as it does in the block.
+  bit                   use_intake = 1'b0;
+  logic     [NSITE-1:0] intake_draw = '0;
+  logic     [NSITE-1:0] intake_down;
+  logic     [NSITE-1:0] intake_ok;
+  logic     [      1:0] intake_reserve    [       NSITE];
+  ctx_cfg_t             intake_cfg        [CTX_PER_SITE];
+
+  assign intake_down = site_rst | ~site_enable;
+
+  always_comb begin
+    for (int k = 0; k < CTX_PER_SITE; k++) begin
+      intake_cfg[k] = '0;
+    end
+  end
+
+  for (genvar s = 0; s < NSITE; s++) begin : g_intake
+    saw_ctx_intake u_intake (
+        .i_clk          (clk),
+        .i_rst_n        (rst_n),
+        .i_cycle        ('0),
+        .i_site_down    (intake_down[s]),
+        .i_site_rst     (site_rst[s]),
+        .i_desc_valid   (1'b0),
+        .i_desc         ('0),
+        .i_ctx_cfg      (intake_cfg),
+        .i_slot_free    ('0),
+        .i_bad_grant    (1'b0),
+        .o_take         (),
+        .o_bad_req      (),
+        .o_lctx         (),
+        .o_job          (),
+        .i_credit       (cpl_credit[s]),
+        .i_dispatch_draw(intake_draw[s]),
+        .i_spare_inc    (1'b0),
+        .o_credit_ok    (intake_ok[s]),
+        .o_reserve      (intake_reserve[s])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
   // Results
   // ---------------------------------------------------------------------------
   int passed = 0;
@@ -218,31 +263,37 @@ module tb_q;
   // ---------------------------------------------------------------------------
   // Host and job table models
   // ---------------------------------------------------------------------------
-  logic [255:0] exp_desc         [NSITE] [$];
-  logic [255:0] exp_rec          [NSITE] [$];
-  int           desc_target      [NSITE];
-  int           desc_made        [NSITE];
-  int           desc_taken       [NSITE];
-  int           rec_target       [NSITE];
-  int           rec_made         [NSITE];
-  int           rec_posted       [NSITE];
-  int           reserved         [NSITE];
-  int           res_total        [NSITE];
-  int           post_total       [NSITE];
-  int           exp_dq_cons      [NSITE];
-  int           exp_cq_prod      [NSITE];
-  int           host_rd          [NSITE];
-  bit           host_phase       [NSITE];
-  bit           halt_fetch       [NSITE];
-  bit           halt_cpl         [NSITE];
-  int           err_exp          [NSITE];
-  int           err_age          [NSITE];
-  int           stable           [NSITE];
-  bit           abort_req        [NSITE];
+  logic [255:0] exp_desc             [NSITE] [$];
+  logic [255:0] exp_rec              [NSITE] [$];
+  int           desc_target          [NSITE];
+  int           desc_made            [NSITE];
+  int           desc_taken           [NSITE];
+  int           rec_target           [NSITE];
+  int           rec_made             [NSITE];
+  int           rec_posted           [NSITE];
+  int           reserved             [NSITE];
+  int           res_total            [NSITE];
+  int           post_total           [NSITE];
+  int           exp_dq_cons          [NSITE];
+  int           exp_cq_prod          [NSITE];
+  int           host_rd              [NSITE];
+  bit           host_phase           [NSITE];
+  bit           halt_fetch           [NSITE];
+  bit           halt_cpl             [NSITE];
+  int           err_exp              [NSITE];
+  int           err_age              [NSITE];
+  int           stable               [NSITE];
+  bit           abort_req            [NSITE];
+  int           abort_lag = 0;
+  int           draw_pct = 20;
+  int           settled              [NSITE];
+  int           halt_credit_seen = 0;
+  int           halt_credit_bad = 0;
+  int           halt_reserved = 0;
   int           cons_pct = 30;
-  bit           rd_bad           [NSITE];
-  int           fetched          [NSITE];
-  int           first_post       [NSITE];
+  bit           rd_bad               [NSITE];
+  int           fetched              [NSITE];
+  int           first_post           [NSITE];
   int           first_ar = -1;
   int           aborts_done = 0;
   int           resets_done = 0;
@@ -489,12 +540,24 @@ module tb_q;
             "CQ_PROD of site %0d is %0d, expected %0d", s, cq_prod[s], exp_cq_prod[s]));
 
       // Credits, exact whenever the site has been settled for two cycles
-      stable[s] = (site_rst[s] || halt_cpl[s]) ? 0 : stable[s] + 1;
-      if (stable[s] >= 2 && size >= 2) begin
+      stable[s]  = (site_rst[s] || halt_cpl[s]) ? 0 : stable[s] + 1;
+      settled[s] = site_rst[s] ? 0 : settled[s] + 1;
+      if (size >= 2) begin
         occupied = (exp_cq_prod[s] - int'(cq_cons[s]) + size) % size;
         free     = size - 1 - occupied - (res_total[s] - post_total[s]);
-        check(int'(cpl_credit[s]) == free, $sformatf(
-              "credit of site %0d is %0d, expected %0d", s, cpl_credit[s], free));
+        if (stable[s] >= 2) begin
+          check(int'(cpl_credit[s]) == free, $sformatf(
+                "credit of site %0d is %0d, expected %0d", s, cpl_credit[s], free));
+        end
+
+        // A halted ring keeps its credit until the abort, counted for the
+        // halt phase
+        if (halt_cpl[s] && settled[s] >= 2) begin
+          halt_credit_seen++;
+          if (int'(cpl_credit[s]) != free) begin
+            halt_credit_bad++;
+          end
+        end
       end
       if (site_rst[s] && rst_seen[s]) begin
         check(cpl_credit[s] == '0, $sformatf("no credit for site %0d in reset", s));
@@ -649,7 +712,17 @@ module tb_q;
     for (int s = 0; s < NSITE; s++) begin
       desc_ready[s]  = coin(60) && !site_rst[s];
       cpl_reserve[s] = '0;
-      if (!site_rst[s] && site_enable[s] && rec_made[s] + reserved[s] < rec_target[s] && coin(
+      intake_draw[s] = 1'b0;
+      if (use_intake) begin
+        // Dispatches draw whenever the intake shows room, halted ring or not
+        cpl_reserve[s] = intake_reserve[s];
+        res_now[s] = int'(intake_reserve[s]);
+        intake_draw[s] = intake_ok[s] && !intake_down[s] && coin(draw_pct) &&
+            (rec_made[s] + reserved[s] + res_now[s] < rec_target[s]);
+        if (halt_cpl[s] && !site_rst[s] && res_now[s] != 0) begin
+          halt_reserved++;
+        end
+      end else if (!site_rst[s] && site_enable[s] && rec_made[s] + reserved[s] < rec_target[s] && coin(
               50
           )) begin
         int want;
@@ -791,7 +864,7 @@ module tb_q;
       forever begin
         step();
         if (abort_req[s]) begin
-          repeat ($urandom_range(0, 20)) step();
+          repeat ($urandom_range(abort_lag, 20)) step();
           site_reset(s, 1'b1);
           abort_req[s] = 1'b0;
         end
@@ -996,6 +1069,57 @@ module tb_q;
     end
   endtask
 
+  // Write errors while the job table goes on reserving through the halt.
+  // The abort starts two cycles after the error strobe, as saw_fault starts
+  // it, and only then does the intake see the site go down.
+  task automatic phase_halt_credit(input int rounds);
+    halt_credit_seen = 0;
+    halt_credit_bad  = 0;
+    halt_reserved    = 0;
+    abort_lag        = 2;
+    cons_pct         = 60;
+    for (int s = 0; s < NSITE; s++) begin
+      site_reset(s, 1'b0);
+      configure_site(s, 6, int'($urandom_range(4, 16)));
+      latency[s]     = $urandom_range(2, 40);
+      site_enable[s] = 1'b1;
+    end
+    use_intake = 1'b1;
+
+    for (int r = 0; r < rounds; r++) begin
+      int s;
+      int t;
+      for (int u = 0; u < NSITE; u++) begin
+        add_work(u, 2, int'($urandom_range(100, 300)));
+      end
+      s = int'($urandom_range(0, NSITE - 1));
+      repeat ($urandom_range(10, 100)) step();
+      err_seen[s] = 0;
+      for (int i = 0; i < int'(cq_size[s]); i++) begin
+        bad_write[slot(cq_base[s], i)] = 1'b1;
+      end
+      t = 0;
+      while (err_seen[s] == 0 && t < 3000) begin
+        step();
+        t++;
+      end
+      check(err_seen[s] == 2, $sformatf("write error of site %0d reported", s));
+      bad_write.delete();
+      repeat (2) step();
+      while (abort_req[s]) step();
+      site_enable[s] = 1'b1;
+      wait_done(60000);
+    end
+
+    use_intake = 1'b0;
+    abort_lag  = 0;
+    cons_pct   = 30;
+    $display("tb_q: %0d reservations met a halted ring, its credit checked in %0d cycles",
+             halt_reserved, halt_credit_seen);
+    check(halt_reserved > 0, "reservations made while a ring was halted");
+    check(halt_credit_bad == 0, "a halted ring keeps its credit until the abort");
+  endtask
+
   task automatic phase_global_reset();
     int start;
     int busy;
@@ -1106,6 +1230,8 @@ module tb_q;
     ready_pct = 50;
     $display("tb_q: phase global reset at %0d", now);
     phase_global_reset();
+    $display("tb_q: phase halt credit at %0d", now);
+    phase_halt_credit(16);
 
     $display("tb_q: record buffer ready low in %0d of %0d cycles", ready_low, ready_cycles);
     $display("tb_q: %0d site resets and %0d site aborts", resets_done, aborts_done);
