@@ -933,7 +933,15 @@ SITE_CTRL.ENABLE is cleared. Writing ENABLE to 1 clears HALTED and restarts
 the rings at the current index values.
 
 SITE_STATUS.IN_RESET is also set during a site-error abort, with the same
-SLVERR rule. While IN_RESET is set, a write of SITE_CTRL ignores ENABLE, and
+SLVERR rule. It reads 1 from the fourth cycle after the response that carries
+the error of site s (the write response of the record, or the last beat of the
+descriptor read) when no other error is pending, and at most 4 + 2s cycles
+after it, because the errors of lower-numbered sites are reported first, one a
+cycle, and a site reports at most a read error and a write error before its
+abort. No record is posted after the response of a completion write error,
+even if its own response returns OKAY before the abort. After a descriptor
+read error, the records whose responses return OKAY before the abort starts
+are posted. While IN_RESET is set, a write of SITE_CTRL ignores ENABLE, and
 RESET turns an abort into a site reset.
 
 A write of RESET while the site is halted starts a site reset. A site error
