@@ -14,6 +14,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)),
                                 "..", "model"))
 import saw_model as sm  # noqa: E402
 import check_preempt  # noqa: E402
+import check_stats  # noqa: E402
 
 RHO_LIMIT = 2.0 ** -12
 
@@ -136,6 +137,10 @@ def main():
         lines, occupancy_status = check_preempt.occupancy(args.rundir)
         print("\n".join(lines))
         status |= occupancy_status
+    if os.path.exists(os.path.join(args.rundir, "stats.txt")):
+        lines, stats_status = check_stats.check(args.rundir)
+        print("\n".join(lines))
+        status |= stats_status
     return status
 
 

@@ -91,6 +91,7 @@ class Scenario:
         self.pre = {}
         self.preempt_least = None
         self.occupancy = []
+        self.stat_checks = []
 
     # -------------------------------------------------------------------------
     # Script
@@ -410,6 +411,10 @@ class Scenario:
             with open(os.path.join(out, "occupancy.txt"), "w") as handle:
                 for site, tag in self.occupancy:
                     handle.write("job %d %08x\n" % (site, tag))
+        if self.stat_checks:
+            with open(os.path.join(out, "stats.txt"), "w") as handle:
+                for line in self.stat_checks:
+                    handle.write(" ".join(str(v) for v in line) + "\n")
         win = self.build.win
         count = len(self.post)
         keys = np.zeros((count, 5), dtype=np.int64)

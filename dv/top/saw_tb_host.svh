@@ -1315,6 +1315,20 @@ class saw_tb_host;
           reg_read(a[15:0], data, resp);
           check(resp == int'(b), $sformatf("read %h answered %0d, expected %0d", a[15:0], resp, b));
         end
+        "RLOG": begin
+          word_t data;
+          int resp;
+          int log_fd;
+          rc = $fscanf(fd, "%d %h", a, b);
+          reg_read(b[15:0], data, resp);
+          check(resp == 0, $sformatf("read %h for the register log answered %0d", b[15:0], resp));
+          log_fd = $fopen("regs.txt", "a");
+          if (log_fd == 0) check_fail("cannot open regs.txt");
+          else begin
+            $fwrite(log_fd, "%0d %h %h\n", a, b[15:0], data);
+            $fclose(log_fd);
+          end
+        end
         "POLL": begin
           rc = $fscanf(fd, "%h %h %h %d", a, b, c, d);
           reg_poll(a[15:0], b[31:0], c[31:0], d);

@@ -111,9 +111,14 @@ WARM_RUNS      := default/bad_device default/warm_swap_dispatch \
 ABORT_RUNS     := default/abort_running_watchdog \
                   default/abort_running_fill_error \
                   default/abort_suspended_poison
+# Results that meet a job abort or a site reset in the drain, and completion
+# write errors while pulses wait for ring room
+ABORT_STATS_RUNS := default/abort_stats_watchdog small/abort_stats_watchdog \
+                    default/abort_stats_site_reset \
+                    small/abort_stats_cpl_error default/abort_stats_cpl_wrap
 CI_RUNS        := $(ISOLATION_RUNS) $(CI_RUNS) $(CORNER_RUNS) $(SITE_RUNS) \
                   $(CACHE_RUNS) $(COVER_RUNS) $(SCHED_RUNS) $(WARM_RUNS) \
-                  $(ABORT_RUNS)
+                  $(ABORT_RUNS) $(ABORT_STATS_RUNS)
 
 # Sign-off runs outside CI: the accuracy parts of the mid and large builds,
 # isolation and fairness in those builds, and the share runs over the 10^6
