@@ -296,6 +296,16 @@ weakness, with its reason.
   cycles, a margin of 37. Its windows come first and every other port
   starts after them, so the run no longer has other streams' installs
   during its fine pass, which the cache bench (`make test-unit-tc`) checks.
+- The top-level runs `default/abort_stats_watchdog` and
+  `small/abort_stats_watchdog` fail: a result that reaches the statistics
+  while its job's watchdog expires is counted in STAT_PULSES and the other
+  statistics, but its job record has DONE 0 and no pulse record is written.
+- The top-level run `small/abort_stats_cpl_error` fails: a completion write
+  answered SLVERR while pulses wait for ring room fires `a_draw_covered` of
+  saw_ctx_intake before the site abort disables it.
+- A capture port keeps TREADY low while its site is halted after a site
+  error, although CAP_CTRL.ENABLE is still set and IN_RESET is clear, and no
+  run checks the port in that state.
 - The record queue reservation of saw_ctx is checked by simulation and
   assertions only, and that the 12-entry queue never holds back a pulse
   while the write channel flows was seen with a probe, not a standing check.
