@@ -16,6 +16,7 @@ import saw_model as sm  # noqa: E402
 import check_claims  # noqa: E402
 import check_cold  # noqa: E402
 import check_preempt  # noqa: E402
+import check_stats  # noqa: E402
 
 RHO_LIMIT = 2.0 ** -12
 
@@ -155,6 +156,10 @@ def main():
         lines, cold_status = check_cold.check(args.rundir, records)
         print("\n".join(lines))
         status |= cold_status
+    if os.path.exists(os.path.join(args.rundir, "stats.txt")):
+        lines, stats_status = check_stats.check(args.rundir)
+        print("\n".join(lines))
+        status |= stats_status
     return status
 
 

@@ -92,6 +92,7 @@ class Scenario:
         self.preempt_least = None
         self.occupancy = []
         self.cold_claims = {}
+        self.stat_checks = []
 
     # -------------------------------------------------------------------------
     # Script
@@ -413,6 +414,10 @@ class Scenario:
                     handle.write("job %d %08x\n" % (site, tag))
         if self.cold_claims:
             np.savez(os.path.join(out, "cold_claims.npz"), **self.cold_claims)
+        if self.stat_checks:
+            with open(os.path.join(out, "stats.txt"), "w") as handle:
+                for line in self.stat_checks:
+                    handle.write(" ".join(str(v) for v in line) + "\n")
         win = self.build.win
         count = len(self.post)
         keys = np.zeros((count, 5), dtype=np.int64)

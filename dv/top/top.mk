@@ -115,9 +115,14 @@ ABORT_RUNS     := default/abort_running_watchdog \
 # A site whose only work is real-time jobs, and admitted real-time jobs whose
 # windows come one pulse apart
 RT_ADMIT_RUNS  := default/rt_lone_site default/rt_spaced small/rt_spaced
+# Results that meet a job abort or a site reset in the drain, and completion
+# write errors while pulses wait for ring room
+ABORT_STATS_RUNS := default/abort_stats_watchdog small/abort_stats_watchdog \
+                    default/abort_stats_site_reset \
+                    small/abort_stats_cpl_error default/abort_stats_cpl_wrap
 CI_RUNS        := $(ISOLATION_RUNS) $(CI_RUNS) $(CORNER_RUNS) $(SITE_RUNS) \
                   $(CACHE_RUNS) $(COVER_RUNS) $(SCHED_RUNS) $(WARM_RUNS) \
-                  $(ABORT_RUNS) $(RT_ADMIT_RUNS)
+                  $(ABORT_RUNS) $(RT_ADMIT_RUNS) $(ABORT_STATS_RUNS)
 
 # Sign-off runs outside CI: the accuracy parts of the mid and large builds,
 # isolation and fairness in those builds, and the share runs over the 10^6
