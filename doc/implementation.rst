@@ -25,8 +25,8 @@ Target                 Action
 ``synth``              synthesis and timing of every unit, then the summary
 ``synth-unit-<name>``  synthesis and timing of ``saw_<name>``, then its summary
 ``synth-summary``      the summary of the reports already present
-``chain-timing``       timing of the chains between the units of
-                       ``CHAIN_UNITS`` across their netlists (section 5.2)
+``chain-timing``       timing of the paths through one unit into another
+                       across the netlists of ``CHAIN_GROUPS`` (section 5.2)
 ``pnr``                the stock flow to the final layout for every entry of
                        ``PNR_LIST``, sign-off timing at both corners, summary
 ``pnr-<entry>``        one layout of the list, for example ``pnr-q@default``
@@ -56,12 +56,12 @@ table.
 =========================  ===========  ===================================
 Item                       Value        Applies to
 =========================  ===========  ===================================
-Clock period               2,780 ps     ``i_clk``
+Clock period               2,777.78 ps  ``i_clk``
 Clock uncertainty          50 ps        setup
 Clock uncertainty          10 ps        hold
-Input delay, maximum       556 ps       every input but the clock
+Input delay, maximum       555.6 ps     every input but the clock
 Input delay, minimum       20 ps        every input but the clock
-Output delay, maximum      556 ps       every output
+Output delay, maximum      555.6 ps     every output
 Output delay, minimum      0 ps         every output
 Driving cell               BUFx2        every input
 Load                       4 fF         every output
@@ -113,26 +113,32 @@ on the shared build machine.
 Unit       Copies  Cells      Area (um2)   Macros  Slack    Reg-reg  Time      Memory
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 saw_sched  1       13,113     1,479        0       805      1,386    2.0 min   0.2 GB
-saw_q      1       18,631     2,629        0       1,151    1,607    0.5 min   0.2 GB
-saw_regs   1       17,838     2,336        0       1,452    1,907    0.7 min   0.2 GB
-saw_fault  1       414        57           0       1,440    2,383    0.1 min   0.2 GB
+saw_q      1       18,631     2,629        0       1,149    1,605    37 min    0.2 GB
+saw_regs   1       17,838     2,336        0       1,451    1,905    1.9 min   0.2 GB
+saw_fault  1       414        57           0       1,439    2,381    0.1 min   0.2 GB
 saw_stat   1       67,801     8,486        0       1,568    2,003    2.4 min   0.3 GB
 saw_frac   1       30,784     4,199        0       1,251    1,554    1.2 min   0.2 GB
 saw_cap    4       60,930     8,017        0       1,102    1,391    2.2 min   0.3 GB
 saw_seg    1       61,852     94,998       32      936      1,394    13 min    0.8 GB
 saw_norm   1       288,369    38,481       0       774      774      19 min    1.3 GB
 saw_xcor   1       952,147    106,374      0       1,002    1,698    17 min    12.9 GB
-saw_ctx    1       115,919    15,178       0       721      1,190    19 min    0.8 GB
+saw_ctx    1       115,919    15,178       0       719      1,188    13 min    0.8 GB
 saw_tc     1       324,723    64,733       8       724      929      28 min    3.2 GB
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 
 The units hold 2,135,311 cells and 371,018 um2, with ``saw_cap`` counted four
 times and the 40 macros included, and the worst setup slack of the block is
-721 ps in ``saw_ctx``. ``make synth-summary`` prints these totals when the reports of every
+719 ps in ``saw_ctx``. ``make synth-summary`` prints these totals when the reports of every
 unit are present. Here they were added up from the rows of the table, because
 the rows come from runs made at different times.
 
-The rows of ``saw_sched``, ``saw_xcor``, ``saw_ctx``, ``saw_norm`` and
+The rows of ``saw_ctx``, ``saw_q``, ``saw_regs`` and ``saw_fault`` were
+taken at the clock period of section 2 with ``make synth-flow-<name>``, on a
+machine at a load of about 25, which set their times. Every other row was
+taken at a period of 2,780 ps, 2.2 ps longer, and has not been run again at
+2,777.78 ps.
+
+The rows of ``saw_sched``, ``saw_xcor``, ``saw_norm`` and
 ``saw_tc`` were taken on the current RTL with ``make synth-unit-<name>``, on
 a machine at a load between about 7 and 22 that ran layouts, syntheses and
 simulations beside them, so their times are not comparable with the older
@@ -140,16 +146,14 @@ rows. ABC took 89 % of the Yosys time of ``saw_tc`` and 83 % of that of
 ``saw_norm``. The per-slot tables of ``saw_norm`` now hold the three
 correlator slots (microarchitecture document, section 3.6), which removed
 7,427 cells. ``saw_xcor`` grew by 133,820 cells over its row from before the
-warm-before-run change, and the growth was not traced to its logic. The rows of ``saw_q`` and ``saw_fault`` come from the syntheses
-that ``make gate`` simulates in section 7, made of the current RTL. Before
+warm-before-run change, and the growth was not traced to its logic. Before
 these runs the rows read 312,789 cells and 846 ps for ``saw_tc``, 818,327
 cells and 1,013 ps for ``saw_xcor``, 295,796 cells and 739 ps for
 ``saw_norm``, 114,347 cells and 734 ps for ``saw_ctx``, 13,226 cells and
-786 ps for ``saw_sched``, 18,891 cells for
-``saw_q`` and 416 cells for ``saw_fault``.
+786 ps for ``saw_sched``.
 
-The rows of ``saw_regs`` and ``saw_seg`` were taken with
-``make synth-flow-<name>`` after the changes of section 5.2, and the row of
+The row of ``saw_seg`` was taken with
+``make synth-flow-seg`` after the changes of section 5.2, and the row of
 ``saw_cap`` with ``make synth-unit-cap`` after TREADY and the committed count
 were gated by the site reset. The row of ``saw_frac`` predates the
 warm-before-run change. The other rows are older.
@@ -200,7 +204,7 @@ them start at an input port, because inputs arrive at a fifth of the cycle.
 =========  ==========================  ===================================  ========
 Unit       Start                       End                                  Slack
 =========  ==========================  ===================================  ========
-saw_ctx    ``i_res``                   ``u_context.o_last``                 721 ps
+saw_ctx    ``i_res``                   ``u_context.o_last``                 719 ps
 saw_tc     ``i_run_slot``              ``u_lookup.g_tag[1].u_tag.mem_r``    724 ps
 saw_norm   ``u_search.o_rec``          ``u_peak.u_peak_cmp.parts_b_r``      774 ps
 saw_norm   record slot (merged flop)   ``u_peak.u_peak_cmp.parts_a_r``      789 ps
@@ -271,15 +275,18 @@ register after it would not raise the worst slack of the unit.
 5.2 Paths Through Several Units
 -------------------------------
 
-Every unit is timed against the port budgets of section 2, so a path that
-passes combinationally through one unit, from a register of one neighbour to
-a register of another, is covered by the synthesis of that unit alone. Two
-such paths in a row form a chain, which the unit reports do not show.
-``make comb-paths`` lists every path from an input to an output of each unit
+Every unit is timed against the port budgets of section 2, which assume a
+register of a neighbour behind every port. A path that passes
+combinationally through one unit (microarchitecture document, section 3.12)
+does not end at such a register, because its output feeds logic of the next
+unit, such as the dispatch check of ``saw_ctx`` after ``o_pick_valid`` of
+``saw_sched``. The unit reports therefore do not cover these paths, and
+``make chain-timing`` times them across the joined netlists. Two such paths
+in a row form a chain. ``make comb-paths`` lists every path from an input to an output of each unit
 with Yosys, joins the paths through the nets of ``saw_top``, and fails on a
 path or chain that the microarchitecture document (section 3.12) does not
-list. On the default build it reports 12 units, 80 paths and 3 chains, and
-takes about 45 s of CPU time.
+list. On the default build it reports 12 units, 79 paths and 3 chains, and
+takes about 80 s of CPU time.
 
 The chains found in the unit reports and the RTL are listed in the following
 table with the change made to each and the way it was measured. A removed
@@ -310,10 +317,10 @@ saw_tc ``o_swap_pending`` or           removed: the SITE_CTRL write is decoded  
 saw_fault ``o_site_abort``, saw_regs   without the error checks, which never       ``make test-unit-regs``,
 ``o_reset_req``, saw_fault             refuse it, so the path starts at registers  ``test-unit-fault`` and the top-level
 ``o_halt``, saw_regs site registers    of saw_regs                                 ``site_reset`` and ``site_enable``
-saw_xcor ``o_frac_beat_index``,        kept                                        1,047 ps by ``make chain-timing``
+saw_xcor ``o_frac_beat_index``,        kept                                        ``make chain-timing``
 saw_frac ``o_beat_full``, saw_xcor
 ``o_frac_stop``, saw_frac ``data_r``
-saw_xcor ``o_frac_target_*``,          kept                                        959 ps by ``make chain-timing``
+saw_xcor ``o_frac_target_*``,          kept                                        ``make chain-timing``
 saw_frac ``o_switch_ready``,
 saw_xcor ``o_frac_switch_*``,
 saw_frac ``data_r``
@@ -346,20 +353,66 @@ preemption point to first MAC         16          1           ``make test-unit-x
 correlator busy, warm cache           85 %        99.9 %      ``make test-top-default-throughput``
 ====================================  ==========  ==========  ======================================
 
-``make chain-timing`` joins the synthesized netlists of ``saw_xcor`` and
-``saw_frac`` of the default build, taken from ``make synth-flow-xcor`` and
-``make synth-flow-frac``, in a top generated from the connections of
-``saw_top`` (``syn/chain_top.py``), and times them in one OpenSTA run at the
-slow corner with the clock of ``syn/constraint.sdc``. It reports the worst
-chain for every output of the first unit and fails on a missing netlist, on
-no chain and on negative slack. Both chains meet timing before placement and
-wire load. In the beat chain 303 ps are spent in saw_frac and 392 ps in
-saw_xcor, within their budgets of 618 ps and 1,000 ps. The switch chain
-spends 154 ps and 352 ps. Both end in the phase buffers of saw_frac, which
-take 863 ps from the last output of saw_xcor. The netlist of saw_xcor is
-mapped with the ABC area script and neither netlist is resized, so the figures
-are somewhat pessimistic. The run takes about 10 minutes of CPU time, mostly
-in the path searches of the 850,000 cells.
+``make chain-timing`` runs ``make comb-paths`` and then times every path it
+finds from the register behind the input to the register after the output,
+across the synthesized netlists of a group of units at the slow corner. A
+group joins the netlists of its units, taken from ``make synth-flow-<name>``,
+in a top generated from the connections of ``saw_top`` (``syn/chain_top.py``),
+with the first copy of ``saw_cap``. Where ``saw_top`` drives a block output
+from a unit of the group, the block output is the far end, with the output
+budget of section 2. OpenSTA times each group once with the clock of
+``syn/constraint.sdc``, and reports the worst path for every path of
+``make comb-paths`` whose two ends lie in the group. The reset net is made
+ideal, because it has no buffer tree before placement, so a path from
+``i_rst_n`` is timed from the input budget onward with no reset tree delay.
+The target fails on a missing netlist, on a group that times no path, on a
+path that no group times, and on negative slack. The groups of
+``CHAIN_GROUPS`` are given in the following table.
+
+==============================================  ==========================================
+Group                                           Paths whose both ends it holds
+==============================================  ==========================================
+xcor+frac+ctx+sched+fault+regs+norm+seg+stat    ``o_pick_valid``, the paths of saw_xcor
+                                                and saw_frac, the valid strobes of
+                                                saw_xcor and saw_norm, the site requests
+                                                between saw_regs and saw_fault, and the
+                                                AXI4-Lite handshakes of saw_regs
+q+ctx+fault                                     ``o_desc_ready`` and the AXI4 handshakes
+                                                of saw_q
+tc+ctx+fault+frac                               the site invalidate handshake, ``o_rd_valid``
+                                                of saw_frac and the AXI4 handshakes of
+                                                saw_tc
+cap+seg+fault                                   ``o_wr_ready`` and ``o_tready``
+==============================================  ==========================================
+
+The target was run on the current RTL at 2,777.78 ps for the group
+q+ctx+fault and for the group regs+fault, a part of the first group, with
+``make chain-timing CHAIN_GROUPS=<group>``. The worst path of every row of
+the microarchitecture document (section 3.12) that these groups hold is
+given in the following table.
+
+==========  ========================  ======================  =========  ====================================
+Unit        Output                    Input                   Slack      Start and end
+==========  ========================  ======================  =========  ====================================
+saw_ctx     ``o_desc_ready``          ``i_desc``              1,989 ps   descriptor buffer of saw_q to its
+                                                                         offer register
+saw_ctx     ``o_site_inval_grant``    ``i_site_inval_req``    2,460 ps   saw_fault to saw_fault
+saw_fault   ``o_halt``,               ``i_reset_req``         1,736 ps   write address of saw_regs to a site
+            ``o_restore``                                                register of saw_regs
+saw_regs    ``o_restart_req``         ``i_site_abort``        2,218 ps   saw_fault to saw_fault
+saw_regs    AXI4-Lite handshakes      ``i_rst_n``             1,364 ps   block reset to ``o_axil_rvalid``
+saw_q       AXI4 handshakes           ``i_rst_n``             1,311 ps   block reset to ``o_mq_awvalid``
+==========  ========================  ======================  =========  ====================================
+
+The other inputs of ``o_desc_ready`` keep 2,072 ps (``i_site_down``),
+2,127 ps (``i_site_rst``) and 2,222 ps (``i_desc_valid``). The groups that
+hold saw_xcor, saw_tc, saw_seg or saw_cap were not run at 2,777.78 ps,
+because the synthesis of saw_xcor was stopped by the memory limit of the
+build machine and those of saw_tc, saw_norm, saw_seg and saw_cap did not
+finish in time. The paths of ``o_pick_valid``, saw_xcor, saw_frac,
+saw_norm, saw_seg, saw_cap and saw_tc and the ``i_maint_ready`` inputs of
+saw_ctx are therefore not timed across units, and ``make chain-timing``
+with the default groups fails on the missing netlists.
 
 6. Layout
 =========

@@ -917,12 +917,13 @@ anything of another.
 ------------------------
 
 A path from an input to an output of one unit, without a register between
-them, leaves a neighbour's register at one end of the unit and reaches another
-neighbour's register at the other end. The port budgets of the implementation
-document (section 2) leave such a path 1,618 ps, the clock period less the
-setup uncertainty and both port delays. It is allowed only where it is listed
-below. The paths that are allowed are listed in the following table, where
-every input of a row may reach every output of the row.
+them, starts at a register of a neighbour and runs on into the logic of
+another neighbour, or of the same one. The port budgets of the implementation
+document (section 2) leave such a path 1,616 ps within the unit, the clock
+period less the setup uncertainty and both port delays. It is allowed only
+where it is listed below. The paths that are allowed are listed in the
+following table, where every input of a row may reach every output of the
+row.
 ``make comb-paths`` lists the combinational input-to-output paths of every
 unit of the default build with Yosys, through array reads as well, and fails
 on any path that the table does not allow and on any allowed path that is
@@ -931,47 +932,47 @@ gone.
 =========  ========================  ========================  ======  ==========================================
 Unit       Outputs                   Inputs                    Budget  Reason
 =========  ========================  ========================  ======  ==========================================
-saw_cap    o_tready                  i_rst_n, i_site_rst       1,618   held low in reset and from the first
+saw_cap    o_tready                  i_rst_n, i_site_rst       1,616   held low in reset and from the first
                                                                        cycle of a site reset or abort, which
                                                                        saw_fault decodes from its sequencer
                                                                        register, so at the top level the
                                                                        path runs from that register to the
                                                                        TREADY port
-saw_ctx    o_desc_ready              i_desc, i_desc_valid,     1,618   the take of a descriptor is decided in the
+saw_ctx    o_desc_ready              i_desc, i_desc_valid,     1,616   the take of a descriptor is decided in the
                                      i_site_down, i_site_rst           cycle of the offer, from its check and the
                                                                        slot of its context
-saw_ctx    o_site_inval_grant        i_site_inval_req,         1,618   reports the maintenance handshake of the
+saw_ctx    o_site_inval_grant        i_site_inval_req,         1,616   reports the maintenance handshake of the
                                      i_maint_ready                     cycle to saw_fault, which registers it
-saw_ctx    o_site_inval_done         i_maint_ready             1,618   as above
-saw_fault  o_halt, o_restore         i_reset_req               1,618   taken at the edge that ends CLEAN and
+saw_ctx    o_site_inval_done         i_maint_ready             1,616   as above
+saw_fault  o_halt, o_restore         i_reset_req               1,616   taken at the edge that ends CLEAN and
                                                                        suppressed by a reset request in that
                                                                        cycle, which comes from registers of
                                                                        saw_regs only (section 3.11)
-saw_frac   o_rd_valid                i_rst_n                   1,618   held low in reset
-saw_frac   o_switch_ready            i_target_phase,           618     chain with saw_xcor o_frac_switch_*
+saw_frac   o_rd_valid                i_rst_n                   1,616   held low in reset
+saw_frac   o_switch_ready            i_target_phase,           616     chain with saw_xcor o_frac_switch_*
                                      i_target_slot,
                                      i_target_valid
-saw_frac   o_beat, o_beat_full       i_beat_index              618     chain with saw_xcor o_frac_stop
-saw_norm   o_res_valid, o_lc_valid   i_rst_n                   1,618   held low from the first reset cycle
-saw_q      o_mq_awvalid,             i_rst_n                   1,618   held low in reset
+saw_frac   o_beat, o_beat_full       i_beat_index              616     chain with saw_xcor o_frac_stop
+saw_norm   o_res_valid, o_lc_valid   i_rst_n                   1,616   held low from the first reset cycle
+saw_q      o_mq_awvalid,             i_rst_n                   1,616   held low in reset
            o_mq_wvalid,
            o_mq_bready,
            o_mq_arvalid,
            o_mq_rready
-saw_regs   o_restart_req             i_site_abort              1,618   an ENABLE write restarts a site only
+saw_regs   o_restart_req             i_site_abort              1,616   an ENABLE write restarts a site only
                                                                        outside a reset, and saw_fault
                                                                        registers the request
-saw_regs   o_axil_awready,           i_rst_n                   1,618   held low in reset
+saw_regs   o_axil_awready,           i_rst_n                   1,616   held low in reset
            o_axil_wready,
            o_axil_bvalid,
            o_axil_arready,
            o_axil_rvalid
-saw_sched  o_pick_valid              i_ready, i_rt, i_pulse,   1,618   the registered pick is checked against
+saw_sched  o_pick_valid              i_ready, i_rt, i_pulse,   1,616   the registered pick is checked against
                                      i_disp_ready,                     the offers of the load cycle
                                      i_site_rst,
                                      i_global_enable
-saw_seg    o_wr_ready                i_wr_valid                1,618   round-robin grant over the requests
-saw_tc     o_arvalid, o_rready       i_rst_n                   1,618   held low in reset
+saw_seg    o_wr_ready                i_wr_valid                1,616   round-robin grant over the requests
+saw_tc     o_arvalid, o_rready       i_rst_n                   1,616   held low in reset
 saw_xcor   o_frac_advance,           i_frac_switch_ready,      1,000   chains through saw_frac (implementation,
            o_frac_stop,              i_frac_beat_full,                 section 5.2)
            o_frac_switch_phase,      i_abandon_ctx,
@@ -986,7 +987,7 @@ saw_xcor   o_frac_switch_valid       i_frac_switch_ready,      1,000   as above,
 saw_xcor   o_frac_issue_valid        i_frac_beat_full,         1,000   as above
                                      i_abandon_ctx,
                                      i_abandon_valid, i_rst_n
-saw_xcor   o_frac_target_valid,      i_rst_n                   1,618   held low in reset
+saw_xcor   o_frac_target_valid,      i_rst_n                   1,616   held low in reset
            o_norm_abandon_valid,
            o_group_valid,
            o_ref_valid,
@@ -1002,11 +1003,12 @@ saw_xcor   o_frac_target_valid,      i_rst_n                   1,618   held low 
 A chain is formed where ``saw_top`` connects the output of one allowed path
 to the input of an allowed path of another unit, so that one path crosses
 two unit boundaries. Chains are not covered by the synthesis of either unit,
-and the two budgets of a chain share the 1,618 ps. ``make comb-paths`` joins
+and the two budgets of a chain share the 1,616 ps. ``make comb-paths`` joins
 the paths of the units through the nets of ``saw_top`` and fails on a chain
 that is not listed in the following table and on a listed chain that is gone.
-The remaining chains are timed across the two netlists by ``make chain-timing``
-(implementation document, section 5.2).
+Every allowed path, and so every chain, is timed from register to register
+across the joined netlists by ``make chain-timing`` (implementation document,
+section 5.2).
 
 =========  ===================  =========  ===================  ====================================
 First      Output               Second     Input                Reason

@@ -26,18 +26,18 @@ def fail(message):
 
 
 def figure(text, label, unit="ps"):
-    match = re.search(rf"^{re.escape(label)}\s+([\d,]+) {unit}\b", text, re.M)
+    match = re.search(rf"^{re.escape(label)}\s+([\d,]+(?:\.\d+)?) {unit}\b", text, re.M)
     if not match:
         fail(f"no '{label}' in the constraints of the implementation document")
-    return int(match.group(1).replace(",", ""))
+    return float(match.group(1).replace(",", ""))
 
 
 def path_limit(implementation):
     text = open(implementation, encoding="utf-8").read()
     period = figure(text, "Clock period")
     uncertainty = figure(text, "Clock uncertainty")
-    return (period - uncertainty - figure(text, "Input delay, maximum")
-            - figure(text, "Output delay, maximum"))
+    return int(period - uncertainty - figure(text, "Input delay, maximum")
+               - figure(text, "Output delay, maximum"))
 
 
 def section(lines, title):

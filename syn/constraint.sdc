@@ -5,8 +5,9 @@
 # -----------------------------------------------------------------------------
 # Clock
 # -----------------------------------------------------------------------------
-# ASAP7 libraries are in picoseconds and femtofarads.
-set clk_period     2780
+# ASAP7 libraries are in picoseconds and femtofarads. The period is 360 MHz
+# written as a literal, because the flow reads it with sed for ABC.
+set clk_period     2777.78
 set clk_port_name i_clk
 
 set clk_port [get_ports $clk_port_name]
@@ -17,8 +18,10 @@ set_clock_uncertainty -hold 10 [get_clocks core_clock]
 # -----------------------------------------------------------------------------
 # Port budgets
 # -----------------------------------------------------------------------------
-# Every unit registers its outputs, so a neighbour's flop and the wire between
-# the units take a fifth of the cycle at most.
+# A port is budgeted as if a neighbour's flop and a short wire sat behind it,
+# which holds for every registered port. The combinational paths of the
+# microarchitecture document (section 3.12) run on into the next unit, so
+# make chain-timing times them across the joined netlists.
 set in_max  [expr {$clk_period * 0.2}]
 set in_min  20
 set out_max [expr {$clk_period * 0.2}]

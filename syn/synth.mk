@@ -56,31 +56,52 @@ $(addprefix synth-flow-,$(SYN_UNITS)): synth-flow-%:
 	@echo "synth: saw_$* done $$(date -u +%H:%M)"
 
 # -----------------------------------------------------------------------------
-# Chains through several units
+# Paths through several units
 # -----------------------------------------------------------------------------
-# The netlists of CHAIN_UNITS, taken from their synth-flow runs, are joined as
-# saw_top joins them, and OpenSTA times every path that passes through two of
-# them at the slow corner. A missing netlist, a chain not found or a negative
-# slack fails the target.
-CHAIN_UNITS ?= xcor frac
-CHAIN_WORK   = $(SYN_WORK)/chain
-CHAIN_NETS   = $(foreach u,$(CHAIN_UNITS),$(SYN_WORK)/results/asap7/saw_$(u)/$(SYN_BUILD)/1_2_yosys.v)
+# Every combinational path that make comb-paths finds is timed from register
+# to register across the joined netlists of a group at the slow corner. A
+# group is a list of units joined by "+", taken from their synth-flow runs
+# and joined as saw_top joins them, with a block output as the far end where
+# saw_top drives one. The groups must together hold both ends of every path.
+# A missing netlist, a path timed in no group, a group that times nothing or
+# a negative slack fails the target.
+CHAIN_GROUPS ?= xcor+frac+ctx+sched+fault+regs+norm+seg+stat \
+                q+ctx+fault tc+ctx+fault+frac cap+seg+fault
+CHAIN_WORK    = $(SYN_WORK)/chain
+CHAIN_UNITS   = $(subst +, ,$(1))
+CHAIN_NETS    = $(foreach u,$(call CHAIN_UNITS,$(1)),$(SYN_WORK)/results/asap7/saw_$(u)/$(SYN_BUILD)/1_2_yosys.v)
 
-.PHONY: chain-timing
+.PHONY: chain-timing $(addprefix chain-group-,$(CHAIN_GROUPS))
 
-chain-timing:
-	@mkdir -p $(CHAIN_WORK)
-	@rm -f $(CHAIN_WORK)/chains.txt*
-	@$(PYTHON) syn/chain_top.py rtl/saw_top.sv saw_chain $(CHAIN_NETS) > $(CHAIN_WORK)/saw_chain.v
-	@libs=$$($(SYN_FLOW) SAW_TOP=saw_$(firstword $(CHAIN_UNITS)) print-WC_LIB_FILES \
+chain-timing: comb-paths
+	@rm -rf $(CHAIN_WORK) && mkdir -p $(CHAIN_WORK)
+	@for f in $(BUILD)/comb/saw_*.txt; do \
+	  awk 'NR == 1 { unit = $$2 } $$1 == "path" { print unit, $$2, $$3 }' $$f; \
+	done > $(CHAIN_WORK)/paths.txt
+	@$(MAKE) --no-print-directory $(addprefix chain-group-,$(CHAIN_GROUPS))
+	@cat $(foreach g,$(CHAIN_GROUPS),$(CHAIN_WORK)/$(g)/chains.txt) | grep -v '^open'
+	@missing=$$(while read unit input output; do \
+	  grep -qs "^path $$unit $$input $$output " $(CHAIN_WORK)/*/chains.txt \
+	    || echo "$$unit $$input -> $$output"; done < $(CHAIN_WORK)/paths.txt); \
+	  [ -z "$$missing" ] || { echo "chain-timing: FAIL: not timed in any group:"; \
+	    echo "$$missing"; exit 1; }
+	@! grep -q 'slack -' $(CHAIN_WORK)/*/chains.txt || { echo "chain-timing: FAIL: negative slack"; exit 1; }
+	@echo "chain-timing: $$(wc -l < $(CHAIN_WORK)/paths.txt) paths timed in $(words $(CHAIN_GROUPS)) groups"
+
+$(addprefix chain-group-,$(CHAIN_GROUPS)): chain-group-%:
+	@mkdir -p $(CHAIN_WORK)/$*
+	@for n in $(call CHAIN_NETS,$*); do [ -f $$n ] || { echo "chain-timing: FAIL: no netlist $$n"; exit 1; }; done
+	@$(PYTHON) syn/chain_top.py rtl/saw_top.sv saw_chain $(call CHAIN_NETS,$*) > $(CHAIN_WORK)/$*/saw_chain.v
+	@libs=$$($(SYN_FLOW) SAW_TOP=saw_$(firstword $(call CHAIN_UNITS,$*)) print-WC_LIB_FILES \
 	  | sed -n 's/^WC_LIB_FILES: *//p'); [ -n "$$libs" ] || { echo "chain-timing: no Liberty files"; exit 1; }; \
-	  SAW_LIBS="$$libs" SAW_NETLISTS="$(CHAIN_NETS)" SAW_CHAIN_TOP=$(CHAIN_WORK)/saw_chain.v \
-	  SAW_INSTANCES="$(addprefix u_,$(CHAIN_UNITS))" SAW_SDC=syn/constraint.sdc \
-	  SAW_OUT=$(CHAIN_WORK)/chains.txt sta -no_init -no_splash -exit syn/chain_timing.tcl \
-	  > $(CHAIN_WORK)/sta.log 2>&1 || { tail -20 $(CHAIN_WORK)/sta.log; exit 1; }
-	@cat $(CHAIN_WORK)/chains.txt
-	@grep -q '^chains [1-9]' $(CHAIN_WORK)/chains.txt || { echo "chain-timing: FAIL: no chain"; exit 1; }
-	@! grep -q 'slack -' $(CHAIN_WORK)/chains.txt || { echo "chain-timing: FAIL: negative slack"; exit 1; }
+	  SAW_LIBS="$$libs" SAW_NETLISTS="$(call CHAIN_NETS,$*)" SAW_CHAIN_TOP=$(CHAIN_WORK)/$*/saw_chain.v \
+	  SAW_INSTANCES="$(foreach u,$(call CHAIN_UNITS,$*),u_$(u))" SAW_SDC=syn/constraint.sdc \
+	  SAW_PATHS=$(CHAIN_WORK)/paths.txt SAW_OUT=$(CHAIN_WORK)/$*/chains.txt \
+	  sta -no_init -no_splash -exit syn/chain_timing.tcl > $(CHAIN_WORK)/$*/sta.log 2>&1 \
+	  || { tail -20 $(CHAIN_WORK)/$*/sta.log; exit 1; }
+	@grep -q '^timed [1-9]' $(CHAIN_WORK)/$*/chains.txt \
+	  || { echo "chain-timing: FAIL: group $* times no path"; exit 1; }
+	@echo "chain-timing: group $* $$(grep -c '^path' $(CHAIN_WORK)/$*/chains.txt) paths, $$(grep '^worst' $(CHAIN_WORK)/$*/chains.txt)"
 
 # -----------------------------------------------------------------------------
 # Layout
