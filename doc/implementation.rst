@@ -112,7 +112,7 @@ on the shared build machine.
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 Unit       Copies  Cells      Area (um2)   Macros  Slack    Reg-reg  Time      Memory
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
-saw_sched  1       13,113     1,479        0       805      1,386    2.0 min   0.2 GB
+saw_sched  1       13,113     1,479        0       804      1,384    4.3 min   0.2 GB
 saw_q      1       18,631     2,629        0       1,149    1,605    37 min    0.2 GB
 saw_regs   1       17,838     2,336        0       1,451    1,905    1.9 min   0.2 GB
 saw_fault  1       414        57           0       1,439    2,381    0.1 min   0.2 GB
@@ -132,14 +132,13 @@ times and the 40 macros included, and the worst setup slack of the block is
 unit are present. Here they were added up from the rows of the table, because
 the rows come from runs made at different times.
 
-The rows of ``saw_ctx``, ``saw_q``, ``saw_regs`` and ``saw_fault`` were
-taken at the clock period of section 2 with ``make synth-flow-<name>``, on a
+The rows of ``saw_sched``, ``saw_ctx``, ``saw_q``, ``saw_regs`` and
+``saw_fault`` were taken at the clock period of section 2 with ``make synth-flow-<name>``, on a
 machine at a load of about 25, which set their times. Every other row was
 taken at a period of 2,780 ps, 2.2 ps longer, and has not been run again at
 2,777.78 ps.
 
-The rows of ``saw_sched``, ``saw_xcor``, ``saw_norm`` and
-``saw_tc`` were taken on the current RTL with ``make synth-unit-<name>``, on
+The rows of ``saw_xcor``, ``saw_norm`` and ``saw_tc`` were taken on the current RTL with ``make synth-unit-<name>``, on
 a machine at a load between about 7 and 22 that ran layouts, syntheses and
 simulations beside them, so their times are not comparable with the older
 rows. ABC took 89 % of the Yosys time of ``saw_tc`` and 83 % of that of
@@ -208,7 +207,7 @@ saw_ctx    ``i_res``                   ``u_context.o_last``                 719 
 saw_tc     ``i_run_slot``              ``u_lookup.g_tag[1].u_tag.mem_r``    724 ps
 saw_norm   ``u_search.o_rec``          ``u_peak.u_peak_cmp.parts_b_r``      774 ps
 saw_norm   record slot (merged flop)   ``u_peak.u_peak_cmp.parts_a_r``      789 ps
-saw_sched  ``i_pulse``                 ``o_pick_valid``                     805 ps
+saw_sched  ``i_pulse``                 ``o_pick_valid``                     804 ps
 saw_norm   ``u_peak.o_final_id``       ``u_finish.m1_side_part_r``          811 ps
 saw_norm   ``i_win``                   ``u_win_energy.square_r``            818 ps
 saw_tc     ``u_lookup.o_match_line``   ``u_lookup.u_repl.valid_r``          929 ps
@@ -223,7 +222,7 @@ saw_regs   ``i_site_abort``            ``o_restart_req``                    1,45
 The worst path of ``saw_ctx`` runs from the pulse result through the retire
 of the active job into the last-pulse flag of each context, about 30 cells
 deep. The path of ``saw_sched`` is its allowed path from the offers to the
-pick check (microarchitecture document, section 3.12), with 805 ps of slack
+pick check (microarchitecture document, section 3.12), with 804 ps of slack
 on the current RTL. The path of ``saw_xcor`` is its listed combinational path
 from the abandon report to the stop of ``saw_frac``.
 
@@ -386,32 +385,43 @@ cap+seg+fault                                   ``o_wr_ready`` and ``o_tready``
 ==============================================  ==========================================
 
 The target was run on the current RTL at 2,777.78 ps for the group
-q+ctx+fault and for the group regs+fault, a part of the first group, with
-``make chain-timing CHAIN_GROUPS=<group>``. The worst path of every row of
+q+ctx+fault and for the group sched+ctx+fault+regs, which is the first group
+without saw_xcor, saw_frac, saw_norm, saw_seg and saw_stat, with
+``make chain-group-<group> CHAIN_GROUPS=<group>``. The worst path of every row of
 the microarchitecture document (section 3.12) that these groups hold is
 given in the following table.
 
 ==========  ========================  ======================  =========  ====================================
 Unit        Output                    Input                   Slack      Start and end
 ==========  ========================  ======================  =========  ====================================
+saw_sched   ``o_pick_valid``          ``i_pulse``             -214 ps    active job of a context in saw_ctx
+                                                                         to the intake accept of a site
+saw_sched   ``o_pick_valid``          ``i_rt``                -110 ps    as above
+saw_sched   ``o_pick_valid``          ``i_ready``             59 ps      as above
+saw_sched   ``o_pick_valid``          ``i_site_rst``          824 ps     saw_fault to the intake of saw_ctx
+saw_sched   ``o_pick_valid``          ``i_global_enable``     1,112 ps   saw_regs to the intake of saw_ctx
 saw_ctx     ``o_desc_ready``          ``i_desc``              1,989 ps   descriptor buffer of saw_q to its
                                                                          offer register
 saw_ctx     ``o_site_inval_grant``    ``i_site_inval_req``    2,460 ps   saw_fault to saw_fault
 saw_fault   ``o_halt``,               ``i_reset_req``         1,736 ps   write address of saw_regs to a site
             ``o_restore``                                                register of saw_regs
-saw_regs    ``o_restart_req``         ``i_site_abort``        2,218 ps   saw_fault to saw_fault
-saw_regs    AXI4-Lite handshakes      ``i_rst_n``             1,364 ps   block reset to ``o_axil_rvalid``
+saw_regs    ``o_restart_req``         ``i_site_abort``        2,201 ps   saw_fault to saw_fault
+saw_regs    AXI4-Lite handshakes      ``i_rst_n``             1,354 ps   block reset to ``o_axil_rvalid``
 saw_q       AXI4 handshakes           ``i_rst_n``             1,311 ps   block reset to ``o_mq_awvalid``
 ==========  ========================  ======================  =========  ====================================
 
-The other inputs of ``o_desc_ready`` keep 2,072 ps (``i_site_down``),
+The pick path fails. Of its 2,933 ps, about 1,030 ps are spent in saw_ctx
+before ``i_pulse``, 800 ps in saw_sched and 1,000 ps in saw_ctx after
+``o_pick_valid``, so a register is needed on one side of saw_sched. The
+other inputs of ``o_desc_ready`` keep 2,072 ps (``i_site_down``),
 2,127 ps (``i_site_rst``) and 2,222 ps (``i_desc_valid``). The groups that
 hold saw_xcor, saw_tc, saw_seg or saw_cap were not run at 2,777.78 ps,
 because the synthesis of saw_xcor was stopped by the memory limit of the
 build machine and those of saw_tc, saw_norm, saw_seg and saw_cap did not
 finish in time. The paths of ``o_pick_valid``, saw_xcor, saw_frac,
-saw_norm, saw_seg, saw_cap and saw_tc and the ``i_maint_ready`` inputs of
-saw_ctx are therefore not timed across units, and ``make chain-timing``
+saw_norm, saw_seg, saw_cap and saw_tc, the ``i_disp_ready`` input of
+saw_sched and the ``i_maint_ready`` inputs of saw_ctx are therefore not
+timed across units, and ``make chain-timing``
 with the default groups fails on the missing netlists.
 
 6. Layout
