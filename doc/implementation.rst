@@ -117,7 +117,7 @@ saw_q      1       18,631     2,629        0       1,149    1,605    37 min    0
 saw_regs   1       17,838     2,336        0       1,451    1,905    1.9 min   0.2 GB
 saw_fault  1       414        57           0       1,439    2,381    0.1 min   0.2 GB
 saw_stat   1       67,801     8,486        0       1,568    2,003    2.4 min   0.3 GB
-saw_frac   1       30,784     4,199        0       1,251    1,554    1.2 min   0.2 GB
+saw_frac   1       26,597     3,794        0       1,257    1,671    1.5 min   0.2 GB
 saw_cap    4       60,930     8,017        0       1,102    1,391    2.2 min   0.3 GB
 saw_seg    1       61,852     94,998       32      936      1,394    13 min    0.8 GB
 saw_norm   1       288,369    38,481       0       774      774      19 min    1.3 GB
@@ -126,14 +126,14 @@ saw_ctx    1       115,919    15,178       0       719      1,188    13 min    0
 saw_tc     1       324,723    64,733       8       724      929      28 min    3.2 GB
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 
-The units hold 2,135,311 cells and 371,018 um2, with ``saw_cap`` counted four
+The units hold 2,131,124 cells and 370,613 um2, with ``saw_cap`` counted four
 times and the 40 macros included, and the worst setup slack of the block is
 719 ps in ``saw_ctx``. ``make synth-summary`` prints these totals when the reports of every
 unit are present. Here they were added up from the rows of the table, because
 the rows come from runs made at different times.
 
-The rows of ``saw_sched``, ``saw_ctx``, ``saw_q``, ``saw_regs`` and
-``saw_fault`` were taken at the clock period of section 2 with ``make synth-flow-<name>``, on a
+The rows of ``saw_sched``, ``saw_ctx``, ``saw_q``, ``saw_regs``,
+``saw_fault`` and ``saw_frac`` were taken at the clock period of section 2 with ``make synth-flow-<name>``, on a
 machine at a load of about 25, which set their times. Every other row was
 taken at a period of 2,780 ps, 2.2 ps longer, and has not been run again at
 2,777.78 ps.
@@ -154,8 +154,7 @@ cells and 1,013 ps for ``saw_xcor``, 295,796 cells and 739 ps for
 The row of ``saw_seg`` was taken with
 ``make synth-flow-seg`` after the changes of section 5.2, and the row of
 ``saw_cap`` with ``make synth-unit-cap`` after TREADY and the committed count
-were gated by the site reset. The row of ``saw_frac`` predates the
-warm-before-run change. The other rows are older.
+were gated by the site reset. The other rows are older.
 
 No synthesized unit has a failing path, and every one keeps more than 400 ps.
 The area of ``saw_seg`` includes its 32 macros (2,752 um2 each). The figures
@@ -215,7 +214,7 @@ saw_seg    ``i_site_flush``            ``last_pick_r``                      936 
 saw_xcor   ``i_abandon_ctx``           ``o_frac_stop``                      1,002 ps
 saw_cap    ``i_site_rst``              ``cnt_drain_r``                      1,102 ps
 saw_q      ``i_cpl_reserve``           ``u_cpl.alloc_r``                    1,145 ps
-saw_frac   ``i_target_urgent``         ``o_rd``                             1,251 ps
+saw_frac   ``i_beat_index``            ``o_beat_full``                      1,257 ps
 saw_regs   ``i_site_abort``            ``o_restart_req``                    1,452 ps
 =========  ==========================  ===================================  ========
 
