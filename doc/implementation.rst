@@ -116,7 +116,7 @@ saw_sched  1       13,113     1,479        0       804      1,384    4.3 min   0
 saw_q      1       18,631     2,629        0       1,149    1,605    37 min    0.2 GB
 saw_regs   1       17,838     2,336        0       1,451    1,905    1.9 min   0.2 GB
 saw_fault  1       414        57           0       1,439    2,381    0.1 min   0.2 GB
-saw_stat   1       67,801     8,486        0       1,568    2,003    2.4 min   0.3 GB
+saw_stat   1       67,801     8,486        0       1,566    2,001    3.4 min   0.3 GB
 saw_frac   1       26,597     3,794        0       1,257    1,671    1.5 min   0.2 GB
 saw_cap    4       60,930     8,017        0       1,102    1,391    2.2 min   0.3 GB
 saw_seg    1       61,852     94,998       32      936      1,394    13 min    0.8 GB
@@ -133,7 +133,7 @@ unit are present. Here they were added up from the rows of the table, because
 the rows come from runs made at different times.
 
 The rows of ``saw_sched``, ``saw_ctx``, ``saw_q``, ``saw_regs``,
-``saw_fault`` and ``saw_frac`` were taken at the clock period of section 2 with ``make synth-flow-<name>``, on a
+``saw_fault``, ``saw_frac`` and ``saw_stat`` were taken at the clock period of section 2 with ``make synth-flow-<name>``, on a
 machine at a load of about 25, which set their times. Every other row was
 taken at a period of 2,780 ps, 2.2 ps longer, and has not been run again at
 2,777.78 ps.
