@@ -118,7 +118,7 @@ saw_regs   1       17,838     2,336        0       1,451    1,905    1.9 min   0
 saw_fault  1       414        57           0       1,439    2,381    0.1 min   0.2 GB
 saw_stat   1       67,801     8,486        0       1,566    2,001    3.4 min   0.3 GB
 saw_frac   1       26,597     3,794        0       1,257    1,671    1.5 min   0.2 GB
-saw_cap    4       60,930     8,017        0       1,102    1,391    2.2 min   0.3 GB
+saw_cap    4       60,930     8,017        0       1,101    1,389    4.1 min   0.3 GB
 saw_seg    1       61,852     94,998       32      936      1,394    13 min    0.8 GB
 saw_norm   1       288,369    38,481       0       774      774      19 min    1.3 GB
 saw_xcor   1       952,147    106,374      0       1,002    1,698    17 min    12.9 GB
@@ -133,7 +133,7 @@ unit are present. Here they were added up from the rows of the table, because
 the rows come from runs made at different times.
 
 The rows of ``saw_sched``, ``saw_ctx``, ``saw_q``, ``saw_regs``,
-``saw_fault``, ``saw_frac`` and ``saw_stat`` were taken at the clock period of section 2 with ``make synth-flow-<name>``, on a
+``saw_fault``, ``saw_frac``, ``saw_stat`` and ``saw_cap`` were taken at the clock period of section 2 with ``make synth-flow-<name>``, on a
 machine at a load of about 25, which set their times. Every other row was
 taken at a period of 2,780 ps, 2.2 ps longer, and has not been run again at
 2,777.78 ps.
@@ -152,9 +152,7 @@ cells and 1,013 ps for ``saw_xcor``, 295,796 cells and 739 ps for
 786 ps for ``saw_sched``.
 
 The row of ``saw_seg`` was taken with
-``make synth-flow-seg`` after the changes of section 5.2, and the row of
-``saw_cap`` with ``make synth-unit-cap`` after TREADY and the committed count
-were gated by the site reset. The other rows are older.
+``make synth-flow-seg`` after the changes of section 5.2. The other rows are older.
 
 No synthesized unit has a failing path, and every one keeps more than 400 ps.
 The area of ``saw_seg`` includes its 32 macros (2,752 um2 each). The figures
@@ -384,8 +382,9 @@ cap+seg+fault                                   ``o_wr_ready`` and ``o_tready``
 ==============================================  ==========================================
 
 The target was run on the current RTL at 2,777.78 ps for the group
-q+ctx+fault and for the group sched+ctx+fault+regs, which is the first group
-without saw_xcor, saw_frac, saw_norm, saw_seg and saw_stat, with
+q+ctx+fault, for the group sched+ctx+fault+regs, which is the first group
+without saw_xcor, saw_frac, saw_norm, saw_seg and saw_stat, and for the
+group cap+fault, which is the last group without saw_seg, with
 ``make chain-group-<group> CHAIN_GROUPS=<group>``. The worst path of every row of
 the microarchitecture document (section 3.12) that these groups hold is
 given in the following table.
@@ -407,6 +406,8 @@ saw_fault   ``o_halt``,               ``i_reset_req``         1,736 ps   write a
 saw_regs    ``o_restart_req``         ``i_site_abort``        2,201 ps   saw_fault to saw_fault
 saw_regs    AXI4-Lite handshakes      ``i_rst_n``             1,354 ps   block reset to ``o_axil_rvalid``
 saw_q       AXI4 handshakes           ``i_rst_n``             1,311 ps   block reset to ``o_mq_awvalid``
+saw_cap     ``o_tready``              ``i_site_rst``          1,767 ps   saw_fault to ``o_cap_tready``
+saw_cap     ``o_tready``              ``i_rst_n``             1,405 ps   block reset to ``o_cap_tready``
 ==========  ========================  ======================  =========  ====================================
 
 The pick path fails. Of its 2,933 ps, about 1,030 ps are spent in saw_ctx
@@ -414,14 +415,13 @@ before ``i_pulse``, 800 ps in saw_sched and 1,000 ps in saw_ctx after
 ``o_pick_valid``, so a register is needed on one side of saw_sched. The
 other inputs of ``o_desc_ready`` keep 2,072 ps (``i_site_down``),
 2,127 ps (``i_site_rst``) and 2,222 ps (``i_desc_valid``). The groups that
-hold saw_xcor, saw_tc, saw_seg or saw_cap were not run at 2,777.78 ps,
-because the synthesis of saw_xcor was stopped by the memory limit of the
-build machine and those of saw_tc, saw_norm, saw_seg and saw_cap did not
-finish in time. The paths of ``o_pick_valid``, saw_xcor, saw_frac,
-saw_norm, saw_seg, saw_cap and saw_tc, the ``i_disp_ready`` input of
-saw_sched and the ``i_maint_ready`` inputs of saw_ctx are therefore not
-timed across units, and ``make chain-timing``
-with the default groups fails on the missing netlists.
+hold saw_xcor, saw_tc or saw_seg were not run at 2,777.78 ps, because the
+synthesis of saw_xcor was stopped by the memory limit of the build machine
+and those of saw_tc, saw_norm and saw_seg did not finish in time. The paths
+of saw_xcor, saw_frac, saw_norm, saw_seg and saw_tc, the ``i_disp_ready``
+input of saw_sched and the ``i_maint_ready`` inputs of saw_ctx are therefore
+not timed across units, and ``make chain-timing`` with the default groups
+fails on the missing netlists.
 
 6. Layout
 =========

@@ -180,7 +180,7 @@ the extra set were not run on it, and `make signoff` has not run whole.
 | last MAC to records | 64 | 45 (41 to the result) | `make test-unit-xnorm` |
 | preemption point to first MAC | 16 | 1 | `make test-unit-xcor` |
 | later real-time pulse behind a background pulse of the running context in the next slot, ready or window to first MAC, bench model with a 16-cycle load, 8-cycle lag groups and an 8-cycle switch | load, one lag group and the switch | 29 to 35, 33 and 41 in the withdraw cases (the second with no dispatch taken for 6 cycles after the withdraw), 37 worst over the sparse real-time windows | `make test-unit-sched` |
-| worst setup slack at the slow corner before placement, every unit | 0 ps | 719 ps (saw_ctx, 115,919 cells), with saw_sched, saw_ctx, saw_q, saw_regs, saw_fault, saw_frac and saw_stat taken at 2,777.78 ps and the other units at 2,780 ps (implementation document, section 4) | `make synth-unit-<name>`, then `make synth-summary` |
+| worst setup slack at the slow corner before placement, every unit | 0 ps | 719 ps (saw_ctx, 115,919 cells), with saw_sched, saw_ctx, saw_q, saw_regs, saw_fault, saw_frac, saw_stat and saw_cap taken at 2,777.78 ps and the other units at 2,780 ps (implementation document, section 4) | `make synth-unit-<name>`, then `make synth-summary` |
 | combinational paths through one unit into another, register to register across the joined netlists before placement | 0 ps | -214 ps, saw_ctx through `o_pick_valid` of saw_sched back into saw_ctx; the groups with saw_xcor, saw_tc, saw_seg and saw_cap not run at 2,777.78 ps (implementation document, section 5.2) | `make chain-timing` |
 | layout of saw_fault, saw_sched, saw_regs, saw_q, saw_frac, the miss registers of saw_tc, the sequencer and window rows of saw_xcor, and one of the 16 lag rows of its MAC array (43,051 cells, setup 1,211 ps at WC): worst setup and hold slack at WC and BC, DRC, unrouted nets | 0 ps, 0, 0 | setup 456 ps, hold 3 ps, 0 DRC, 0 unrouted (implementation document, section 6); saw_sched, saw_q and saw_xcor_seq changed after their layouts | `make pnr-<entry>`, then `make pnr-summary` |
 | gate-level netlist of saw_fault (414 cells, 72 flops) under its unit testbench, 1,884,896 checks over 63,747 cycles, replayed from unknown start values: cycles with an unknown output after reset, outputs that differ from the RTL | 0 | 0 and 0 | `make gate` |
@@ -310,10 +310,10 @@ weakness, with its reason.
   of saw_ctx fails by 214 ps at the slow corner before placement
   (`make chain-timing`, implementation document, section 5.2).
 - `make chain-timing` fails with its default groups, because only saw_sched,
-  saw_ctx, saw_regs, saw_fault, saw_q, saw_frac and saw_stat were synthesized at
+  saw_ctx, saw_regs, saw_fault, saw_q, saw_frac, saw_stat and saw_cap were synthesized at
   2,777.78 ps,
   and the other rows of the synthesis table are at 2,780 ps. The paths
-  through saw_xcor, saw_frac, saw_norm, saw_seg, saw_cap and saw_tc, among
+  through saw_xcor, saw_frac, saw_norm, saw_seg and saw_tc, among
   them the two chains between saw_frac and saw_xcor, and the `i_disp_ready`
   input of saw_sched are not timed across units at that period.
 - The margins of four entries in the capture history and staging depths of
