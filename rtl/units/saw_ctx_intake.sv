@@ -46,7 +46,6 @@ module saw_ctx_intake
   avail_t                    reserved;
   avail_t                    spare;
   logic   [             1:0] draw;
-  logic   [             1:0] from_spare;
   logic   [             1:0] reserve_r;
   logic   [             1:0] reserve_nxt;
   logic   [     SPARE_W-1:0] spare_r;
@@ -100,11 +99,37 @@ module saw_ctx_intake
   // scheduler or the descriptor channel in the same cycle. They are formed
   // from the room left after this cycle's draws, counting no entry that the
   // host frees meanwhile, which the credit shows one cycle later.
-  avail_t avail_next;
-  logic   credit_ok_r;
-  logic   accept_ok_r;
+  logic                 credit_ok_r;
+  logic                 accept_ok_r;
 
-  assign avail_next = credit - reserved - avail_t'(reserve_nxt) + avail_t'(spare_nxt);
+  // The dispatch draw comes from the pick of saw_sched late in the cycle, so
+  // the reservations and both flags are formed for either draw and the draw
+  // only selects among them.
+  logic   [        1:0] draw_of      [2];
+  logic   [        1:0] from_spare_of[2];
+  logic   [        1:0] reserve_of   [2];
+  logic   [SPARE_W-1:0] spare_of     [2];
+  avail_t               room_of      [2];
+  logic   [        1:0] credit_ok_of;
+  logic   [        1:0] accept_ok_of;
+
+  always_comb begin
+    for (int dispatch = 0; dispatch < 2; dispatch++) begin
+      draw_of[dispatch] = 2'(o_take) + 2'(i_bad_grant) + 2'(dispatch);
+      from_spare_of[dispatch] = (spare_r >= SPARE_W'(draw_of[dispatch])) ? draw_of[dispatch] :
+          2'(spare_r);
+      reserve_of[dispatch] = draw_of[dispatch] - from_spare_of[dispatch];
+      spare_of[dispatch] = spare_r - SPARE_W'(from_spare_of[dispatch]) + SPARE_W'(i_spare_inc);
+      if (i_site_down) begin
+        reserve_of[dispatch] = '0;
+        spare_of[dispatch]   = '0;
+      end
+      room_of[dispatch] = credit - reserved - avail_t'(reserve_of[dispatch]) +
+          avail_t'(spare_of[dispatch]);
+      credit_ok_of[dispatch] = room_of[dispatch] > 0;
+      accept_ok_of[dispatch] = room_of[dispatch] > avail_t'(1);
+    end
+  end
 
   // The credit of saw_q is zero in reset, so the flags leave reset clear
   always_ff @(posedge i_clk) begin
@@ -112,8 +137,8 @@ module saw_ctx_intake
       credit_ok_r <= 1'b0;
       accept_ok_r <= 1'b0;
     end else begin
-      credit_ok_r <= avail_next > 0;
-      accept_ok_r <= avail_next > avail_t'(1);
+      credit_ok_r <= credit_ok_of[i_dispatch_draw];
+      accept_ok_r <= accept_ok_of[i_dispatch_draw];
     end
   end
 
@@ -130,16 +155,9 @@ module saw_ctx_intake
   // ---------------------------------------------------------------------------
   // A pulse record reserved for a pulse that was dropped stays with the site
   // as a spare entry until another record takes it.
-  always_comb begin
-    draw        = 2'(o_take) + 2'(i_bad_grant) + 2'(i_dispatch_draw);
-    from_spare  = (spare_r >= SPARE_W'(draw)) ? draw : 2'(spare_r);
-    reserve_nxt = draw - from_spare;
-    spare_nxt   = spare_r - SPARE_W'(from_spare) + SPARE_W'(i_spare_inc);
-    if (i_site_down) begin
-      reserve_nxt = '0;
-      spare_nxt   = '0;
-    end
-  end
+  assign draw = draw_of[i_dispatch_draw];
+  assign reserve_nxt = reserve_of[i_dispatch_draw];
+  assign spare_nxt = spare_of[i_dispatch_draw];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
