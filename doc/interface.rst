@@ -553,6 +553,13 @@ the credit that this pulse has yet to be charged. The deficit test keeps a
 site that is visited again while the others are idle from banking credit
 ahead of a site that becomes ready (section 8.4). The deficit of a site with
 no ready pulse and no pulse in the correlator is clamped to at most zero.
+
+The sites that the turn passes over on its way to the next site have no
+background work ready. When the deficit of such a site s is negative, the
+pass adds 8 x WEIGHT_s to it, up to a deficit of zero. A site whose only work
+is real-time is charged for its pulses and never visited, so it is repaid in
+this way, one credit each time the turn goes round, and it never gains the
+positive credit that background work needs.
 Within a site real-time jobs go first, then contexts are served round robin.
 
 Over 10^6 cycles the share of a backlogged site is within 2 % of
@@ -566,7 +573,11 @@ pulse per round.
 A job is real-time when its descriptor sets RT and 32 + N x W_pulse <= Q, where
 W_pulse is W_EXH or W_CF in its latched mode. With the default build that
 admits up to 3 exhaustive or 11 coarse-then-fine pulses. Otherwise it runs as
-background work and its job record carries RT_OVERRUN.
+background work and its job record carries RT_OVERRUN. Admission counts the
+nominal work of the pulses only. The switch of each pulse, up to 16 cycles
+before its first MAC cycle (section 10), is left out of the job's occupancy
+below, so an admitted job whose pulses run at their nominal work reaches an
+occupancy of at most N x W_pulse, however its windows are spaced.
 
 A real-time job preempts background work at the next lag-group boundary when
 its site's projected deficit (section 8.2) is above -Q. The preempted
@@ -597,8 +608,13 @@ missed, the running real-time job is abandoned at once, its partial pulse is
 discarded and rerun later, and it continues as background work with RT_OVERRUN.
 A real-time job that has occupied the correlator for Q cycles is demoted in the
 same way, even when nothing waits. Its occupancy counts the cycles in which its
-pulses occupy the correlator, switch, stall and recompute cycles included, and
-never the time spent waiting for windows. A real-time job dispatches a further
+pulses occupy the correlator, stall and recompute cycles included, and never
+the time spent waiting for windows. The first 16 cycles that each pulse
+occupies the correlator before its first MAC cycle are its switch and are not
+counted. A pulse enters the correlator after a cycle in which it was idle,
+after the last MAC cycle of the pulse before it, or in place of a pulse of
+another context. The switch cycles are charged to the site like every other
+occupied cycle (section 8.2). A real-time job dispatches a further
 pulse only while its occupancy plus the nominal work of its pulses already
 dispatched and still in flight, the new pulse not included, stays below Q, so
 a job that runs at nominal speed leaves at most one pulse to finish when it is
@@ -653,9 +669,12 @@ and 18,944 cycles for each of the others, which need eight visits for one
 pulse.
 
 The debt of a site stays within 2Q plus one pulse while its pulses run at
-their nominal work. Stall and recompute cycles are charged as well and deepen
-the debt by their number, and so do the cycles charged after a job abort for
-pulses that never ran (section 8.2).
+their nominal work. Switch, stall and recompute cycles are charged as well and
+deepen the debt by their number, and so do the cycles charged after a job
+abort for pulses that never ran (section 8.2). A site without background work
+is repaid one credit each time the turn passes over it (section 8.2), so a
+site whose only work is real-time returns to a deficit of zero between jobs
+and keeps its real-time preemption.
 
 9. Template Cache
 =================

@@ -406,6 +406,22 @@ The room rule is evaluated for every context, so a real-time job that gave up
 the turn while waiting for a window is checked when it wins the turn back. A
 job that is ready but has no room and no pulse in flight is demoted.
 
+Real-time occupancy leaves out the switch of each pulse. saw_sched keeps the
+context of the previous occupied cycle and whether that cycle was a last MAC
+cycle, so it sees a pulse enter after an idle cycle, after the end of the
+pulse before it or in place of another context's pulse. From then until
+``o_start_valid``, at most ``SWITCH_MAX`` cycles are not counted
+(``switch_free``). They are still charged to the site. A suspended background
+pulse that resumes raises no start strobe, so its cycles stay marked as
+switch cycles, which has no effect because background pulses count no
+occupancy. The counter and the three registers add about 10 flops.
+
+When the turn advances, the search for the next site with background work
+also marks the sites it steps over (``passed``). Each of them whose deficit is
+negative gets its credit added, up to zero, in the same cycle as the visit of
+the new turn. A site without background work is never visited, so this is the
+only credit that a site whose only work is real-time receives.
+
 saw_sched registers its selection one cycle before the pick, so ``i_pick_ctx``
 comes straight from a register, and the registered ``o_sched_ready`` reaches
 ``i_pick_valid`` through one multiplexer and a few gates instead of the

@@ -263,15 +263,21 @@ module saw_sched
     bg_pick = CTX_W'(int'(turn_r) * CTX_PER_SITE + int'(index));
   end
 
-  // Next site with background work, the current one last
+  // Next site with background work, the current one last, and the sites
+  // without background work that the turn passes over on its way
+  logic [NUM_SITES-1:0] passed;
+
   always_comb begin
     logic found;
     found     = 1'b0;
     next_turn = turn_r;
+    passed    = '0;
     for (int step = 1; step <= NUM_SITES; step++) begin
       if (!found && bg_any[site_step(turn_r, step)]) begin
         found     = 1'b1;
         next_turn = site_step(turn_r, step);
+      end else if (!found) begin
+        passed[site_step(turn_r, step)] = 1'b1;
       end
     end
   end
@@ -571,6 +577,53 @@ module saw_sched
   assign o_demote_ctx   = demote_ctx_r;
 
   // ---------------------------------------------------------------------------
+  // Switch cycles
+  // ---------------------------------------------------------------------------
+  // Admission leaves no room for a switch per pulse, so the first SWITCH_MAX
+  // cycles that a pulse occupies the correlator before its first MAC cycle
+  // are kept out of real-time occupancy. They are still charged to the site.
+  // A pulse enters after an idle cycle, after the last MAC cycle of the
+  // pulse before it, or in place of a pulse of another context.
+  localparam int unsigned SWITCH_CNT_W = $clog2(SWITCH_MAX + 1);
+
+  logic                    occ_seen_r;
+  logic                    occ_last_r;
+  logic [       CTX_W-1:0] occ_ctx_r;
+  logic                    switch_on_r;
+  logic [SWITCH_CNT_W-1:0] switch_count_r;
+  logic                    pulse_entered;
+  logic                    switch_cycle;
+  logic [SWITCH_CNT_W-1:0] switch_count;
+  logic                    switch_free;
+
+  assign pulse_entered = !occ_seen_r || occ_last_r || (i_occ_ctx != occ_ctx_r);
+  assign switch_cycle  = i_occ_valid && !i_start_valid && (pulse_entered || switch_on_r);
+  assign switch_count  = pulse_entered ? '0 : switch_count_r;
+  assign switch_free   = switch_cycle && (32'(switch_count) < SWITCH_MAX);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      occ_seen_r     <= 1'b0;
+      occ_last_r     <= 1'b0;
+      occ_ctx_r      <= '0;
+      switch_on_r    <= 1'b0;
+      switch_count_r <= '0;
+    end else begin
+      occ_seen_r  <= i_occ_valid;
+      occ_last_r  <= i_end_valid;
+      occ_ctx_r   <= i_occ_ctx;
+      switch_on_r <= switch_cycle;
+      if (!switch_cycle) begin
+        switch_count_r <= '0;
+      end else if (32'(switch_count) < SWITCH_MAX) begin
+        switch_count_r <= switch_count + 1'b1;
+      end else begin
+        switch_count_r <= switch_count;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Next state
   // ---------------------------------------------------------------------------
   always_comb begin
@@ -620,7 +673,7 @@ module saw_sched
     end
 
     // Real-time occupancy
-    if (i_occ_valid && rt_started_r[i_occ_ctx] && i_rt[i_occ_ctx] &&
+    if (i_occ_valid && !switch_free && rt_started_r[i_occ_ctx] && i_rt[i_occ_ctx] &&
         (32'(occ_r[i_occ_ctx]) < QUANTUM)) begin
       occ_nxt[i_occ_ctx] = occ_r[i_occ_ctx] + 1'b1;
     end
@@ -757,6 +810,13 @@ module saw_sched
       value = deficit_r[s];
       if (advance && (next_turn == SITE_W'(s))) begin
         value = capped ? credit_of(i_weight[s]) : value + credit_of(i_weight[s]);
+      end
+
+      // A site passed over is repaid one credit, up to a deficit of zero, so
+      // that a site whose only work is real-time comes back above the
+      // borrowing limit without a visit of its own.
+      if (advance && passed[s] && (value < 0)) begin
+        value = (value + credit_of(i_weight[s]) > 0) ? '0 : value + credit_of(i_weight[s]);
       end
       if (spend && (deficit_r[s] != DEFICIT_MIN)) begin
         value = value - 1'b1;

@@ -17,6 +17,7 @@ module tb_sched;
   localparam int WARMUP = 20000;
   localparam int SEQ_CHECK = 200;
   localparam int BIG = 1000000000;
+  localparam int RT_PULSES_CF = (QUANTUM - 32) / PULSE_WORK_CF;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -164,6 +165,7 @@ module tb_sched;
   int        t_ready          [  NUM_CTX];
   int        t_first_mac      [  NUM_CTX];
   int        t_demote         [  NUM_CTX];
+  int        t_last_end       [  NUM_CTX];
   int        n_rewind         [  NUM_CTX];
   int        n_withdraw       [  NUM_CTX];
   int        rt_occ           [  NUM_CTX];
@@ -201,6 +203,7 @@ module tb_sched;
     t_ready[c]     = -1;
     t_first_mac[c] = -1;
     t_demote[c]    = -1;
+    t_last_end[c]  = -1;
     rt_occ[c]      = 0;
     job_started[c] = 0;
     update_offer(c);
@@ -278,6 +281,7 @@ module tb_sched;
     int switch_left;
     int stall_left;
     bit started;
+    int lead;
   } slot_model_t;
 
   slot_model_t next_slot;
@@ -287,6 +291,10 @@ module tb_sched;
   int          withdraw_req;
   int          withdraw_hold;
   int          release_hold;
+  int          idle_switch;
+  int          preempt_switch;
+  bit          corr_busy;
+  bit          occ_switch;
 
   // The registered pick loads in this cycle, from the ports and the settle
   // count, so the gate-level shell can rebuild it from the netlist's flops
@@ -318,6 +326,7 @@ module tb_sched;
 
   task automatic corr_step();
     bit occ;
+    bit sw;
     bit st;
     bit en;
     bit bd;
@@ -363,6 +372,7 @@ module tb_sched;
       next_slot.switch_left = 0;
       next_slot.stall_left  = stall[int'(disp.ctx)];
       next_slot.started     = 0;
+      next_slot.lead        = 0;
     end
     if (next_slot.valid && next_slot.load > 0) begin
       next_slot.load--;
@@ -375,28 +385,39 @@ module tb_sched;
       susp_slot = run_slot;
       susp_slot.progress = run_slot.progress - run_slot.progress % (LAG_GROUPS * GROUP_CYCLES);
       run_slot = next_slot;
-      run_slot.switch_left = PREEMPT_SWITCH;
+      run_slot.switch_left = preempt_switch;
       next_slot.valid = 0;
     end
 
     // Selection at a pulse boundary
+    // A pulse that starts on an idle correlator takes idle_switch cycles
+    // before its first MAC cycle.
     if (!run_slot.valid) begin
       if (next_slot.valid && next_slot.rt && next_slot.load == 0) begin
         run_slot = next_slot;
         next_slot.valid = 0;
+        if (!corr_busy) run_slot.switch_left = idle_switch;
       end else if (susp_slot.valid) begin
         run_slot = susp_slot;
         susp_slot.valid = 0;
       end else if (next_slot.valid && next_slot.load == 0) begin
         run_slot = next_slot;
         next_slot.valid = 0;
+        if (!corr_busy) run_slot.switch_left = idle_switch;
       end
     end
 
     // One cycle of the running pulse
+    // Up to SWITCH_MAX cycles of a pulse before its first MAC cycle are its
+    // switch, which real-time occupancy leaves out.
+    sw = 0;
     if (run_slot.valid) begin
       occ = 1;
       oc  = run_slot.ctx;
+      if (!run_slot.started && run_slot.switch_left > 0) begin
+        sw = run_slot.lead < SWITCH_MAX;
+        run_slot.lead++;
+      end
       if (run_slot.switch_left > 0) begin
         run_slot.switch_left--;
       end else if (run_slot.stall_left > 0 &&
@@ -419,6 +440,8 @@ module tb_sched;
     end
 
     occ_valid       <= occ;
+    occ_switch      <= sw;
+    corr_busy       = occ;
     occ_ctx         <= CTX_W'(oc);
     start_valid     <= st;
     start_ctx       <= CTX_W'(sc);
@@ -442,6 +465,8 @@ module tb_sched;
       next_slot.valid = 0;
       run_slot.valid = 0;
       susp_slot.valid = 0;
+      corr_busy = 0;
+      occ_switch <= 0;
       withdraw_req = -1;
       withdrawn_valid <= 0;
       withdrawn_mode  <= MODE_EXHAUSTIVE;
@@ -489,7 +514,9 @@ module tb_sched;
       if (occ_valid) begin
         if (measuring) occ_site[int'(occ_ctx)/CTX_PER_SITE]++;
         if (ahead_on && int'(occ_ctx) / CTX_PER_SITE != ahead_site) ahead_cycles++;
-        if (rt_live[int'(occ_ctx)] && job_started[int'(occ_ctx)] != 0) rt_occ[int'(occ_ctx)]++;
+        if (rt_live[int'(occ_ctx)] && job_started[int'(occ_ctx)] != 0 && !occ_switch) begin
+          rt_occ[int'(occ_ctx)]++;
+        end
       end
       if (start_valid && rt_live[int'(start_ctx)] && t_first_mac[int'(start_ctx)] < 0) begin
         t_first_mac[int'(start_ctx)] = cycle;
@@ -503,7 +530,10 @@ module tb_sched;
       if (end_valid) begin
         automatic int c = int'(end_ctx);
         done_count[c]++;
-        if (done_count[c] == total[c]) end_at[c] = cycle + DRAIN;
+        if (done_count[c] == total[c]) begin
+          end_at[c] = cycle + DRAIN;
+          t_last_end[c] = cycle;
+        end
       end
 
       // Scheduler decisions of this cycle
@@ -614,6 +644,8 @@ module tb_sched;
   bit                 ledger_owed    [NUM_SITES];
   int                 ledger_owed_sets;
   int                 ledger_owed_cycles;
+  int                 ledger_turn;
+  int                 ledger_repaid;
 
   // Work dispatched to other sites since the last turn or load of a site
   // that is backlogged with background work alone, as the scheduler counts
@@ -636,6 +668,7 @@ module tb_sched;
       end
       for (int c = 0; c < NUM_CTX; c++) ledger_flight[c] = 0;
       for (int s = 0; s < NUM_SITES; s++) ledger_owed[s] = 0;
+      ledger_turn = NUM_SITES - 1;
     end else begin
       automatic int pick_work = pick_valid ? work_of(pulse[int'(pick_ctx)].mode) : 0;
       automatic int back_work = withdrawn_valid ? work_of(withdrawn_mode) : 0;
@@ -682,9 +715,15 @@ module tb_sched;
 
   always @(negedge clk) begin
     if (rst_n && ledger_sampled) begin
+      automatic bit advanced = dut.settle_r == 2'd2;
+      automatic int new_turn = int'(dut.turn_r);
       ledger_sampled = 0;
       for (int s = 0; s < NUM_SITES; s++) begin
-        automatic bit visit = dut.settle_r == 2'd2 && int'(dut.turn_r) == s;
+        automatic bit visit = advanced && new_turn == s;
+        // Sites that the turn stepped over on its way to the new turn
+        automatic int step_to_new = (new_turn - ledger_turn + NUM_SITES - 1) % NUM_SITES + 1;
+        automatic int step_to_s = (s - ledger_turn + NUM_SITES - 1) % NUM_SITES + 1;
+        automatic bit passed = advanced && step_to_s < step_to_new;
         automatic int pending = ledger_pending[s] + sample_add[s];
         automatic int deficit = ledger_deficit[s];
         automatic bit owed_cycle = ledger_owed[s] && !sample_busy[s] && ledger_pending[s] != 0;
@@ -694,6 +733,10 @@ module tb_sched;
         if (!sample_busy[s] && sample_add[s] == 0 && !ledger_owed[s]) pending = 0;
         if (visit) begin
           deficit = (ledger_deficit[s] > 0) ? sample_credit[s] : deficit + sample_credit[s];
+        end
+        if (passed && deficit < 0) begin
+          deficit = (deficit + sample_credit[s] > 0) ? 0 : deficit + sample_credit[s];
+          ledger_repaid++;
         end
         if (spend) deficit--;
         if (!sample_ready[s] && !sample_busy[s] && deficit > 0) deficit = 0;
@@ -725,6 +768,7 @@ module tb_sched;
 `endif
       end
       if (ledger_on) ledger_cycles++;
+      ledger_turn = new_turn;
     end
   end
 
@@ -794,6 +838,8 @@ module tb_sched;
     rst_n = 0;
     global_enable = 1;
     load_cycles = LOAD_CYCLES;
+    idle_switch = 0;
+    preempt_switch = PREEMPT_SWITCH;
     withdraw_hold = 0;
     release_hold = 0;
     site_rst = '0;
@@ -807,6 +853,7 @@ module tb_sched;
     withdraw_offer_differs = 0;
     ledger_owed_sets = 0;
     ledger_owed_cycles = 0;
+    ledger_repaid = 0;
     for (int c = 0; c < NUM_CTX; c++) begin
       jobs[c].delete();
       avail[c] = 0;
@@ -2202,6 +2249,98 @@ module tb_sched;
     check(bg_dispatch_count[0] > 4, "backlogged site served");
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // A site whose only work is real-time
+  // ---------------------------------------------------------------------------
+  // Sites 0 to 2 are backlogged and site 3 runs real-time jobs alone, far
+  // apart, with nothing in the background. Site 3 is charged for every cycle
+  // of its pulses and never holds the turn, so only the credit it gets when
+  // the turn passes over it brings it back above the borrowing limit. Every
+  // job must stay real-time and meet L_RT with k of 0, and the debt must stay
+  // within 2Q plus one pulse.
+  task automatic test_rt_only_site();
+    const int JOBS = 6;
+    const int PULSES = 3;
+    const int SPACING = 20000;
+    const int WINDOW_GAP = 20;
+    int c;
+    int t0;
+    int latency;
+    int worst;
+    int debt;
+    int deepest;
+    reset_all();
+    for (int s = 0; s < NUM_SITES - 1; s++) backlog(s * CTX_PER_SITE);
+    run(8000);
+    c = (NUM_SITES - 1) * CTX_PER_SITE;
+    worst = 0;
+    deepest = 0;
+    for (int k = 0; k < JOBS; k++) begin
+      t0 = cycle + 10;
+      add_job(c, PULSES, 1, 0, 0);
+      for (int i = 0; i < PULSES; i++) arrival[c].push_back(t0 + WINDOW_GAP * i);
+      for (int i = 0; i < SPACING; i++) begin
+        run(1);
+        debt = -int'($signed(dut.deficit_r[NUM_SITES-1]));
+        deepest = (debt > deepest) ? debt : deepest;
+      end
+      check(done_count[c] == PULSES && t_last_end[c] >= 0, "real-time-only job completed");
+      latency = t_last_end[c] - t_ready[c];
+      worst = (latency > worst) ? latency : worst;
+      $display("tb_sched: real-time-only site, job %0d: last MAC %0d cycles after ready", k,
+               latency);
+      check(t_demote[c] < 0 && n_rewind[c] == 0, "real-time-only job neither demoted nor abandoned");
+      check(rt_dispatch_count[c] == PULSES * (k + 1),
+            $sformatf("job %0d of the real-time-only site ran every pulse as real-time", k));
+      check(latency <= QUANTUM + PULSES * PULSE_WORK_EXH, "real-time-only job within L_RT");
+    end
+    $display("tb_sched: real-time-only site: worst %0d cycles, deepest debt %0d", worst, deepest);
+    check(deepest <= 2 * QUANTUM + PULSE_WORK_EXH, "debt of the real-time-only site");
+    check(bg_dispatch_count[c] == 0, "no pulse of the real-time-only site ran as background work");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Switch of every pulse of an admitted real-time job
+  // ---------------------------------------------------------------------------
+  // Each window comes after the pulse before it has ended, so every pulse
+  // starts on an idle correlator, or preempts background work, and spends
+  // SWITCH_MAX cycles before its first MAC cycle. The job is admitted by
+  // 32 + N x W_pulse <= Q, and its switches take it past Q cycles in the
+  // correlator, yet it must finish as real-time.
+  task automatic test_rt_switch_each(input int pulses, input bit cf, input bit loaded);
+    int c;
+    int t0;
+    int work;
+    int spacing;
+    reset_all();
+    idle_switch = SWITCH_MAX;
+    preempt_switch = SWITCH_MAX;
+    work = cf ? PULSE_WORK_CF : PULSE_WORK_EXH;
+    spacing = work + LOAD_CYCLES + SWITCH_MAX + 60;
+    check(32 + pulses * work <= QUANTUM, "switch case is admitted");
+    check(pulses * (work + SWITCH_MAX) > QUANTUM, "switch case exceeds Q with its switches");
+    if (loaded) begin
+      for (int s = 0; s < NUM_SITES; s++) if (s != 1) backlog(s * CTX_PER_SITE);
+    end
+    run(3000);
+    c  = 1 * CTX_PER_SITE + 1 % CTX_PER_SITE;
+    t0 = cycle + 10;
+    add_job(c, pulses, 1, cf, 0);
+    for (int i = 0; i < pulses; i++) arrival[c].push_back(t0 + spacing * i);
+    run(spacing * pulses + 3000);
+    $display(
+        "tb_sched: switch per pulse (N %0d, %s, %s): occupancy %0d without switches, demoted %0d",
+        pulses, cf ? "coarse-fine" : "exhaustive", loaded ? "loaded" : "idle", rt_occ[c],
+        t_demote[c] >= 0);
+    check(done_count[c] == pulses, "switch case completed");
+    check(start_log[c].size() == pulses, "every pulse started once");
+    check(rt_occ[c] <= pulses * work, "occupancy without switches within the nominal work");
+    check(t_demote[c] < 0 && n_rewind[c] == 0, "admitted job with a switch per pulse kept real-time");
+    check(rt_dispatch_count[c] == pulses, "every pulse of the switch case ran as real-time");
+    check(room_errors == 0, "real-time pulse dispatched without room");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -2254,6 +2393,9 @@ module tb_sched;
     test_rt_room_return(880);
     test_rt_room_return(960);
     test_rt_cold();
+    test_rt_only_site();
+    test_rt_switch_each(RT_PULSES_CF, 1, 0);
+    test_rt_switch_each(RT_PULSES_CF, 1, 1);
     test_drop_alone_shares();
     test_drop_alone_rt(0);
     test_drop_alone_rt(1);
