@@ -11,8 +11,9 @@ concrete failing case worked through the plan. The plan was fixed before RTL
 was written, and the fixes are part of the specification. A second review of
 the fixed plan added the cases of section 3. Section 4 lists faults found
 later by proofs and tests, section 5 the review of the change to the
-template path, and section 6 a reading of the RTL of every unit outside the
-scheduler, the queues and the cache.
+template path, section 6 a reading of the RTL of every unit outside the
+scheduler, the queues and the cache, sections 7 and 8 the later reviews, and
+section 9 the findings of the top-level runs.
 
 2. First Review
 ===============
@@ -824,3 +825,123 @@ and those of the runs added for them, are listed in the following table.
        every cycle.
      - ``make synth-unit-<name>`` (implementation document, section 4),
        ``make gate`` (section 7).
+
+9. Findings at the Top Level
+============================
+
+The block was run at the top level against the requirements and the
+specification, with a real-time-only site, spaced real-time windows, results
+that meet a job abort, completion write errors during dispatch, a cold start
+of the isolation traffic, the clock period and the paths between units. The
+findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - Sites 0 to 2 backlogged, site 3 with only real-time jobs of three
+       exhaustive pulses 20,000 cycles apart. saw_sched credited a site only
+       when the turn came to it and chose turns among sites with background
+       work, so site 3 was charged and never visited. From its third job on
+       its deficit stayed below -Q, it could not preempt, and its jobs took
+       up to 6,082 cycles from ready to record against 3,648.
+     - high
+     - A site that the turn passes over has no background work ready, and
+       its deficit, if negative, gains one credit up to zero
+       (specification, section 8.2).
+     - ``make test-top-default-rt_lone_site`` (74 cycles over own work at
+       worst), ``make test-unit-sched`` (``test_rt_only_site``). Both fail on
+       the old RTL.
+   * - T2
+     - Small build, an admitted real-time job of 31 exhaustive pulses whose
+       windows come 84 cycles apart. Each pulse that starts on an idle
+       correlator adds up to 16 switch cycles to the occupancy, which
+       admission does not allow for, so the job was demoted with
+       RT_OVERRUN. The same held for 30 pulses and for coarse-then-fine jobs
+       of 41 and 42 pulses.
+     - high
+     - Real-time occupancy leaves out the switch of every pulse, up to 16
+       cycles before its first MAC cycle, which are still charged to the
+       site (specification, section 8.3). Admission is unchanged.
+     - ``make test-top-small-rt_spaced``, ``make test-top-default-rt_spaced``,
+       ``make test-unit-sched`` (``test_rt_switch_each``, idle and loaded).
+       The first and the bench case fail on the old RTL.
+   * - T3
+     - A job of one pulse with WATCHDOG 1 whose last MAC cycle comes about
+       20 cycles before the expiry. saw_stat counted every result of
+       saw_norm, while saw_ctx dropped the result of the aborting job, so
+       the statistics counted a pulse that had no pulse record and was not
+       in DONE.
+     - medium
+     - saw_ctx reports from a register whether it took each result, and
+       saw_stat writes its update only for taken results (specification,
+       sections 6.3 and 11.2). Site resets and site-error aborts take the
+       same path.
+     - ``make test-top-default-abort_stats_watchdog``,
+       ``make test-top-small-abort_stats_watchdog``,
+       ``make test-top-default-abort_stats_site_reset``,
+       ``make test-unit-stat`` (``test_dropped``), ``make test-unit-ctx``
+       (``abort_results``). All but the site-reset run fail on the old RTL.
+   * - T4
+     - Small build, four contexts dispatching with pulse records, CQ_SIZE 9,
+       one completion write answered SLVERR. saw_q_cpl zeroed the site's
+       credit in the cycle after the response, while saw_ctx_intake sees the
+       error only when the abort starts, so a dispatch in between reserved
+       against a credit of 0 and ``a_reserve_within_credit`` and
+       ``a_draw_covered`` fired. No wrong record reached the ports.
+     - low
+     - The credit of a halted site falls only with its abort, and its
+       records are still dropped. ``a_credit_kept`` of saw_q_cpl states the
+       rule that the intake relies on.
+     - ``make test-top-small-abort_stats_cpl_error``,
+       ``make test-top-default-abort_stats_cpl_wrap``,
+       ``make test-unit-q`` (halt phase with real intakes). The first and
+       the bench phase fail on the old RTL.
+   * - T5
+     - The constraint set a period of 2,780 ps, while the requirements give
+       360 MHz.
+     - low
+     - The period is 2,777.78 ps. The units listed in the implementation
+       document, section 4, were synthesized again at it.
+     - ``make synth-unit-<name>``, ``make comb-paths``.
+   * - T6
+     - Paths through one unit into the logic of another were timed only
+       for saw_xcor and saw_frac. Joined, the path from a context's
+       ``active_r`` through ``o_pick_valid`` of saw_sched into the room
+       flags of saw_ctx_intake took 2,933 ps, 214 ps over the period.
+     - medium
+     - ``make chain-timing`` times every path of the microarchitecture
+       document, section 3.12, across groups of joined netlists. The intake
+       forms its reservations and room flags for both outcomes of the pick,
+       which only selects among them. Yosys proves the change equivalent.
+     - ``make chain-timing`` (implementation document, section 5.2). The
+       groups with saw_xcor, saw_tc, saw_norm and saw_seg have not run at
+       the corrected period (README, known issues).
+   * - T7
+     - The isolation traffic started while the real-time templates were
+       still being touched. The first jobs of a site became ready together
+       once warm, ran back to back and took the site's deficit to -Q, so a
+       later real-time job of that site could not preempt.
+     - high
+     - None yet. The run is kept as a listed failure beside the warm run,
+       and the warm figures state their condition.
+     - ``make test-top-default-isolation_cold``,
+       ``make test-top-large-isolation_cold`` (README, known issues).
+   * - T8
+     - The specification tied capture to CAP_CTRL.ENABLE alone and left
+       open the holdoff after a change of the capture registers, a failed
+       descriptor read, the abort latency, the drain rate, the reference of
+       the share error, the descriptor burst, reads in flight, record order
+       across jobs and a disable during a read.
+     - low
+     - Each is stated in the specification, sections 4.1, 4.2, 7, 8.2 and
+       11.3, as the RTL does it.
+     - The share check of every fairness run computes the error relative
+       to the share. The other rules were stated from the RTL as read, and
+       no run was added for them.

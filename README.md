@@ -79,7 +79,7 @@ each and its last known result.
 |-------|-------------|-------------------|
 | share error over 10^6 cycles, flooding port, skewed weights | `make test-top-default-fair4_skewed_long` | 0.00 % over 1,015,830 cycles, 3,792 checks passed |
 | share error over 10^6 cycles beside a bad device | `make test-top-default-bad_device_long` | 0.21 % worst over 1,001,789 cycles, records of the other sites at most 1 cycle later than without the fault, 738 real-time jobs at most 75 cycles over own work, 10,288 checks passed |
-| real-time latency and preemption loss, large build | `make test-top-large-isolation`, `make test-top-large-rt_sites` | isolation 91, 87 and 91 cycles over own work on sites 0, 1 and 2, 114 preemptions each resumed within its remaining work (at most 60 cycles of work done twice); rt_sites 1,080, 2,097 and 3,093 with k of 1, 2 and 3, no preemption |
+| real-time latency and preemption loss, large build, warm start | `make test-top-large-isolation`, `make test-top-large-rt_sites` | isolation 91, 87 and 91 cycles over own work on sites 0, 1 and 2, 114 preemptions each resumed within its remaining work (at most 60 cycles of work done twice); rt_sites 1,080, 2,097 and 3,093 with k of 1, 2 and 3, no preemption |
 | share error with a flooding port, mid and large builds, 250,000 cycles | `make test-top-mid-fair_skewed`, `make test-top-large-fair_skewed`, `make test-top-mid-fair_equal`, `make test-top-large-fair_equal` | 0.26 % (mid) and 0.24 % (large) in the skewed runs, 0.15 % and 0.00 % in the equal runs |
 | share error over 10^6 cycles, the other `fair*_long` runs | `make -f dv/top/top.mk extra` | 0.06 % worst (default/fair3_skewed_long), 0.00 % in the others, mid/fair_skewed_long included |
 | rho error over 2,000 pulses, mid and large builds | `make -f dv/top/top.mk long`, then `make test-top-mid-accuracy_total` and `make test-top-large-accuracy_total` | 3.05e-5, lag and phase exact, in both (2,000 and 2,048 pulses) |
@@ -89,7 +89,9 @@ each and its last known result.
 | every mutant row | `make mutants` | every row run on the RTL of its last move, by its id or in the CI sample, killed or proven equivalent (mutant table, sections 6.5 to 6.14); a full `make mutants` has not been run on the current RTL |
 | coverage of every unit over the whole set | `make coverage` or `make signoff` | 99.1 % line (saw_norm) and 99.2 % branch (saw_tc) worst, every cover item hit, on the RTL before the warm-before-run change |
 
-The last results above are of the current RTL unless they say otherwise.
+The last results above are of the RTL before the scheduler's repayment of
+passed-over sites and its real-time occupancy without pulse switches, unless
+they say otherwise.
 
 `make formal` prints one line per proof with its engine, depth or
 "unbounded", result and CPU time, and fails on any proof that fails, errors,
@@ -141,8 +143,14 @@ The builds are listed below. Each file list sets the build parameters.
 ## Measured results
 
 Each figure below names the make target that measured it, on the current
-RTL unless the row says otherwise. The single 2,000-pulse accuracy runs of
-the extra set were not run on it, and `make signoff` has not run whole.
+RTL unless the row says otherwise. The runs outside CI (the long runs, the
+mid and large runs and the extra set) were last run before saw_sched began
+to repay passed-over sites and to leave pulse switches out of real-time
+occupancy, except those that the table of checks that CI does not run marks
+as run again. The single 2,000-pulse accuracy runs of the extra set were
+not run at all, and `make signoff` has not run whole. A share error is
+relative to the ideal share WEIGHT_s / sum of WEIGHT (specification, section
+8.2).
 
 | Figure | Target | Measured | Make target |
 |--------|--------|----------|-------------|
@@ -150,12 +158,12 @@ the extra set were not run on it, and `make signoff` has not run whole.
 | rho error, small build, 2,000 pulses | 2^-12 | 3.05e-5, lag and phase exact | `make test-top-small-accuracy` |
 | rho error, mid build, 2,000 pulses | 2^-12 | 3.05e-5, lag and phase exact | `make test-top-mid-accuracy1` to `8`, then `make test-top-mid-accuracy_total` |
 | rho error, large build, 2,048 pulses | 2^-12 | 3.05e-5, lag and phase exact | `make test-top-large-accuracy1` to `16`, then `make test-top-large-accuracy_total` |
-| real-time latency over own work, three backlogged sites and a flooding port, 120 jobs | 2,048 + 64 | 454 worst | `make test-top-default-isolation` |
+| real-time latency over own work, three backlogged sites and a flooding port, 120 jobs, warm start (traffic once every template line is filled) | 2,048 + 64 | 454 worst | `make test-top-default-isolation` |
 | the same, real-time and background contexts of each site on one template | 2,048 + 64 | 454 worst | `make test-top-default-isolation_shared` |
-| the same in the large build (W = 128, eight ports) | 2,048 + 64 | 91 (site 0), 87 (site 1) and 91 (site 2) worst | `make test-top-large-isolation` |
+| the same in the large build (W = 128, eight ports), warm start | 2,048 + 64 | 91 (site 0), 87 (site 1) and 91 (site 2) worst | `make test-top-large-isolation` |
 | real-time latency over own work with 1, 2 and 3 other real-time sites | k x 2,048 + 64 | 1,592, 2,616 and 3,128 | `make test-top-default-rt_sites` |
 | the same in the large build | k x 2,048 + 64 | 1,080, 2,097 and 3,093 | `make test-top-large-rt_sites` |
-| cycles a preempted background pulse takes after the real-time pulses beyond its work from the first lag group of its phase, default isolation runs | 16 (one switch) | 0 worst over 116 preemptions in each run, at most 24 cycles of work done twice | `make test-top-default-isolation`, `make test-top-default-isolation_shared` |
+| cycles a preempted background pulse takes after the real-time pulses beyond its work from the first lag group of its phase, default isolation runs, warm start | 16 (one switch) | 0 worst over 116 preemptions in each run, at most 24 cycles of work done twice | `make test-top-default-isolation`, `make test-top-default-isolation_shared` |
 | the same in the large build | 16 | 0 worst over 114 preemptions, at most 60 cycles of work done twice | `make test-top-large-isolation` |
 | records of other sites later than without the fault, after a poisoned job and a watchdog expiry, with and without real-time jobs of another site | one lag group (8 cycles) | none later | `make test-top-default-site_abort`, `make test-top-default-site_abort_rt` |
 | the same, with every job of one site ending by watchdog or poisoned touch, three sites backlogged, one with real-time jobs | one lag group, 2 % shares, L_RT | at most 8 cycles later (site 2), shares within 0.41 % over 250,000 cycles, real-time jobs at most 77 cycles over their own work | `make test-top-default-bad_device` |
@@ -218,16 +226,20 @@ are far past 40,000 cells.
 Each line names a missing feature, a failing test, a missed target or a
 weakness, with its reason.
 
-- The real-time latency target is missed from a cold start.
-  `make test-top-default-isolation_cold` and
-  `make test-top-large-isolation_cold` start the isolation traffic as soon as
-  the jobs are accepted, while every real-time template is being touched.
-  The first jobs of a site become ready together once warm and run back to
-  back, and a later real-time job of that site then waits. The worst jobs
+- The real-time latency target is missed from a cold start, also after the
+  repayment of passed-over sites. `make test-top-default-isolation_cold`
+  and `make test-top-large-isolation_cold` start the isolation traffic as
+  soon as the jobs are accepted, while every real-time template is being
+  touched. The first jobs of a site become ready together once warm and run
+  back to back, their site's deficit falls to -Q, and a later real-time job
+  of that site cannot preempt (specification, section 8.3). The worst jobs
   held to the bound took 1,081, 4,715 and 3,684 cycles over their own work
-  on sites 0, 1 and 2 in the default build, and 1,193, 2,901 and 2,139 in the
-  large build, against 2,048 + 64. Records, shares, segments and preemptions
-  pass in both runs.
+  on sites 0, 1 and 2 in the default build (on the current RTL), and 1,193,
+  2,901 and 2,139 in the large build (before the repayment), against
+  2,048 + 64. Records, shares, segments and preemptions pass in both runs.
+  The isolation figures in the tables above are of warm starts: those runs
+  start their traffic only once every line of every template with jobs has
+  been filled, and 400 cycles more.
 - `make signoff` has never run whole. Its long runs were run one by one on
   the current RTL, but the coverage over every run was last measured before
   the warm-before-run change, and a full `make mutants` has not run on the
@@ -301,30 +313,22 @@ weakness, with its reason.
 - At the top level a context holds at most one line of its template per
   set, so no top-level test tells Selfish-LRU victims from plain LRU. The
   cache bench, its proofs and the model's self-test check the victim order.
-- `make test-top-default-rt_lone_site` fails. A site whose only work is
-  real-time jobs is charged for their cycles but never credited, because
-  saw_sched visits only sites with background work ready. From its third
-  job on, its deficit stays below -Q, so it cannot preempt, and its jobs
-  take up to 6,082 cycles from ready to record against 3,648.
-- `make test-top-small-rt_spaced` fails. Real-time jobs admitted at the
-  limit whose windows come one pulse apart are demoted (RT_OVERRUN set),
-  because the occupancy counts the switch cycles of every pulse that starts
-  on an idle correlator, and admission leaves only 32 cycles for them.
 - The coarse-then-fine real-time job of `make test-top-large-four_ports` is
   admitted at exactly Q, and its job record bounds its occupancy to 2,011
   cycles, a margin of 37. Its windows come first and every other port
   starts after them, so the run no longer has other streams' installs
   during its fine pass, which the cache bench (`make test-unit-tc`) checks.
-- The top-level runs `default/abort_stats_watchdog` and
-  `small/abort_stats_watchdog` fail: a result that reaches the statistics
-  while its job's watchdog expires is counted in STAT_PULSES and the other
-  statistics, but its job record has DONE 0 and no pulse record is written.
-- The top-level run `small/abort_stats_cpl_error` fails: a completion write
-  answered SLVERR while pulses wait for ring room fires `a_draw_covered` of
-  saw_ctx_intake before the site abort disables it.
-- A capture port keeps TREADY low while its site is halted after a site
-  error, although CAP_CTRL.ENABLE is still set and IN_RESET is clear, and no
-  run checks the port in that state.
+- No run checks TREADY of a port while its site is halted after a site
+  error (SITE_CTRL.ENABLE clear), and a probe saw it low, as the
+  specification, section 4.2, states.
+- A host write of CQ_SIZE, or of CQ_CONS backwards or out of range, while
+  its site is enabled can take room already reserved, and the reservation
+  assertions of saw_ctx_intake would then fire. The specification does not
+  forbid such writes.
+- The repayment of a site that the turn passes over (specification, section
+  8.2) also forgives the debt of a site whose background work comes and
+  goes, one credit per round. The 10^6-cycle share runs were not run again
+  after that change.
 - The record queue reservation of saw_ctx is checked by simulation and
   assertions only, and that the 12-entry queue never holds back a pulse
   while the write channel flows was seen with a probe, not a standing check.
