@@ -536,17 +536,20 @@ fault@default     594     67          48 %   1,386     25       1,514     18    
 sched@default     12,045  1,322       43 %   627       64       1,168     34       0    0         23 min
 regs@default      21,549  2,643       34 %   1,034     41       1,475     20       0    0         39 min
 q@default         20,033  2,760       44 %   984       3        1,470     3        0    0         35 min
-tc_mshr@default   15,159  2,032       42 %   819       39       1,192     20       0    0         24 min
-xcor_seq@default  1,583   199         48 %   1,030     36       1,356     23       0    0         5 min
+tc_mshr@default   14,995  2,008       42 %   771       64       1,184     34       0    0         118 min
+xcor_seq@default  2,212   291         48 %   973       31       1,326     20       0    0         6 min
 frac@default      32,267  4,442       42 %   456       65       1,187     31       0    0         82 min
 xcor_win@default  29,749  4,216       42 %   490       46       1,062     21       0    0         51 min
 xcor_array@lag1   43,051  5,127       41 %   1,211     44       1,707     19       0    0         2 h
 ================  ======  ==========  =====  ========  =======  ========  =======  ===  ========  ======
 
-Every layout of the table passes. ``saw_sched`` was laid out again on its
-current RTL, with the reset of its offer register, the demotion of a
-real-time job left without room and the room check of every real-time
-context, and its first layout (11,079 cells, 627 ps) predated these. The layout of ``saw_q`` was made before its ring indices were
+Every layout of the table passes. The rows of ``tc_mshr`` and ``xcor_seq``
+were laid out at the corrected period of 2,777.8 ps on their current RTL, at
+a machine load of about 20, which explains the time of ``tc_mshr``. Every
+other row was laid out at the former period of 2,780 ps. The row of ``saw_sched`` was laid out
+before it repaid passed-over sites and left pulse switches out of real-time
+occupancy, and the row of ``saw_q`` before a halted site kept its
+completion credit. The layout of ``saw_q`` was made before its ring indices were
 rewritten and its payload registers, descriptor buffers and error report were
 given a reset (section 7), which added about 1,600 cells, and it has not been
 laid out again. ``saw_frac`` and ``xcor_win`` were laid out from the RTL
