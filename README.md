@@ -262,7 +262,7 @@ weakness, with its reason.
   before routing finished, and `norm_finish@small` was never started
   (implementation document, section 6).
 - saw_sched has 696 lines of logic besides its assertions, past the house
-  limit of about 600 for one module, and saw_top 698, nearly all
+  limit of about 600 for one module, and saw_top 701, nearly all
   declarations and port connections of the units. Neither was split.
 - The wait bound of the specification, section 8.4, holds for every weight.
   It is proved unbounded only where the waits fit an induction depth of
