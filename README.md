@@ -77,9 +77,10 @@ each and its last known result.
 
 | Check | Make target | Last known result |
 |-------|-------------|-------------------|
-| share error over 10^6 cycles, flooding port, skewed weights | `make test-top-default-fair4_skewed_long` | 0.00 % over 1,015,830 cycles, 3,792 checks passed |
-| share error over 10^6 cycles beside a bad device | `make test-top-default-bad_device_long` | 0.21 % worst over 1,001,789 cycles, records of the other sites at most 1 cycle later than without the fault, 738 real-time jobs at most 75 cycles over own work, 10,288 checks passed |
-| real-time latency and preemption loss, large build, warm start | `make test-top-large-isolation`, `make test-top-large-rt_sites` | isolation 91, 87 and 91 cycles over own work on sites 0, 1 and 2, 114 preemptions each resumed within its remaining work (at most 60 cycles of work done twice); rt_sites 1,080, 2,097 and 3,093 with k of 1, 2 and 3, no preemption |
+| share error over 10^6 cycles, flooding port, skewed weights | `make test-top-default-fair4_skewed_long` | 0.00 % over 1,015,830 cycles, 3,792 checks passed, run again on the current RTL |
+| share error over 10^6 cycles beside a bad device | `make test-top-default-bad_device_long` | 0.21 % worst over 1,001,789 cycles, records of the other sites at most 1 cycle later than without the fault, 738 real-time jobs at most 75 cycles over own work, 10,288 checks passed, run again on the current RTL |
+| real-time latency and preemption loss, large build, warm start | `make test-top-large-isolation`, `make test-top-large-rt_sites` | isolation 91, 87 and 91 cycles over own work on sites 0, 1 and 2, 113 preemptions each resumed within its remaining work (at most 60 cycles of work done twice); rt_sites 1,080, 2,097 and 3,093 with k of 1, 2 and 3, no preemption; both run again on the current RTL |
+| real-time latency from a cold start, large build | `make test-top-large-isolation_cold` | 1,190, 1,395 and 2,024 cycles over own work on sites 0, 1 and 2 (limit 2,112), 1,232 checks passed, on the current RTL |
 | share error with a flooding port, mid and large builds, 250,000 cycles | `make test-top-mid-fair_skewed`, `make test-top-large-fair_skewed`, `make test-top-mid-fair_equal`, `make test-top-large-fair_equal` | 0.26 % (mid) and 0.24 % (large) in the skewed runs, 0.15 % and 0.00 % in the equal runs |
 | share error over 10^6 cycles, the other `fair*_long` runs | `make -f dv/top/top.mk extra` | 0.06 % worst (default/fair3_skewed_long), 0.00 % in the others, mid/fair_skewed_long included |
 | rho error over 2,000 pulses, mid and large builds | `make -f dv/top/top.mk long`, then `make test-top-mid-accuracy_total` and `make test-top-large-accuracy_total` | 3.05e-5, lag and phase exact, in both (2,000 and 2,048 pulses) |
@@ -189,7 +190,7 @@ relative to the ideal share WEIGHT_s / sum of WEIGHT (specification, section
 | preemption point to first MAC | 16 | 1 | `make test-unit-xcor` |
 | later real-time pulse behind a background pulse of the running context in the next slot, ready or window to first MAC, bench model with a 16-cycle load, 8-cycle lag groups and an 8-cycle switch | load, one lag group and the switch | 29 to 35, 33 and 41 in the withdraw cases (the second with no dispatch taken for 6 cycles after the withdraw), 37 worst over the sparse real-time windows | `make test-unit-sched` |
 | worst setup slack at the slow corner before placement, every unit | 0 ps | 719 ps (saw_ctx, 115,919 cells), with saw_sched, saw_ctx, saw_q, saw_regs, saw_fault, saw_frac, saw_stat and saw_cap taken at 2,777.78 ps and the other units at 2,780 ps (implementation document, section 4) | `make synth-unit-<name>`, then `make synth-summary` |
-| combinational paths through one unit into another, register to register across the joined netlists before placement | 0 ps | -214 ps, saw_ctx through `o_pick_valid` of saw_sched back into saw_ctx; the groups with saw_xcor, saw_tc, saw_seg and saw_cap not run at 2,777.78 ps (implementation document, section 5.2) | `make chain-timing` |
+| combinational paths through one unit into another, register to register across the joined netlists before placement | 0 ps | -355 ps, saw_ctx through `o_pick_valid` of saw_sched back into saw_ctx (group sched+ctx+fault+regs on the current RTL); the groups with saw_xcor, saw_tc and saw_seg not run at 2,777.78 ps (implementation document, section 5.2) | `make chain-group-sched+ctx+fault+regs CHAIN_GROUPS=sched+ctx+fault+regs` |
 | layout of saw_fault, saw_sched, saw_regs, saw_q, saw_frac, the miss registers of saw_tc, the sequencer and window rows of saw_xcor, and one of the 16 lag rows of its MAC array (43,051 cells, setup 1,211 ps at WC): worst setup and hold slack at WC and BC, DRC, unrouted nets | 0 ps, 0, 0 | setup 456 ps, hold 3 ps, 0 DRC, 0 unrouted (implementation document, section 6); the miss registers of saw_tc (771 ps) and the sequencer of saw_xcor (973 ps) laid out at 2,777.8 ps, the others at 2,780 ps; saw_sched and saw_q changed after their layouts | `make pnr-<entry>`, then `make pnr-summary` |
 | gate-level netlist of saw_fault (414 cells, 72 flops) under its unit testbench, 1,884,896 checks over 63,747 cycles, replayed from unknown start values: cycles with an unknown output after reset, outputs that differ from the RTL | 0 | 0 and 0 | `make gate` |
 | the same for saw_sched (13,113 cells, 808 flops), 50,256 checks over 4,824,703 cycles, with the wait checker bound to the netlist and the 16 registers that the bench reads inside the unit equal to the RTL's in every cycle | 0 | 0 and 0 | `make gate-sched` |
@@ -226,17 +227,18 @@ are far past 40,000 cells.
 Each line names a missing feature, a failing test, a missed target or a
 weakness, with its reason.
 
-- The real-time latency target is missed from a cold start, also after the
-  repayment of passed-over sites. `make test-top-default-isolation_cold`
-  and `make test-top-large-isolation_cold` start the isolation traffic as
-  soon as the jobs are accepted, while every real-time template is being
-  touched. The first jobs of a site become ready together once warm and run
-  back to back, their site's deficit falls to -Q, and a later real-time job
-  of that site cannot preempt (specification, section 8.3). The worst jobs
-  held to the bound took 1,081, 4,715 and 3,684 cycles over their own work
-  on sites 0, 1 and 2 in the default build (on the current RTL), and 1,193,
-  2,901 and 2,139 in the large build (before the repayment), against
-  2,048 + 64. Records, shares, segments and preemptions pass in both runs.
+- The real-time latency target is missed from a cold start in the default
+  build. `make test-top-default-isolation_cold` starts the isolation
+  traffic as soon as the jobs are accepted, while every real-time template
+  is being touched. The first jobs of a site become ready together once
+  warm and run back to back, their site's deficit falls to -Q, and a later
+  real-time job of that site cannot preempt (specification, section 8.3).
+  The worst jobs held to the bound took 1,081, 4,715 and 3,684 cycles over
+  their own work on sites 0, 1 and 2, against 2,048 + 64. Records, shares,
+  segments and preemptions pass. The large build's cold run,
+  `make test-top-large-isolation_cold`, meets the bound on the current RTL
+  with a margin of 88 cycles (site 2), and failed before saw_sched repaid
+  passed-over sites.
   The isolation figures in the tables above are of warm starts: those runs
   start their traffic only once every line of every template with jobs has
   been filled, and 400 cycles more.
@@ -341,9 +343,15 @@ weakness, with its reason.
   (`make gate`), at zero delay, and no top-level test runs on a netlist.
   The scheduler bench's check of the assertion counter `wait_work_r` runs
   on the RTL only, because a netlist does not keep it.
-- The path from saw_ctx through `o_pick_valid` of saw_sched into the intake
-  of saw_ctx fails by 214 ps at the slow corner before placement
-  (`make chain-timing`, implementation document, section 5.2).
+- The paths from the job state of saw_ctx through `o_pick_valid` of
+  saw_sched back into saw_ctx fail at the slow corner before placement, by
+  355 ps at worst, at about 40 registers of saw_ctx (the abandon arbiter,
+  the contexts' drain counts and offer flags). The room flags of the intake,
+  the first endpoint found at 214 ps, now take the pick as a late select
+  and are no longer among them. The netlists are not resized, and about
+  650 ps of the path are chains of BUFx2 cells on the fan-out of a
+  context's `active_r`, but the path needs a register on one side of
+  saw_sched, which was not added (implementation document, section 5.2).
 - `make chain-timing` fails with its default groups, because only saw_sched,
   saw_ctx, saw_regs, saw_fault, saw_q, saw_frac, saw_stat and saw_cap were synthesized at
   2,777.78 ps,
