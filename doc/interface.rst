@@ -957,8 +957,8 @@ the error of site s (the write response of the record, or the last beat of the
 descriptor read) when no other error is pending, and at most 4 + 2s cycles
 after it, because the errors of lower-numbered sites are reported first, one a
 cycle, and a site reports at most a read error and a write error before its
-abort. No record is posted after the response of a completion write error,
-even if its own response returns OKAY before the abort. After a descriptor
+abort. A record whose write response returns OKAY after that of a completion
+write error is not posted, even before the abort starts. After a descriptor
 read error, the records whose responses return OKAY before the abort starts
 are posted. While IN_RESET is set, a write of SITE_CTRL ignores ENABLE, and
 RESET turns an abort into a site reset.
