@@ -112,7 +112,7 @@ on the shared build machine.
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 Unit       Copies  Cells      Area (um2)   Macros  Slack    Reg-reg  Time      Memory
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
-saw_sched  1       13,113     1,479        0       804      1,384    4.3 min   0.2 GB
+saw_sched  1       14,241     1,583        0       648      1,272    2.0 min   n/m
 saw_q      1       18,631     2,629        0       1,149    1,605    37 min    0.2 GB
 saw_regs   1       17,838     2,336        0       1,451    1,905    1.9 min   0.2 GB
 saw_fault  1       414        57           0       1,439    2,381    0.1 min   0.2 GB
@@ -121,24 +121,30 @@ saw_frac   1       26,597     3,794        0       1,257    1,671    1.5 min   0
 saw_cap    4       60,930     8,017        0       1,101    1,389    4.1 min   0.3 GB
 saw_seg    1       61,852     94,998       32      936      1,394    13 min    0.8 GB
 saw_norm   1       288,369    38,481       0       774      774      19 min    1.3 GB
-saw_xcor   1       952,147    106,374      0       1,002    1,698    17 min    12.9 GB
-saw_ctx    1       115,919    15,178       0       719      1,188    13 min    0.8 GB
+saw_xcor   1       952,147    106,374      0       1,001    1,696    31 min    n/m
+saw_ctx    1       116,441    15,203       0       587      1,049    19 min    n/m
 saw_tc     1       324,723    64,733       8       724      929      28 min    3.2 GB
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 
-The units hold 2,131,124 cells and 370,613 um2, with ``saw_cap`` counted four
+The units hold 2,132,774 cells and 370,742 um2, with ``saw_cap`` counted four
 times and the 40 macros included, and the worst setup slack of the block is
-719 ps in ``saw_ctx``. ``make synth-summary`` prints these totals when the reports of every
+587 ps in ``saw_ctx``. ``make synth-summary`` prints these totals when the reports of every
 unit are present. Here they were added up from the rows of the table, because
 the rows come from runs made at different times.
 
-The rows of ``saw_sched``, ``saw_ctx``, ``saw_q``, ``saw_regs``,
-``saw_fault``, ``saw_frac``, ``saw_stat`` and ``saw_cap`` were taken at the clock period of section 2 with ``make synth-flow-<name>``, on a
-machine at a load of about 25, which set their times. Every other row was
-taken at a period of 2,780 ps, 2.2 ps longer, and has not been run again at
-2,777.78 ps.
+The rows of ``saw_sched``, ``saw_ctx``, ``saw_xcor``, ``saw_q``,
+``saw_regs``, ``saw_fault``, ``saw_frac``, ``saw_stat`` and ``saw_cap`` were
+taken at the clock period of section 2 with ``make synth-flow-<name>``, on a
+machine at a load of about 25, which set their times. The rows of
+``saw_sched`` and ``saw_ctx`` are of the current RTL, with the repayment of
+passed-over sites, the take report of the statistics and the room flags of
+the intake, and the memory of these three runs was not measured (n/m). The
+rows of ``saw_q`` and ``saw_stat`` predate the kept credit of a halted site
+and the take report. The rows of ``saw_seg``, ``saw_norm`` and ``saw_tc``
+were taken at a period of 2,780 ps, 2.2 ps longer, and have not been run
+again at 2,777.78 ps.
 
-The rows of ``saw_xcor``, ``saw_norm`` and ``saw_tc`` were taken on the current RTL with ``make synth-unit-<name>``, on
+The rows of ``saw_norm`` and ``saw_tc`` were taken on the current RTL with ``make synth-unit-<name>``, on
 a machine at a load between about 7 and 22 that ran layouts, syntheses and
 simulations beside them, so their times are not comparable with the older
 rows. ABC took 89 % of the Yosys time of ``saw_tc`` and 83 % of that of

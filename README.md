@@ -189,7 +189,7 @@ relative to the ideal share WEIGHT_s / sum of WEIGHT (specification, section
 | last MAC to records | 64 | 45 (41 to the result) | `make test-unit-xnorm` |
 | preemption point to first MAC | 16 | 1 | `make test-unit-xcor` |
 | later real-time pulse behind a background pulse of the running context in the next slot, ready or window to first MAC, bench model with a 16-cycle load, 8-cycle lag groups and an 8-cycle switch | load, one lag group and the switch | 29 to 35, 33 and 41 in the withdraw cases (the second with no dispatch taken for 6 cycles after the withdraw), 37 worst over the sparse real-time windows | `make test-unit-sched` |
-| worst setup slack at the slow corner before placement, every unit | 0 ps | 719 ps (saw_ctx, 115,919 cells), with saw_sched, saw_ctx, saw_q, saw_regs, saw_fault, saw_frac, saw_stat and saw_cap taken at 2,777.78 ps and the other units at 2,780 ps (implementation document, section 4) | `make synth-unit-<name>`, then `make synth-summary` |
+| worst setup slack at the slow corner before placement, every unit | 0 ps | 587 ps (saw_ctx, 116,441 cells, current RTL), with saw_sched, saw_ctx, saw_xcor, saw_q, saw_regs, saw_fault, saw_frac, saw_stat and saw_cap taken at 2,777.78 ps and saw_seg, saw_norm and saw_tc at 2,780 ps (implementation document, section 4) | `make synth-unit-<name>`, then `make synth-summary` |
 | combinational paths through one unit into another, register to register across the joined netlists before placement | 0 ps | -355 ps, saw_ctx through `o_pick_valid` of saw_sched back into saw_ctx (group sched+ctx+fault+regs on the current RTL); the groups with saw_xcor, saw_tc and saw_seg not run at 2,777.78 ps (implementation document, section 5.2) | `make chain-group-sched+ctx+fault+regs CHAIN_GROUPS=sched+ctx+fault+regs` |
 | layout of saw_fault, saw_sched, saw_regs, saw_q, saw_frac, the miss registers of saw_tc, the sequencer and window rows of saw_xcor, and one of the 16 lag rows of its MAC array (43,051 cells, setup 1,211 ps at WC): worst setup and hold slack at WC and BC, DRC, unrouted nets | 0 ps, 0, 0 | setup 456 ps, hold 3 ps, 0 DRC, 0 unrouted (implementation document, section 6); the miss registers of saw_tc (771 ps) and the sequencer of saw_xcor (973 ps) laid out at 2,777.8 ps, the others at 2,780 ps; saw_sched and saw_q changed after their layouts | `make pnr-<entry>`, then `make pnr-summary` |
 | gate-level netlist of saw_fault (414 cells, 72 flops) under its unit testbench, 1,884,896 checks over 63,747 cycles, replayed from unknown start values: cycles with an unknown output after reset, outputs that differ from the RTL | 0 | 0 and 0 | `make gate` |
@@ -214,8 +214,8 @@ below. It has not been measured on the current RTL.
 | common | 12/12 | 32/32 | | | |
 
 Synthesis of the default build, unit by unit because the whole block does
-not fit one run in 24 GiB (`make synth-unit-<name>`), gives 2,131,124 cells
-and 370,613 um2, with saw_cap counted four times and the 40 RAM macros
+not fit one run in 24 GiB (`make synth-unit-<name>`), gives 2,132,774 cells
+and 370,742 um2, with saw_cap counted four times and the 40 RAM macros
 (fakeram7_256x256, 32 in the window buffer and 8 in the template cache)
 included. The figures per unit are in the implementation document, section
 4. Layout (`make pnr`) takes the units one at a time
