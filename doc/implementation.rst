@@ -430,14 +430,18 @@ cells on the fan-out of ``active_r``, which a resized netlist would not
 keep, but the path needs a register on one side of saw_sched all the
 same, and none was added. The
 other inputs of ``o_desc_ready`` keep 2,072 ps (``i_site_down``),
-2,127 ps (``i_site_rst``) and 2,222 ps (``i_desc_valid``). The groups that
-hold saw_xcor, saw_tc or saw_seg were not run at 2,777.78 ps, because the
-synthesis of saw_xcor was stopped by the memory limit of the build machine
-and those of saw_tc, saw_norm and saw_seg did not finish in time. The paths
-of saw_xcor, saw_frac, saw_norm, saw_seg and saw_tc, the ``i_disp_ready``
-input of saw_sched and the ``i_maint_ready`` inputs of saw_ctx are therefore
-not timed across units, and ``make chain-timing`` with the default groups
-fails on the missing netlists.
+2,127 ps (``i_site_rst``) and 2,222 ps (``i_desc_valid``). The group xcor+frac, which holds the paths of saw_xcor and saw_frac
+between the two units, was run with ``make chain-group-xcor+frac
+CHAIN_GROUPS=xcor+frac`` on a netlist of saw_xcor at 2,777.78 ps. Its worst
+path keeps 931 ps, from the block reset through ``o_frac_target_valid`` and
+``o_switch_ready`` to the phase buffers of saw_frac. From registers, the
+switch chain keeps 1,185 ps and the beat chain 1,307 ps. The groups with
+saw_norm, saw_seg or saw_tc were not run at 2,777.78 ps, because their
+syntheses at that period were not made. The paths of saw_norm, saw_seg and
+saw_tc, the ``i_disp_ready`` input of saw_sched and the ``i_maint_ready``
+inputs of saw_ctx are therefore not timed across units, and
+``make chain-timing`` with the default groups fails on the missing
+netlists.
 
 6. Layout
 =========
