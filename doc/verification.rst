@@ -431,10 +431,29 @@ small/rt_spaced       admission limit and one       every job record, every reco
                       correlator and, where the
                       build has three sites,
                       beside two backlogged sites
+abort_stats_        41 jobs of one pulse with     the 16 statistics of the context    statistics
+watchdog, small/      WATCHDOG 1 and PULSE_REC 1,   after every job record equal to
+abort_stats_watchdog  each window 4 cycles later    the sums over the pulse and job
+                      than the last against the     records, DONE, PASSED, FAILED and
+                      descriptor, across the        INVALID of each job equal to its
+                      expiry                        pulse records
+abort_stats_site_     31 site resets swept from     statistics zero after every         statistics
+reset                 before the last MAC cycle to  reset, a job record only for a job
+                      after the job record          that ended before the reset
+small/abort_stats_    four contexts with pulse      ERR_CAUSE, IRQ_STATUS.ERR, CQ_PROD  containment
+cpl_error             records, CQ_SIZE 9, SLVERR    at the failing entry, DQ_CONS, the
+                      on a record a chosen number   registers kept, no job or segment
+                      ahead of CQ_PROD at memory    left, the records posted, no
+                      latencies of 4 to 50 cycles,  assertion failure
+                      then a restart
+abort_stats_cpl_wrap  pairs of write errors, the    as small/abort_stats_cpl_error      containment
+                      second after a restart on
+                      entry 8 or 0 of the ring
 ====================  ============================  ==================================  ==================
 
-The runs of the last two rows form the list RT_ADMIT_RUNS of
-``dv/top/top.mk``, which is part of the CI set.
+The runs rt_lone_site and rt_spaced form the list RT_ADMIT_RUNS of
+``dv/top/top.mk``, and the runs named abort_stats the list
+ABORT_STATS_RUNS. Both are part of the CI set.
 
 The seven runs from bad_device to touch_poison form the list WARM_RUNS of
 ``dv/top/top.mk``, each with its own target: ``make
