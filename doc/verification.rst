@@ -431,7 +431,7 @@ small/rt_spaced       admission limit and one       every job record, every reco
                       correlator and, where the
                       build has three sites,
                       beside two backlogged sites
-abort_stats_        41 jobs of one pulse with     the 16 statistics of the context    statistics
+abort_stats_          41 jobs of one pulse with     the 16 statistics of the context    statistics
 watchdog, small/      WATCHDOG 1 and PULSE_REC 1,   after every job record equal to
 abort_stats_watchdog  each window 4 cycles later    the sums over the pulse and job
                       than the last against the     records, DONE, PASSED, FAILED and
