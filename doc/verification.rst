@@ -431,16 +431,16 @@ small/rt_spaced       admission limit and one       every job record, every reco
                       correlator and, where the
                       build has three sites,
                       beside two backlogged sites
-abort_stats_          41 jobs of one pulse with     the 16 statistics of the context    statistics
+abort_stats\_         41 jobs of one pulse with     the 16 statistics of the context    statistics
 watchdog, small/      WATCHDOG 1 and PULSE_REC 1,   after every job record equal to
 abort_stats_watchdog  each window 4 cycles later    the sums over the pulse and job
                       than the last against the     records, DONE, PASSED, FAILED and
                       descriptor, across the        INVALID of each job equal to its
                       expiry                        pulse records
-abort_stats_site_     31 site resets swept from     statistics zero after every         statistics
+abort_stats_site\_    31 site resets swept from     statistics zero after every         statistics
 reset                 before the last MAC cycle to  reset, a job record only for a job
                       after the job record          that ended before the reset
-small/abort_stats_    four contexts with pulse      ERR_CAUSE, IRQ_STATUS.ERR, CQ_PROD  containment
+small/abort_stats\_   four contexts with pulse      ERR_CAUSE, IRQ_STATUS.ERR, CQ_PROD  containment
 cpl_error             records, CQ_SIZE 9, SLVERR    at the failing entry, DQ_CONS, the
                       on a record a chosen number   registers kept, no job or segment
                       ahead of CQ_PROD at memory    left, the records posted, no
