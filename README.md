@@ -41,9 +41,10 @@ reported as a known failure and does not fail the run. The steps are:
 - every unit bench, built with coverage,
 - the top-level runs of the CI set (`make test-top`): every default-build run
   but the share runs over 10^6 cycles (`fair4_skewed_long` and
-  `bad_device_long`), and one_port, four_ports, site_reset and
-  accuracy in the other builds where they apply, without the accuracy parts
-  of the mid and large builds,
+  `bad_device_long`), and one_port, four_ports, site_reset, accuracy,
+  rt_spaced, abort_stats_watchdog and abort_stats_cpl_error in the other
+  builds where they apply, without the accuracy parts of the mid and large
+  builds,
 - `make formal-quick`, the proofs of the CI set that took under two CPU
   minutes each in their last runs,
 - `make mutants-ci`, a fixed sample of 14 rows of the mutant table, listed
