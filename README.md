@@ -67,11 +67,13 @@ every unit. Each step runs alone as well, for example `make test-unit-seg`,
 `make test-top-default-isolation`, `make mutants` or `make formal`.
 
 A clean-clone `.ci/run` with an empty HOME, restricted to two cores
-(`taskset -c 0,1`) of an eight-core machine that ran a layout, a synthesis
-and simulations beside it, took 34 minutes 9 seconds and 67.8 CPU minutes
-(3,922 s user, 146 s system) at commit 00c303c, with the RTL and tests of
-this tree (later commits changed documents and the slow proof set), with 103
-steps passed and none failed. The mutant sample was its longest step (976 s).
+(`taskset -c 0,1`) of an eight-core machine that ran a layout, syntheses,
+timing runs and simulations beside it, took 62 minutes 12 seconds and 122
+CPU minutes (7,075 s user, 249 s system) at commit 6366a99, with the RTL and
+tests of this tree (later commits changed documents and the list of known
+failures outside CI), with 111 steps passed, none failed and the known
+failure `test-top-default-isolation_cold`. The mutant sample was its longest
+step (1,637 s).
 
 The checks that CI does not run are listed below with the target that runs
 each and its last known result.
