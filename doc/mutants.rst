@@ -715,3 +715,33 @@ printed
 ``mutants: 4 killed, 0 survived, 0 not built, 0 proven equivalent, 0 waived``,
 each row killed by ``test-unit-ctx`` in 10 s to 38 s. The rows of files that
 the change left alone were not run on this tree.
+
+6.15 Runs on the Top-Level Findings
+-----------------------------------
+
+The repayment of passed-over sites and the real-time occupancy without
+pulse switches moved M07, M08, M40 and M41 of saw_sched, the take report of
+the statistics moved M20 of saw_ctx and M28 and M29 of saw_stat, and the
+kept credit of a halted site moved M24 of saw_q_cpl, each with its statement
+unchanged. The eight rows were run on the merged tree with
+``make mutants MUTANT_FLAGS='--jobs 4 --ids M07 M08 M20 M24 M28 M29 M40 M41'``,
+and the run printed
+``mutants: 8 killed, 0 survived, 0 not built, 0 proven equivalent, 0 waived``.
+The results are given in the following table.
+
+====  =========================  ====  ==========  ========
+Row   File                       Line  Result      Time
+====  =========================  ====  ==========  ========
+M07   saw_sched.sv               436   killed      110 s
+M08   saw_sched.sv               426   killed      107 s
+M20   saw_ctx.sv                 369   killed      56 s
+M24   saw_q_cpl.sv               328   killed      8 s
+M28   saw_stat.sv                176   killed      6 s
+M29   saw_stat.sv                81    killed      7 s
+M40   saw_sched.sv               883   killed      39 s
+M41   saw_sched.sv               630   killed      113 s
+====  =========================  ====  ==========  ========
+
+The room flags of saw_ctx_intake changed without moving a row, because no
+row points into that file. The rows of files that these changes left alone
+were not run on this tree.
