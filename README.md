@@ -90,7 +90,7 @@ each and its last known result.
 | single 2,000-pulse accuracy runs of the mid, default and large builds | `make -f dv/top/top.mk extra` | not recorded |
 | proofs of the CI set that took two CPU minutes or more | `make formal` | listed in the formal verification document, section 2 |
 | slow proofs | `make formal-slow` | sites2_alone fails (known issue); sites2_drops passes (557 s CPU), and so do sites2_weights, sites2_light and sites3_light, the wait bound with light weights (2,209, 677 and 1,246 s CPU, formal verification document, section 4.7); sites2_full_bmc, the bound with the weights free from 0 to 255, passes bounded to 100 cycles (1,184 s CPU), and its unbounded proof failed twice (section 4.7); sites2 and steady2 pass on the current harness (386 and 258 s CPU); steady3 and steady4 passed before the harness took lone drops; borrow2 and borrow2_induct passed before the harness took lone drops and free group ends, and their later runs were stopped without a result (section 4.6); tc_exclusive.prove undecided and tc_exclusive.pdr stopped (known issues) |
-| every mutant row | `make mutants` | every row run on the RTL of its last move, by its id or in the CI sample, killed or proven equivalent (mutant table, sections 6.5 to 6.14); a full `make mutants` has not been run on the current RTL |
+| every mutant row | `make mutants` | every row run on the RTL of its last move, by its id or in the CI sample, killed or proven equivalent (mutant table, sections 6.5 to 6.15); a full `make mutants` has not been run on the current RTL |
 | coverage of every unit over the whole set | `make coverage` or `make signoff` | 99.1 % line (saw_norm) and 99.2 % branch (saw_tc) worst, every cover item hit, on the RTL before the warm-before-run change |
 
 The last results above are of the RTL before the scheduler's repayment of
@@ -200,7 +200,7 @@ relative to the ideal share WEIGHT_s / sum of WEIGHT (specification, section
 | the same for saw_q (18,631 cells, 3,178 flops), 1,796,699 checks over 86,348 cycles | 0 | 0 and 0 | `make gate` |
 | line and branch coverage of the unit benches alone, every unit | 90 % | 98.5 % line (saw_tc) and 96.8 % branch (saw_sched) worst; CI's report checks no threshold, which `make signoff` checks over the whole set | `make ci` (its `coverage-unit-report` step) |
 | line and branch coverage, every unit, on the RTL before the warm-before-run change | 90 % | 99.1 % line (saw_norm) and 99.2 % branch (saw_tc) worst, every cover item of the test plan hit | `make signoff` (or `make coverage`), which ends with `make coverage-report` |
-| mutants killed or proven equivalent | every row | every row on the RTL of its last move, killed or proven equivalent, the moved rows run again on the merged tree (mutant table, sections 6.10 to 6.14); the CI sample of 14 rows passes | `make mutants-ci` and `make mutants MUTANT_FLAGS='--ids ...'` |
+| mutants killed or proven equivalent | every row | every row on the RTL of its last move, killed or proven equivalent, the moved rows run again on the merged tree (mutant table, sections 6.10 to 6.15); the CI sample of 14 rows passes | `make mutants-ci` and `make mutants MUTANT_FLAGS='--ids ...'` |
 
 The coverage of each unit, merged over the unit and top-level runs by
 `make coverage-report` on the RTL before the warm-before-run change, is given
