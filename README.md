@@ -279,7 +279,11 @@ weakness, with its reason.
   Larger weights, four or more sites with a light weight and the default
   build are checked by the scheduler bench (`make test-unit-sched`) and the
   model's self-test only.
-  No run has needed the term X_t of the bound.
+  No run has needed the term X_t of the bound. The proofs of
+  `make formal-slow` were last run before saw_sched repaid passed-over
+  sites and left pulse switches out of real-time occupancy. On the current
+  RTL only the proofs of the CI set (`make formal-quick`, with sites2 and
+  steady2 unbounded) were run, and they pass.
 - The steady proofs of three and four sites run without lone drops of ready
   flags, and `make formal-sched_wait.sites2_alone`, which checks the bound
   without its term R, fails as a listed failure of `make formal-slow`,
