@@ -555,7 +555,7 @@ Entry             Cells   Area (um2)  Util   Setup WC  Hold WC  Setup BC  Hold B
 fault@default     594     67          48 %   1,386     25       1,514     18       0    0         4 min
 sched@default     15,926  1,705       43 %   426       54       1,107     27       0    0         42 min
 regs@default      21,549  2,643       34 %   1,034     41       1,475     20       0    0         39 min
-q@default         20,033  2,760       44 %   984       3        1,470     3        0    0         35 min
+q@default         21,042  2,840       44 %   847       8        1,445     8        0    0         42 min
 tc_mshr@default   14,995  2,008       42 %   771       64       1,184     34       0    0         118 min
 xcor_seq@default  2,212   291         48 %   973       31       1,326     20       0    0         6 min
 frac@default      32,267  4,442       42 %   456       65       1,187     31       0    0         82 min
@@ -564,11 +564,10 @@ xcor_array@lag1   43,051  5,127       41 %   1,211     44       1,707     19    
 ================  ======  ==========  =====  ========  =======  ========  =======  ===  ========  ======
 
 Every layout of the table passes. The rows of ``tc_mshr`` and ``xcor_seq``
-were laid out at the corrected period of 2,777.8 ps and the row of
-``sched`` at 2,777.78 ps, each on its current RTL, at a machine load of
-about 20, which explains the time of ``tc_mshr``. Every other row was laid
-out at the former period of 2,780 ps. The row of ``saw_q`` was laid out
-before a halted site kept its completion credit. The layout of ``saw_q`` was made before its ring indices were
+were laid out at the corrected period of 2,777.8 ps and the rows of
+``sched`` and ``q`` at 2,777.78 ps, each on its current RTL, at a machine
+load of about 20, which explains the time of ``tc_mshr``. Every other row
+was laid out at the former period of 2,780 ps. The layout of ``saw_q`` was made before its ring indices were
 rewritten and its payload registers, descriptor buffers and error report were
 given a reset (section 7), which added about 1,600 cells, and it has not been
 laid out again. ``saw_frac`` and ``xcor_win`` were laid out from the RTL
