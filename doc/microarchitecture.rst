@@ -293,7 +293,11 @@ o_abandon_ctx          ctx id       out     that context
 o_abandon_final        logic        out     the abandon ends an aborted job
 =====================  ===========  ======  ======================================
 
-The offers of saw_ctx come from registers. Ring room and the site enables
+The offers of saw_ctx come from registers. A context keeps the fields of
+its active job that an offer carries (mode, span, both thresholds, the
+real-time flag and the pulse-record flag) in a copy written from the next
+state of its two job slots, so that no offer passes through the select of
+the active slot. Ring room and the site enables
 reach ``o_sched_ready`` one cycle late, and the room is counted after the
 reservations of the current cycle, so a late flag can only withhold a pulse
 while room is being freed. Room in the record queue of saw_ctx (section 3.8)

@@ -62,9 +62,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
-# saw_regs has more pins than the die edge holds at 40 %
-SAW_PIN_UNITS := saw_regs
-export CORE_UTILIZATION ?= $(if $(filter $(SAW_TOP),$(SAW_PIN_UNITS)),30,40)
+# saw_regs has more pins than the die edge holds at 40 %, and saw_ctx left
+# routing violations at 40 % that its detailed router did not clear
+SAW_SPARSE_UNITS := saw_regs saw_ctx
+export CORE_UTILIZATION ?= $(if $(filter $(SAW_TOP),$(SAW_SPARSE_UNITS)),30,40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.55

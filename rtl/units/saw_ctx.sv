@@ -116,6 +116,7 @@ module saw_ctx
   logic        [    NUM_CTX-1:0] ctx_need_credit;
   logic        [CLAIM_CNT_W-1:0] ctx_records_owed    [  NUM_CTX];
   logic        [    NUM_CTX-1:0] ctx_record_room;
+  logic        [    NUM_CTX-1:0] ctx_pulse_records;
   pulse_t                        ctx_pulse           [  NUM_CTX];
   job_t                          ctx_job             [  NUM_CTX];
   ctx_state_e                    ctx_state           [  NUM_CTX];
@@ -244,6 +245,7 @@ module saw_ctx
         .o_rt             (ctx_rt[c]),
         .o_last           (ctx_last[c]),
         .o_need_credit    (ctx_need_credit[c]),
+        .o_pulse_records  (ctx_pulse_records[c]),
         .o_records_owed   (ctx_records_owed[c]),
         .o_pulse          (ctx_pulse[c]),
         .o_job            (ctx_job[c]),
@@ -469,6 +471,7 @@ module saw_ctx
       .i_job_entry    (res_job_entry),
       .i_job          (ctx_job),
       .i_last         (ctx_last),
+      .i_pulse_records(ctx_pulse_records),
       .i_records_owed (ctx_records_owed),
       .i_record_req   (ctx_record_req),
       .i_record_status(ctx_record_status),

@@ -27,6 +27,7 @@ module saw_ctx_context
     output logic   o_rt,
     output logic   o_last,
     output logic   o_need_credit,
+    output logic   o_pulse_records,
     output pulse_t o_pulse,
     input  logic   i_dispatch,
 
@@ -132,6 +133,8 @@ module saw_ctx_context
   logic                             ready_nxt;
   logic                             last_r;
   logic                             last_nxt;
+  offer_t                           offer_r;
+  offer_t                           offer_nxt;
 
   // Claim FIFO: pointers in flops, entries written at push and dispatch
   seg_id_t                          fifo_seg_r         [CLAIM_DEPTH];
@@ -475,6 +478,14 @@ module saw_ctx_context
                 (dispatch_index_nxt != job_nxt[active_nxt].claimed) && warm_now &&
                 !job_nxt[active_nxt].touch_due;
     last_nxt = (dispatch_index_nxt + 1'b1) == job_nxt[active_nxt].pulses;
+
+    // Offer copy of the active job
+    offer_nxt.rt = job_nxt[active_nxt].valid && job_nxt[active_nxt].rt_live;
+    offer_nxt.pulse_records = job_nxt[active_nxt].pulse_records;
+    offer_nxt.mode = job_nxt[active_nxt].mode;
+    offer_nxt.span = job_nxt[active_nxt].span;
+    offer_nxt.main_min = job_nxt[active_nxt].main_min;
+    offer_nxt.side_max = job_nxt[active_nxt].side_max;
   end
 
   // ---------------------------------------------------------------------------
@@ -507,6 +518,7 @@ module saw_ctx_context
       err_poison_r     <= 1'b0;
       ready_r          <= 1'b0;
       last_r           <= 1'b0;
+      offer_r          <= '{mode: MODE_EXHAUSTIVE, default: '0};
       head_r           <= '0;
       dispatch_r       <= '0;
       tail_r           <= '0;
@@ -534,6 +546,7 @@ module saw_ctx_context
       err_poison_r     <= err_poison_nxt;
       ready_r          <= ready_nxt;
       last_r           <= last_nxt;
+      offer_r          <= offer_nxt;
       head_r           <= head_nxt;
       dispatch_r       <= dispatch_nxt;
       tail_r           <= tail_nxt;
@@ -567,7 +580,7 @@ module saw_ctx_context
       if (push) begin
         fifo_reserved_r[tail_r] <= 1'b0;
       end
-      if (i_dispatch && active_job.pulse_records) begin
+      if (i_dispatch && offer_r.pulse_records) begin
         fifo_reserved_r[dispatch_r] <= 1'b1;
       end
     end
@@ -582,19 +595,20 @@ module saw_ctx_context
     o_pulse.ctx       = i_ctx;
     o_pulse.site      = ctx_site(i_ctx);
     o_pulse.seg       = fifo_seg_r[dispatch_r];
-    o_pulse.mode      = active_job.mode;
+    o_pulse.mode      = offer_r.mode;
     o_pulse.rt        = 1'b0;
-    o_pulse.span      = active_job.span;
-    o_pulse.main_min  = active_job.main_min;
-    o_pulse.side_max  = active_job.side_max;
+    o_pulse.span      = offer_r.span;
+    o_pulse.main_min  = offer_r.main_min;
+    o_pulse.side_max  = offer_r.side_max;
     o_pulse.tmpl_base = warm_base_r;
     o_pulse.gen       = warm_gen_r;
   end
 
   assign o_ready = ready_r;
-  assign o_rt = active_job.valid && active_job.rt_live;
+  assign o_rt = offer_r.rt;
   assign o_last = last_r;
-  assign o_need_credit = active_job.pulse_records && !fifo_reserved_r[dispatch_r];
+  assign o_need_credit = offer_r.pulse_records && !fifo_reserved_r[dispatch_r];
+  assign o_pulse_records = offer_r.pulse_records;
 
   // Records owed by dispatched pulses, one per pulse record and one for the
   // job record once the last pulse is out
@@ -711,6 +725,19 @@ module saw_ctx_context
   a_offer_gen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    ready_r |-> (o_pulse.gen == i_gen) || (i_gen != gen_seen_r));
+
+  // The offer copy follows the active job slot
+  a_offer_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (offer_r.rt == (active_job.valid && active_job.rt_live)) &&
+                   (offer_r.pulse_records == active_job.pulse_records) &&
+                   (offer_r.mode == active_job.mode));
+
+  a_offer_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   active_job.valid |-> (offer_r.span == active_job.span) &&
+                   (offer_r.main_min == active_job.main_min) &&
+                   (offer_r.side_max == active_job.side_max));
 
   a_warm_current_gen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) warm_r |-> warm_gen_r == gen_seen_r);

@@ -88,6 +88,16 @@ package saw_ctx_pkg;
     job_report_t         report;
   } job_t;
 
+  // Fields of the active job that the scheduler reads with its offer
+  typedef struct packed {
+    logic              rt;
+    logic              pulse_records;
+    mode_e             mode;
+    logic [SPAN_W-1:0] span;
+    rho_t              main_min;
+    rho_t              side_max;
+  } offer_t;
+
   // Record queue entry, DONE_CYCLE is stamped on the way out
   typedef struct packed {
     logic              job;

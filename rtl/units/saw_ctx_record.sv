@@ -20,6 +20,7 @@ module saw_ctx_record
     // Contexts
     input  job_t                          i_job          [NUM_CTX],
     input  logic        [    NUM_CTX-1:0] i_last,
+    input  logic        [    NUM_CTX-1:0] i_pulse_records,
     input  logic        [CLAIM_CNT_W-1:0] i_records_owed [NUM_CTX],
     input  logic        [    NUM_CTX-1:0] i_record_req,
     input  job_status_e                   i_record_status[NUM_CTX],
@@ -146,7 +147,7 @@ module saw_ctx_record
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      records_need[c]  = 2'(i_job[c].pulse_records) + 2'(i_last[c]);
+      records_need[c]  = 2'(i_pulse_records[c]) + 2'(i_last[c]);
       o_record_room[c] = RECQ_CNT_W'(records_need[c]) <= record_room;
     end
   end
