@@ -139,16 +139,24 @@ Each run ends with the line ``tb_top <test>: N passed, M failed`` and exits
 nonzero on any failure. ``dv/top/check_top.py`` then reads the dumped records
 and fails when its input is missing or cannot be parsed, when a pulse record
 has no window, when RHO differs from the float64 rho by more than 2^-12, or
-when the lag or phase differs from the float64 argmax. In the runs whose
-generator asks for it, it then runs the preemption check of
-``dv/top/check_preempt.py`` (section 4.3) on the record timing that the
-testbench dumps beside the records: the first cycle in which each record
-write was offered on the write address channel of the ring master with the
-writes still open then (``record_cycles.txt``), the cycle of every template
-read (``template_reads.txt``), and the cycle of the first beat of every
-capture stream (``sources.txt``). In large/four_ports it also bounds the
-occupancy of the admitted real-time job from its job record (section 4),
-and in the isolation_cold runs it checks the real-time records and their
+when the lag or phase differs from the float64 argmax. In the runs whose jobs
+claim windows that only the run decides (rt_lone_site and isolation_cold),
+``dv/top/check_records.py`` matches each pulse record of those contexts to the
+window that its SEQ names. It runs the model on that window and compares every
+field of the record, and it compares rho, lag and phase with float64 under the
+limits above. It fails when the INDEX of a job's records does not count up
+from 0, when SEQ does not increase within a job, when a SEQ names no window of
+the port, when a record belongs to a job that is not listed, or when a job
+leaves fewer pulse records than the generator requires. In the runs whose
+generator asks for it, ``dv/top/check_top.py`` then runs the preemption check
+of ``dv/top/check_preempt.py`` (section 4.3) on the record timing that the
+testbench dumps beside the records: the first cycle in which each record write
+was offered on the write address channel of the ring master with the writes
+still open then (``record_cycles.txt``), the cycle of every template read
+(``template_reads.txt``), and the cycle of the first beat of every capture
+stream (``sources.txt``). In large/four_ports it also bounds the occupancy of
+the admitted real-time job from its job record (section 4), and in the
+isolation_cold runs it checks the real-time jobs matched by SEQ and their
 latency with ``dv/top/check_cold.py`` (section 4.2).
 
 A unit testbench in ``dv/unit`` must not change an input of its unit in the
@@ -752,23 +760,22 @@ build, and a run whose fills are not all issued within it fails. rt_sites
 waited a fixed 8,000 cycles before, while the touches of the large build
 took longer.
 
-isolation_cold runs the isolation stimulus with the streams started as soon
-as every job has been accepted, and it fails unless some line of each
-real-time template is still unfilled at that point. The real-time context of
-a site then holds its active and pending jobs while its template is touched,
-so a window committed while both hold their counts is claimed by no job of
-the context (specification, section 8.1), and every later job takes later
-windows. The real-time records of the run are therefore matched after it by
-``dv/top/check_cold.py``, each pulse record to the window that its SEQ
-names. The check compares every field with the model and rho with float64,
-and it fails when the windows of a job do not follow one another in commit
-order or come before those of the job ahead of it, when a job other than the
-one claiming at the end of the stream is unfinished, or when the counts of a
-job record differ from its windows. A job whose windows span two bursts
-waits for its later windows, which the specification, section 8.4, leaves
-outside its bound. Only the other jobs are therefore held to N x W_pulse +
-2,048 + 64, and at least a quarter of the jobs of each site must be. The
-other checks are those of isolation.
+isolation_cold runs the isolation stimulus with the streams started as soon as
+every job has been accepted, and it fails unless some line of each real-time
+template is still unfilled at that point. The real-time context of a site then
+holds its active and pending jobs while its template is touched, so a window
+committed while both hold their counts is claimed by no job of the context
+(specification, section 8.1), and every later job takes later windows. The
+real-time records of the run are therefore matched after it by SEQ (section
+3), and every field is compared with the model and rho with float64.
+``dv/top/check_cold.py`` then fails when the windows of a job do not follow
+one another in commit order or come before those of the job ahead of it, when
+a job other than the one claiming at the end of the stream is unfinished, or
+when the counts of a job record differ from its windows. A job whose windows
+span two bursts waits for its later windows, which the specification, section
+8.4, leaves outside its bound. Only the other jobs are therefore held to N x
+W_pulse + 2,048 + 64, and at least a quarter of the jobs of each site must be.
+The other checks are those of isolation.
 
 A span of 10^6 cycles with the flooding port takes about two minutes of
 simulation CPU time (123 s for default/fair4_skewed_long), so the other CI

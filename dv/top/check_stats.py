@@ -9,6 +9,7 @@ import sys
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)),
                                 "..", "model"))
 import saw_model as sm  # noqa: E402
+import check_records  # noqa: E402
 
 STAT_NAMES = ("STAT_PULSES", "STAT_PASSED", "STAT_FAILED", "STAT_INVALID",
               "STAT_EDGE", "STAT_RHO_SUM", "STAT_RHO_MIN", "STAT_RHO_MAX")
@@ -25,13 +26,7 @@ def stat_addresses(site, ctx):
 
 
 def load(rundir):
-    records = []
-    with open(os.path.join(rundir, "records.txt")) as handle:
-        for number, line in enumerate(handle, 1):
-            fields = line.split()
-            if len(fields) != 9:
-                raise ValueError("records.txt:%d: expected 9 fields" % number)
-            records.append((int(fields[0]), [int(f, 16) for f in fields[1:]]))
+    records = check_records.load_records(os.path.join(rundir, "records.txt"))
     registers = {}
     path = os.path.join(rundir, "regs.txt")
     if os.path.exists(path):

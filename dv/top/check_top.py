@@ -13,26 +13,10 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)),
                                 "..", "model"))
 import saw_model as sm  # noqa: E402
-import check_claims  # noqa: E402
 import check_cold  # noqa: E402
 import check_preempt  # noqa: E402
+import check_records  # noqa: E402
 import check_stats  # noqa: E402
-
-RHO_LIMIT = 2.0 ** -12
-
-
-def load_records(path):
-    """Pulse records of the dump as (site, words) pairs."""
-    records = []
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            fields = line.split()
-            if len(fields) != 9:
-                raise ValueError("%s:%d: expected 9 fields" % (path, number))
-            site = int(fields[0])
-            words = [int(f, 16) for f in fields[1:]]
-            records.append((site, words))
-    return records
 
 
 def closest_choice(fields, candidates, windows, template_ids, modes,
@@ -58,7 +42,8 @@ def main():
     name = os.path.basename(os.path.normpath(args.rundir))
 
     try:
-        records = load_records(os.path.join(args.rundir, "records.txt"))
+        records = check_records.load_records(os.path.join(args.rundir,
+                                                          "records.txt"))
         data = np.load(os.path.join(args.rundir, "postcheck.npz"))
         keys = data["keys"]
         windows = data["windows"]
@@ -69,19 +54,20 @@ def main():
         print("check_top %s: cannot read the run: %s" % (name, error))
         return 1
 
-    # Jobs that skip windows are matched to their windows by SEQ
+    # Contexts whose windows only the run decides are matched by SEQ
     claim_lines = []
     claim_status = 0
+    contexts = []
     if os.path.exists(os.path.join(args.rundir, "claims.npz")):
-        claim_lines, claim_status, records = check_claims.check(args.rundir,
-                                                                records)
+        claim_lines, claim_status, contexts = check_records.check_claims(
+            args.rundir, records)
+    claimed = {(c.setting["site"], c.setting["ctx"]) for c in contexts}
 
     index = {tuple(int(v) for v in key[:4]): n for n, key in enumerate(keys)}
     # A pulse that may use either of two templates lists both windows
     choices = {}
     for n, key in enumerate(keys):
         choices.setdefault(tuple(int(v) for v in key[:4]), []).append(n)
-    claimed = check_cold.contexts(args.rundir)
     failures = []
     seen = set()
     worst = 0.0
@@ -104,24 +90,12 @@ def main():
         template = templates[template_ids[n]]
         reference = sm.measure_float(windows[n, 0], windows[n, 1],
                                      template[0], template[1], int(modes[n]))
-        if reference is None or not fields["VALID"]:
-            if (reference is None) != (not fields["VALID"]):
-                failures.append("record %s VALID %d, float64 model %s" % (
-                    key, fields["VALID"], "invalid" if reference is None
-                    else "valid"))
-            continue
-        rho, lag, phase = reference
-        error = abs(fields["RHO"] / sm.RHO_ONE - rho)
-        worst = max(worst, error)
-        checked += 1
-        seen_lag = sm.to_signed(fields["LAG"], 8)
-        if error > RHO_LIMIT:
-            failures.append("record %s RHO %.6f, float64 %.6f" % (
-                key, fields["RHO"] / sm.RHO_ONE, rho))
-        if (seen_lag, fields["PHASE"]) != (lag, phase):
-            failures.append("record %s lag %d phase %d, float64 lag %d "
-                            "phase %d" % (key, seen_lag, fields["PHASE"], lag,
-                                          phase))
+        found, error = check_records.float_check(fields, reference,
+                                                 "record %s" % (key,))
+        failures += found
+        if error is not None:
+            worst = max(worst, error)
+            checked += 1
 
     missing = [n for n in range(len(keys)) if keys[n, 4] and n not in seen]
     for n in missing[:20]:
@@ -143,23 +117,18 @@ def main():
         print("\n".join(claim_lines))
         status |= claim_status
 
-    # Runs that time their preemptions leave the settings beside the records
-    if os.path.exists(os.path.join(args.rundir, "preempt.txt")):
-        lines, preempt_status = check_preempt.check(args.rundir)
-        print("\n".join(lines))
-        status |= preempt_status
-    if os.path.exists(os.path.join(args.rundir, "occupancy.txt")):
-        lines, occupancy_status = check_preempt.occupancy(args.rundir)
-        print("\n".join(lines))
-        status |= occupancy_status
-    if os.path.exists(os.path.join(args.rundir, "cold_claims.npz")):
-        lines, cold_status = check_cold.check(args.rundir, records)
-        print("\n".join(lines))
-        status |= cold_status
-    if os.path.exists(os.path.join(args.rundir, "stats.txt")):
-        lines, stats_status = check_stats.check(args.rundir)
-        print("\n".join(lines))
-        status |= stats_status
+    # Checks of runs that leave their settings beside the records
+    checks = (
+        ("preempt.txt", lambda: check_preempt.check(args.rundir)),
+        ("occupancy.txt", lambda: check_preempt.occupancy(args.rundir)),
+        ("claims.npz", lambda: check_cold.check(args.rundir, contexts)),
+        ("stats.txt", lambda: check_stats.check(args.rundir)))
+    for trigger, check in checks:
+        if os.path.exists(os.path.join(args.rundir, trigger)):
+            lines, found = check()
+            if lines:
+                print("\n".join(lines))
+            status |= found
     return status
 
 

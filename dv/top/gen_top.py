@@ -91,7 +91,7 @@ class Scenario:
         self.pre = {}
         self.preempt_least = None
         self.occupancy = []
-        self.cold_claims = {}
+        self.claims = {}
         self.stat_checks = []
 
     # -------------------------------------------------------------------------
@@ -211,6 +211,32 @@ class Scenario:
         from its job record, after the run. The bound holds for any job,
         but it is close only for one whose pulses run back to back."""
         self.occupancy.append((job.site, job.tag))
+
+    def check_claims(self, site, ctx, jobs, windows, least):
+        """Match the pulse records of jobs whose windows only the run decides
+        to the windows that their SEQ names, after the run.
+
+        check_records.py compares each record with the model and float64,
+        and fails when a job leaves fewer pulse records than its entry in
+        least. Returns the prefix of the context's entries.
+        """
+        state = self.context(site, ctx)
+        prefix = "s%dc%d_" % (site, ctx)
+        self.claims.update({
+            prefix + "setting": np.array(
+                (site, ctx, state.gen, state.mode, state.span,
+                 state.main_min, state.side_max), np.int64),
+            prefix + "seq": np.array([c.seq for c in windows], np.int64),
+            prefix + "timestamp": np.array([c.timestamp for c in windows],
+                                           np.int64),
+            prefix + "window": np.array([(c.x_re, c.x_im) for c in windows],
+                                        np.int64),
+            prefix + "template": np.array(state.template, np.int64),
+            prefix + "tag": np.array([job.tag for job in jobs], np.int64),
+            prefix + "pulses": np.array([job.pulses for job in jobs],
+                                        np.int64),
+            prefix + "least": np.array(least, np.int64)})
+        return prefix
 
     def kick(self, site):
         self.cmd("KICK", site)
@@ -412,8 +438,8 @@ class Scenario:
             with open(os.path.join(out, "occupancy.txt"), "w") as handle:
                 for site, tag in self.occupancy:
                     handle.write("job %d %08x\n" % (site, tag))
-        if self.cold_claims:
-            np.savez(os.path.join(out, "cold_claims.npz"), **self.cold_claims)
+        if self.claims:
+            np.savez(os.path.join(out, "claims.npz"), **self.claims)
         if self.stat_checks:
             with open(os.path.join(out, "stats.txt"), "w") as handle:
                 for line in self.stat_checks:

@@ -261,7 +261,7 @@ def expect_claimed(sc, site, ctx, windows, bursts, work):
     A context holds one active and one pending job, so a window committed
     while both hold their counts is claimed by neither, and every later job
     takes later windows. The records are listed with only their keys
-    compared, and check_cold.py matches each pulse record to the window
+    compared, and check_records.py matches each pulse record to the window
     that its SEQ names. A job whose windows span two bursts waits for the
     later ones, so only the other jobs are held to the bound, and at least
     a quarter of the jobs must be.
@@ -275,21 +275,11 @@ def expect_claimed(sc, site, ctx, windows, bursts, work):
                      index << 16, 0]
             sc.expect(site, words, keys, g.OPTIONAL)
         sc.expect(site, sm.encode_job_record(ctx, job.tag), keys, g.OPTIONAL)
-    prefix = "s%d_" % site
-    settings = (site, ctx, state.gen, state.mode, state.span, state.main_min,
-                state.side_max, work, sm.QUANTUM + sm.DRAIN_MAX,
-                len(jobs) // 4)
-    sc.cold_claims.update({
-        prefix + "setting": np.array(settings, np.int64),
-        prefix + "seq": np.array([c.seq for c in windows], np.int64),
-        prefix + "timestamp": np.array([c.timestamp for c in windows],
-                                       np.int64),
+    prefix = sc.check_claims(site, ctx, jobs, windows, [0] * len(jobs))
+    sc.claims.update({
         prefix + "burst": np.array(bursts, np.int64),
-        prefix + "window": np.array([(c.x_re, c.x_im) for c in windows],
-                                    np.int64),
-        prefix + "template": np.array(state.template, np.int64),
-        prefix + "tag": np.array([job.tag for job in jobs], np.int64),
-        prefix + "pulses": np.array([job.pulses for job in jobs], np.int64)})
+        prefix + "latency": np.array((work, sm.QUANTUM + sm.DRAIN_MAX,
+                                      len(jobs) // 4), np.int64)})
 
 
 def test_isolation(sc, bursts=40, fast=3, shared=False, warm=True):

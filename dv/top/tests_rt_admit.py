@@ -2,10 +2,6 @@
 # tests_rt_admit.py : real-time sites without background work, spaced windows
 # =============================================================================
 
-import os
-
-import numpy as np
-
 import gen_top as g
 import saw_model as sm
 import tests_corner as corner
@@ -42,8 +38,8 @@ def expect_claimed(sc, site, ctx, job, windows, least):
 
     The windows that the job claims depend on when its claim FIFO is full,
     so the testbench checks only the fields that every record of the job
-    shares, and check_claims.py compares each record with the model's record
-    of the window named by its SEQ.
+    shares, and check_records.py compares each record with the model and
+    float64 for the window named by its SEQ.
     """
     state = sc.context(site, ctx)
     state.jobs.remove(job)
@@ -51,27 +47,7 @@ def expect_claimed(sc, site, ctx, job, windows, least):
         words = [sm.REC_PULSE | (ctx << 8) | (state.gen << 16) |
                  (state.mode << 27), job.tag, 0, 0, 0, 0, index << 16, 0]
         sc.expect(site, words, CLAIMED_MASKS, g.OPTIONAL)
-    claims = getattr(sc, "claims", None)
-    if claims is None:
-        claims = sc.claims = {"jobs": [], "windows": [], "words": []}
-        original = sc.write_files
-
-        def write_files(out):
-            original(out)
-            np.savez(os.path.join(out, "claims.npz"),
-                     jobs=np.array(claims["jobs"], np.int64),
-                     windows=np.array(claims["windows"], np.int64),
-                     words=np.array(claims["words"], np.int64))
-        sc.write_files = write_files
-    claims["jobs"].append((site, job.tag, least))
-    for capture in windows:
-        result = sm.measure(capture.x_re, capture.x_im, *state.template,
-                            state.mode, state.span, state.main_min,
-                            state.side_max)
-        claims["windows"].append((site, job.tag, capture.seq))
-        claims["words"].append(sm.encode_pulse_record(
-            ctx, state.gen, result, job.tag, capture.timestamp, 0,
-            capture.seq))
+    sc.check_claims(site, ctx, [job], windows, [least])
 
 
 def run_job(sc, site, ctx, pulses, name, tag, cold=False):
