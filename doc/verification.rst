@@ -132,6 +132,10 @@ scoreboard                matches records by site, context, tag and index,
                           compares every field and reserved bit, checks pulse
                           order within a job and a context, and logs job cycles
 reset monitor             every ready and valid output low during reset
+TREADY monitor            in the runs that start it, TREADY of every port in
+                          every cycle against CAP_CTRL.ENABLE and
+                          SITE_CTRL.ENABLE as written on the register bus and
+                          the site errors answered on the ring master
 watchdog                  ends the run when its cycle budget is spent
 ========================  ======================================================
 
@@ -150,6 +154,20 @@ capture stream (``sources.txt``). In large/four_ports it also bounds the
 occupancy of the admitted real-time job from its job record (section 4),
 and in the isolation_cold runs it checks the real-time records and their
 latency with ``dv/top/check_cold.py`` (section 4.2).
+
+The TREADY monitor follows each write of CAP_CTRL or SITE_CTRL from the
+cycle in which both of its channels are taken (the accept) to its response.
+The specification does not state in which of these cycles a register reads
+the written value, only that a read accepted with a write sees it and a
+read after the response does, so TREADY must change once, in a cycle from
+the accept + 1 to the response + 2. After the error response of site s
+(the write response of a record or the last beat of a descriptor read)
+TREADY must keep its value to the third cycle after it and be low from the
+fourth, or by 4 + 2s cycles when an error of another site was answered
+within 2 x NUM_PORTS cycles before. The monitor is started before the first
+enable write. It fails a run that writes an enable of a site whose halt has
+not yet been read back, or that resets a site, because it does not model
+these.
 
 A unit testbench in ``dv/unit`` must not change an input of its unit in the
 time step of the rising edge at which the unit samples it, because the order
@@ -307,6 +325,16 @@ site_cpl_error        completion write errors       ENABLE, registers kept, othe
                                                     exact
 site_capture          site reset with capture       TREADY low in reset, counters       containment
                       running                       cleared, first beat after it
+site_halt_tready      a completion write error on   TREADY of every port in every       containment
+                      site 1 and a descriptor read  cycle (section 3), each halted
+                      error on site 3 while every   port low from the fourth cycle
+                      port is offered a beat in     after its error response until
+                      every cycle, CAP_CTRL         the write that enables it again,
+                      cleared and set on the        the other ports high throughout,
+                      halted site 1, site 3         a beat refused in at least 300
+                      restarted with CAP_CTRL       halted cycles of each, no window
+                      clear and its port enabled    in flight at either abort, every
+                      after the restart             record after the restarts
 cache_preempt         a real-time context preempts  the fills of each step as the       template cache
                       a background context on the   model predicts them, extra misses
                       same template, after seven    per set within the real-time
@@ -1168,6 +1196,12 @@ site_desc_error       pass     486 checks
 site_cpl_error        pass     471 checks
 site_capture          pass     309 checks, streams started with every
                                template warm
+site_halt_tready      pass     185 checks, TREADY as expected in each of
+                               22,363 cycles on every port, each halted port
+                               low 4 cycles after its error response, a beat
+                               refused in 612 and 455 halted cycles, each
+                               change after an enable write 3 cycles after its
+                               accept and at most one after its response
 site_abort_rt         pass     521 checks, no record of another site later
                                than without the fault
 dispatch_rt_wait      pass     185 checks, both stops, every job real-time,

@@ -757,6 +757,7 @@ class saw_tb_host;
     end
     check(data == status, $sformatf("site %0d halted with SITE_STATUS %h, expected %h", site, data,
                                     status));
+    ready_halt_read(site);
     reg_read(site_reg(site, 16'h000), data, resp);
     check(resp == 0 && data[1:0] == 2'b00, $sformatf(
           "halted site %0d SITE_CTRL reads %h (response %0d), expected 0", site, data, resp));
@@ -1224,6 +1225,7 @@ class saw_tb_host;
   endfunction
 
   `include "saw_tb_abort.svh"
+  `include "saw_tb_ready.svh"
 
   // ---------------------------------------------------------------------------
   // Script runner
@@ -1611,6 +1613,21 @@ class saw_tb_host;
         "SRWAIT": begin
           rc = $fscanf(fd, "%d %d %d %h %h", a, b, c, d, e);
           site_reset_wait(int'(a), b, c[0], d[15:0], e[31:0]);
+        end
+        "READYMON": begin
+          fork
+            ready_watch();
+          join_none
+        end
+        "READYEND": begin
+          int halts[$];
+          int refused[$];
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            rc += $fscanf(fd, "%d %d", a, b);
+            halts.push_back(int'(a));
+            refused.push_back(int'(b));
+          end
+          ready_end(halts, refused);
         end
         "HALTWAIT": begin
           rc = $fscanf(fd, "%d %d %h", a, b, c);

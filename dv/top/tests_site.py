@@ -774,6 +774,123 @@ def test_site_capture(sc):
         finish(sc, observed + [victim], {victim: (2, 2)})
 
 
+def test_site_halt_tready(sc):
+    """TREADY of every port, cycle by cycle, across two site halts.
+
+    Site 1 halts on a completion write error and site 3 on a descriptor read
+    error while their ports are offered a beat in every cycle. Each site's
+    next window comes only after its restart, so no window is in flight at
+    either abort.
+    """
+    write_victim = 1
+    read_victim = 3
+    victims = [write_victim, read_victim]
+    observed = [0, 2]
+    failing = 2
+    halted_wait = 300
+    plans = {}
+    observed_sites(sc, plans, observed, 8)
+    plans[write_victim] = Plan(
+        sc, write_victim, g.pulse_centres(3, 1000) +
+        g.pulse_centres(2, OBSERVED_SPACING, first_beat=5064))
+    plans[read_victim] = Plan(
+        sc, read_victim, g.pulse_centres(3, 1000, first_beat=400) +
+        g.pulse_centres(2, OBSERVED_SPACING, first_beat=6400))
+    sc.cycles = 60000
+    contexts = {site: [0] for site in observed + victims}
+    ring = RING_OFFSETS[FAULTY]
+
+    sc.note("the TREADY watch starts before any enable is written")
+    sc.cmd("READYMON")
+    record_entry = g.CQ_REGION + write_victim * g.RING_STRIDE + ring + \
+        32 * failing
+    descriptor_entry = g.DQ_REGION + read_victim * g.RING_STRIDE + ring + 32
+    for entry in (record_entry, descriptor_entry):
+        sc.cmd("MEMERR", "%x" % entry, "%x" % (entry + 32), g.RESP_SLVERR)
+    for site in victims:
+        sc.cmd("ERRALLOW", site)
+    bring_up(sc, FAULTY, plans, contexts)
+    jobs = observed_jobs(sc, FAULTY, plans, observed)
+    first_jobs = {site: add_job(sc, FAULTY, site, 0, 6, 1)
+                  for site in victims}
+    for site in victims:
+        sc.kick(site)
+    for site in observed + victims:
+        active(sc, site, 0)
+
+    # Each site's records come one pulse after its window only once every
+    # template has been touched, which keeps both errors between windows
+    for site in observed + victims:
+        first, last = template_range(sc, site, 0)
+        sc.cmd("FILLWAIT", "%x" % first, "%x" % last,
+               sc.build.tmpl_bytes // LINE_BYTES, 40000)
+    sc.cmd("WAIT", 200)
+
+    sc.note("every port offered a beat in every cycle")
+    for site in observed + victims:
+        sc.write(sm.reg_site(site, "CAP_CTRL"), 1)
+    for site in observed + victims:
+        sc.cmd("SRC", site, plans[site].files[0], 0)
+    sc.cmd("WAIT", 8)
+    for site in observed:
+        sc.cmd("SRCCHK", site)
+    for site in observed:
+        for job, window in zip(jobs[site], plans[site].windows):
+            expect(sc, job, [window])
+
+    sc.note("site 1 halts on the write of its third record")
+    sc.cmd("HALTWAIT", write_victim, RESET_LIMIT, 6)
+    sc.read(sm.reg_site(write_victim, "ERR_CAUSE"), sm.ERR_CPL_WRITE)
+    sc.read(sm.reg_site(write_victim, "CQ_PROD"), failing)
+    expect(sc, first_jobs[write_victim], plans[write_victim].windows[:3],
+           pulses=[g.REQUIRED] * failing + [g.FORBIDDEN], record=g.FORBIDDEN)
+
+    sc.note("CAP_CTRL cleared and set again while ENABLE is clear")
+    sc.write(sm.reg_site(write_victim, "CAP_CTRL"), 0)
+    sc.cmd("WAIT", 40)
+    sc.write(sm.reg_site(write_victim, "CAP_CTRL"), 1)
+
+    sc.note("site 3 halts on the read of its second descriptor")
+    retried = add_job(sc, FAULTY, read_victim, 0, 2, 2)
+    sc.kick(read_victim)
+    sc.cmd("HALTWAIT", read_victim, RESET_LIMIT, 6)
+    sc.read(sm.reg_site(read_victim, "ERR_CAUSE"), sm.ERR_DESC_FETCH)
+    sc.read(sm.reg_site(read_victim, "DQ_CONS"), 1)
+    aborted(sc, first_jobs[read_victim], plans[read_victim].windows)
+    sc.write(sm.reg_site(read_victim, "CAP_CTRL"), 0)
+
+    sc.note("no window was in flight at either abort")
+    for site in victims:
+        sc.read(sm.reg_site(site, "CAP_TRIGGERS"), 3)
+        sc.read(sm.reg_site(site, "CAP_COMMITTED"), 3)
+    sc.cmd("WAIT", halted_wait)
+    sc.cmd("ERRCLR")
+
+    sc.note("site 1 restarts on ENABLE with a new job")
+    resumed = add_job(sc, FAULTY, write_victim, 0, 2, 3)
+    sc.kick(write_victim)
+    sc.write(sm.reg_site(write_victim, "SITE_CTRL"), 1)
+    sc.read(sm.reg_site(write_victim, "SITE_STATUS"), 4)
+    active(sc, write_victim, 0)
+    expect(sc, resumed, plans[write_victim].windows[3:5])
+
+    sc.note("site 3 restarts with its port off, reads the descriptor again")
+    sc.write(sm.reg_site(read_victim, "SITE_CTRL"), 1)
+    active(sc, read_victim, 0)
+    sc.cmd("WAIT", 200)
+    sc.write(sm.reg_site(read_victim, "CAP_CTRL"), 1)
+    expect(sc, retried, plans[read_victim].windows[3:5])
+
+    sc.cmd("WAITTAG", "%x" % PHASE_MASK, "%x" % PHASE_TAGS[FAULTY], sc.cycles)
+    sc.cmd("READYEND", *[value for site in range(sc.build.ports)
+                         for value in ((1, halted_wait) if site in victims
+                                       else (0, 0))])
+    finish(sc, observed + victims, {site: (5, 5) for site in victims},
+           victims)
+    for site in victims:
+        sc.read(sm.reg_site(site, "DQ_CONS"), 2)
+
+
 TESTS = {
     "site_lines": test_site_lines,
     "site_pair": test_site_pair,
@@ -783,4 +900,5 @@ TESTS = {
     "site_desc_error": test_site_desc_error,
     "site_cpl_error": test_site_cpl_error,
     "site_capture": test_site_capture,
+    "site_halt_tready": test_site_halt_tready,
 }

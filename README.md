@@ -328,9 +328,6 @@ weakness, with its reason.
   cycles, a margin of 37. Its windows come first and every other port
   starts after them, so the run no longer has other streams' installs
   during its fine pass, which the cache bench (`make test-unit-tc`) checks.
-- No run checks TREADY of a port while its site is halted after a site
-  error (SITE_CTRL.ENABLE clear), and a probe saw it low, as the
-  specification, section 4.2, states.
 - A host write of CQ_SIZE, or of CQ_CONS backwards or out of range, while
   its site is enabled can take room already reserved, and the reservation
   assertions of saw_ctx_intake would then fire. The specification does not
