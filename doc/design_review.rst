@@ -506,8 +506,10 @@ column names the test or proof that covers each fix.
      - medium
      - The presence flag is kept per slot entry and cleared by the begin
        token, and ``a_energy_latency`` checks the energy stage's latency.
-     - Assertions in ``make test-unit-norm``. No case sends the tokens out
-       of order.
+     - ``make test-unit-norm`` and its small, mid and large builds, whose
+       reference-order case sends the beats late, scattered, across a
+       suspension and ahead of the previous pulse's last token in the slot,
+       with the assertions on.
    * - V5
      - Job fields of saw_ctx_context that reach other units under a valid
        mask had no reset, and two intake flags were reset from an input.

@@ -560,6 +560,17 @@ than any other token of its pulse. Group tokens are at least four cycles
 apart, including tokens that are later dropped. Beats of one slot and phase
 are contiguous, and so are the rows of one pulse.
 
+Within these limits the reference beats of a phase can come before, between or
+after its group tokens, with the last beat up to one cycle after the phase's
+last group token. The first beats of a pulse staged in a slot can arrive
+before the last group token of the pulse still running in that slot, because
+Er is kept per slot and phase, and the running pulse has no phase-0 record
+left to make. Three orders are not allowed: beats of two phases or two slots
+interleaved, a last beat more than one cycle after the phase's last group
+token, and beats of a pulse before its begin token. The assertions
+``a_energy_ready`` and ``a_energy_latency`` check that every phase record
+reads a complete Er of its own pulse.
+
 A pulse starts with a group token of pass ``PASS_MAIN``, phase 0, flagged
 ``first_of_phase``, at lag -32, in a slot holding a staged begin token. The
 same token without a staged begin restarts the suspended pulse of that slot.

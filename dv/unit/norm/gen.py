@@ -260,6 +260,9 @@ class Stream:
         self.t = 20
         self.load_free = 0
         self.stalls = False
+        self.ref_order = "first"
+        self.ref_free = 0
+        self.mac_cycles = []
 
     @staticmethod
     def put(channel, cycle, value):
@@ -293,11 +296,8 @@ class Stream:
             cycles.append(cycle)
             cycle += 1
         if send_ref:
-            for beat, ref_cycle in enumerate(cycles):
-                samples = pulse["r"][phase][LANES * beat:LANES * (beat + 1)]
-                self.put(self.ref, ref_cycle, pack([
-                    (slot, 2), (phase, build.phase_w), (beat == 0, 1),
-                    (beat == build.group_cycles - 1, 1), (beat_bits(samples), 192)]))
+            self.send_ref(pulse, slot, phase, cycles)
+        self.mac_cycles = cycles
         fields = []
         for j in reversed(range(GROUP_LAGS)):
             re, im = corr[lag_start - LAG_MIN + j][phase]
@@ -308,6 +308,32 @@ class Stream:
             (last_phase, 1), (last_pulse, 1), (pack(fields), 32 * 2 * GROUP_LAGS)]))
         self.t = cycle
         return token_cycle
+
+    def send_ref(self, pulse, slot, phase, cycles):
+        build = self.build
+        assert len(cycles) == build.group_cycles and cycles == sorted(cycles)
+        assert cycles[0] >= self.ref_free, "reference beats of two phases interleaved"
+        for beat, ref_cycle in enumerate(cycles):
+            samples = pulse["r"][phase][LANES * beat:LANES * (beat + 1)]
+            self.put(self.ref, ref_cycle, pack([
+                (slot, 2), (phase, build.phase_w), (beat == 0, 1),
+                (beat == build.group_cycles - 1, 1), (beat_bits(samples), 192)]))
+        self.ref_free = cycles[-1] + 1
+
+    # Reference beats of a whole phase, placed once its last group token is
+    # known. "late" sends them in the last cycles allowed, the last one a
+    # cycle after that token, and "spread" scatters them over the phase with
+    # its group tokens in between.
+    def send_ref_phase(self, pulse, slot, phase, mac_cycles, last_token):
+        count = self.build.group_cycles
+        first = max(self.ref_free, mac_cycles[0])
+        if self.ref_order == "late":
+            cycles = list(range(last_token + 2 - count, last_token + 2))
+        else:
+            choices = self.rng.choice(np.arange(first, last_token + 1), count - 1, replace=False)
+            cycles = sorted(int(c) for c in choices) + [last_token + 1]
+        assert cycles[0] >= first
+        self.send_ref(pulse, slot, phase, cycles)
 
     def expect_result(self, pulse, token_cycle):
         build = self.build
@@ -336,8 +362,16 @@ class Stream:
                     for group in range(LAG_GROUPS)]
             plan += [(1, phase, pulse["model"]["lf"], True, True)
                      for phase in range(build.num_phases)]
+        held = self.ref_order != "first"
+        phase_cycles = []
         for step, (pass_fine, phase, lag_start, first, last_phase) in enumerate(plan):
             if stop_groups is not None and done == stop_groups:
+                # A phase cut by a suspension sends its beats in full, and
+                # again when it restarts
+                if held and phase_cycles:
+                    start = max(self.ref_free, phase_cycles[0])
+                    self.send_ref(pulse, slot, phase,
+                                  list(range(start, start + build.group_cycles)))
                 if abandon_at_stop:
                     # The abandon lands after the last MAC of the group but
                     # before its token, which then must be ignored.
@@ -353,7 +387,11 @@ class Stream:
                 self.t += 16 - build.token_delay
             last_pulse = step == len(plan) - 1
             cycle = self.group_token(pulse, slot, pass_fine, phase, lag_start, first, last_phase,
-                                     last_pulse, first)
+                                     last_pulse, first and not held)
+            phase_cycles = ([] if first else phase_cycles) + self.mac_cycles
+            if held and last_phase:
+                self.send_ref_phase(pulse, slot, phase, phase_cycles, cycle)
+                phase_cycles = []
             done += 1
             if pulse["mode"] == 1 and not pass_fine and last_phase:
                 self.lc.append((cycle, pack([(slot, 2), (pulse["model"]["lc"] + LAG_MIN, 7)])))
@@ -650,7 +688,51 @@ def schedule(build):
     stream.load_free = stream.t
     run_sequence([random_pulse(build, rng, headers, mode) for mode in (0, 1)])
     stream.t += 80
+
+    # Reference beats in every order the interface allows
+    reference_orders(build, rng, headers, stream, next_slot, run_sequence)
     return stream
+
+
+def reference_orders(build, rng, headers, stream, next_slot, run_sequence):
+    """Reference beats late, scattered, and ahead of another pulse's tokens."""
+    # Last beat of every phase one cycle after the phase's last group token,
+    # and beats scattered over the phase with stalls, both modes
+    for order, stalls in (("late", False), ("spread", True)):
+        stream.ref_order = order
+        stream.stalls = stalls
+        run_sequence([random_pulse(build, rng, headers, mode) for mode in (0, 1, 1, 0)])
+        stream.t += 60
+    stream.stalls = False
+
+    # Suspension and resume with held beats
+    for order, mode, stop in (("late", 0, 6), ("spread", 0, 9), ("late", 1, 2)):
+        stream.ref_order = order
+        pulse_a = random_pulse(build, rng, headers, mode)
+        pulse_b = random_pulse(build, rng, headers, 1)
+        slot_a, slot_b = next_slot(), next_slot()
+        stream.t = max(stream.t, stream.load(pulse_a, slot_a, stream.t))
+        stream.load(pulse_b, slot_b, stream.t + 3)
+        phase = stream.run(pulse_a, slot_a, stop_groups=stop)
+        stream.t = max(stream.t, stream.load_free)
+        stream.run(pulse_b, slot_b)
+        stream.run(pulse_a, slot_a, start_phase=phase if pulse_a["mode"] == 0 else 0)
+        stream.t += 20
+
+    # A pulse staged in the slot of the running one starts its MAC cycles
+    # right after the last MAC of that pulse, so its first beats come before
+    # the last group token and the last phase record of the pulse before it
+    stream.ref_order = "first"
+    pulses = [random_pulse(build, rng, headers, mode) for mode in (0, 1, 0, 1, 1)]
+    slot = next_slot()
+    stream.t = max(stream.t, stream.load(pulses[0], slot, stream.t))
+    for index, pulse in enumerate(pulses):
+        stream.run(pulse, slot)
+        if index + 1 < len(pulses):
+            last_token = stream.t - 1 + build.token_delay
+            stream.load(pulses[index + 1], slot, stream.t - 1)
+            assert stream.t < last_token
+    stream.t += 80
 
 
 # -----------------------------------------------------------------------------

@@ -368,9 +368,6 @@ weakness, with its reason.
   saw_cap carry no stated derivation (design review record, row V9).
 - saw_frac's error-report registers are read only by the assertions of
   saw_top, because a fill error poisons its job through the cache.
-- The reference-energy order of the normalizer is checked by the assertions
-  `a_energy_ready` and `a_energy_latency` only, and no bench case sends the
-  tokens out of order.
 - Verilator 5.052 does not count an `if` arm that leaves a function through
   `return`, so three such points of saw_norm_side and saw_tc_repl count as
   uncovered although they are reached.
