@@ -538,15 +538,20 @@ column names the test or proof that covers each fix.
    * - V9
      - The normalizer's per-slot tables were sized for four slots, one more
        than the correlator has, and saw_seg sized its reserve sums for at
-       most eight sites without a check.
+       most eight sites without a check. The history and staging depths of
+       saw_cap had margins of four entries with no stated derivation.
      - low
      - The normalizer's tables are sized by XCOR_SLOTS, the correlator's
        slot count, with an elaboration check on the width of the slot number
        and the assertion ``a_slots_in_range`` (section 8). saw_seg stops
-       elaboration for a build with more sites than its sums hold.
+       elaboration for a build with more sites than its sums hold. The
+       capture depths are unchanged, and their bounds are derived in the
+       microarchitecture document, section 3.1.1.
      - ``make test-unit-norm``, ``make test-unit-xnorm`` and their small,
        mid and large builds, ``make lint`` (the saw_seg check fires on a
-       16-site build list), ``make test-unit-seg``.
+       16-site build list), ``make test-unit-seg``, ``make test-unit-cap``
+       and its small and mid builds (the drain_rule cases reach every
+       derived bound).
 
 7. Review of the Warm-Before-Run Change
 =======================================

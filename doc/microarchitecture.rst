@@ -94,6 +94,50 @@ saw_seg only, never on a loader read in the same cycle. A port is granted
 whenever the second register is empty. A loader read of a row that still
 waits in either register returns the written data.
 
+3.1.1 Capture Buffer Depths
+---------------------------
+
+A beat stays in the history of saw_cap until the rows of its window have been
+made from it. A row waits in the staging buffer until the port's write
+register takes it, and a window holds an entry of the window table from its
+trigger until its header or cancel is taken by that register. The depths are
+derived for the closest windows that the drain rule protects (specification,
+section 4.2). P ports are in use, each starting a window every
+S = ceil(5P(R + 1)/4) cycles, where R = W/8, with PRE = W - 1 and the trigger
+in lanes 0 to 6. The loader takes the L = S - P(R + 1) cycles of each spacing
+that the rule leaves to it in one run, which starts in the first cycle in
+which the window's first row could be written. After the run the other ports
+are served first. The depths and bounds are listed in the following table.
+
+=============  ============  ==========  ==================================================
+Entry          Depth         Bound       Derivation
+=============  ============  ==========  ==================================================
+history        R + 4 beats   R + 2       the first row starts R beats before the trigger
+                                         beat, which is held with the beat that arrives
+                                         while the trigger is registered, rows are then
+                                         made no slower than beats arrive, and the
+                                         holdoff of at least W samples ends the rows of
+                                         a window before the next window starts
+staging        R + 4 rows    R - 1 - T   the first row leaves P + 2 cycles after the
+                                         window starts, once the other ports' segment
+                                         requests have been answered, and the others
+                                         wait for the loader's run and then for one
+                                         turn in P
+window table   4 windows     2           the port gets R + 1 turns in each spacing, so a
+                                         header leaves before the window after next
+                                         starts
+=============  ============  ==========  ==================================================
+
+T is the number of the port's turns between the end of the loader's run and
+the last row of the window, max(0, R - P - 2 - L) / P rounded down. In the
+default build the bounds come to 10 beats, 7 rows and 2 windows with two or
+four ports, and the staging bound to 5 rows with one port. The capture bench
+(``make test-unit-cap`` and its small and mid builds) runs this case for one,
+two and four ports, as many as its build has, and requires every high-water
+mark to equal its bound and every window to be stored. Windows closer than S
+can be dropped, as the specification allows, so no guarantee rests on the
+margins above the bounds.
+
 3.2 Window Buffer to Job Table
 ------------------------------
 

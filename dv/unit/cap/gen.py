@@ -22,8 +22,14 @@ READY_ALWAYS = 0
 READY_RANDOM = 1
 READY_SLOW = 2
 READY_SHARED = 3
+READY_RULE = 4
 
-CFG_WORDS = 16
+CFG_WORDS = 24
+
+# Seven samples of a burst stay below the threshold and eight reach it
+BURST_LOW = 950
+BURST_HIGH = 1000
+BURST_THRESHOLD = 14_200_000
 
 
 def to_u12(x):
@@ -92,6 +98,13 @@ class Stream:
         self.i[at:end] = np.clip(pi[: end - at], -2048, 2047)
         self.q[at:end] = np.clip(pq[: end - at], -2048, 2047)
 
+    def burst(self, at, length):
+        """Random samples of large magnitude, whose E8 crosses BURST_THRESHOLD
+        at the eighth sample of the burst and stays above it."""
+        for part in (self.i, self.q):
+            magnitude = self.rng.integers(BURST_LOW, BURST_HIGH + 1, length)
+            part[at:at + length] = magnitude * self.rng.choice([-1, 1], length)
+
     def constant(self, at, length, value_i, value_q):
         self.i[at:at + length] = value_i
         self.q[at:at + length] = value_q
@@ -115,11 +128,12 @@ def build_episodes(win):
     episodes = []
 
     def add(name, stream, pre, holdoff, thr, ready, refuse=0, gap=0,
-            site_reset=0, disable=0, tail_reset=0, drops=0, site_keep=0):
+            site_reset=0, disable=0, tail_reset=0, drops=0, site_keep=0, rule=None):
         episodes.append(dict(name=name, stream=stream, pre=pre, holdoff=holdoff,
                              threshold=thr, ready=ready, refuse=refuse, gap=gap,
                              site_reset=site_reset, disable=disable,
-                             tail_reset=tail_reset, drops=drops, site_keep=site_keep))
+                             tail_reset=tail_reset, drops=drops, site_keep=site_keep,
+                             rule=rule or (0, 0, 0, 0, 0, 0)))
 
     # Half-window pretrigger, blanking, gaps, write backpressure, a pause
     s = Stream(rng, 2400)
@@ -186,6 +200,14 @@ def build_episodes(win):
     random_pulses(rng, s, 40, 16, (win, 400), win)
     add("site_keep", s, win // 2, win, threshold, READY_ALWAYS, site_reset=500, site_keep=1)
 
+    # Windows of P ports at the drain rule, longest pretrigger, trigger in lane 0
+    for ports in (1, 2, 4):
+        spacing, loader, history, stage, table, phase = drain_rule(win, ports)
+        s = Stream(rng, 60 * spacing + 4 * rows + 64, noise=0)
+        s.burst(8 * 40 + 1, 8 * 48 * spacing)
+        add(f"drain_rule_{ports}", s, win - 1, LANES * spacing, BURST_THRESHOLD,
+            READY_RULE, rule=(ports, loader, history, stage, table, phase))
+
     # Compute expectations
     for ep in episodes:
         st = ep["stream"]
@@ -198,6 +220,28 @@ def build_episodes(win):
     return episodes, rows
 
 
+def drain_rule(win, ports):
+    """Port model and buffer bounds of the drain rule for P ports in use
+    (interface specification, section 4.2, microarchitecture document,
+    section 3.1.1).
+
+    Windows start at the closest spacing that the rule allows. The loader
+    takes the fifth of the write cycles that the rule leaves to it in one run,
+    placed from the cycle in which the window's first row could first be
+    written, and after it the other ports go first.
+    """
+    rows = win // LANES
+    writes = ports * (rows + 1)
+    spacing = -(-5 * writes // 4)
+    loader = spacing - writes
+    loader_phase = ports + 2
+    history = rows + 2
+    turns = max(0, rows - ports - 2 - loader) // ports
+    stage = rows - 1 - turns
+    table = 2
+    return spacing, loader, history, stage, table, loader_phase
+
+
 def write(build, win):
     episodes, rows = build_episodes(win)
     os.makedirs(build, exist_ok=True)
@@ -206,7 +250,7 @@ def write(build, win):
         words = [len(ep["beats"]), len(beats), len(ep["trig"]), len(trig), ep["pre"],
                  ep["holdoff"], ep["threshold"], ep["ready"], ep["refuse"], ep["gap"],
                  ep["site_reset"], ep["disable"], ep["tail_reset"], ep["drops"],
-                 ep["site_keep"]]
+                 ep["site_keep"]] + list(ep["rule"])
         cfg += words + [0] * (CFG_WORDS - len(words))
         beats += ep["beats"]
         trig += ep["trig"]

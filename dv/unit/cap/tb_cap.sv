@@ -10,7 +10,7 @@ module tb_cap #(
   localparam int CLK_HALF = 5;
   localparam int WATCHDOG = 600000;
   localparam int PORT_ID = NUM_PORTS - 1;
-  localparam int CFG_WORDS = 16;
+  localparam int CFG_WORDS = 24;
   localparam int MAX_EPISODES = 32;
   localparam int MAX_BEATS = 65536;
   localparam int MAX_TRIG = 2048;
@@ -24,6 +24,7 @@ module tb_cap #(
   localparam int READY_RANDOM = 1;
   localparam int READY_SLOW = 2;
   localparam int READY_SHARED = 3;
+  localparam int READY_RULE = 4;
   localparam int SHARED_PORTS = 8;
   localparam int LOADER_PERIOD = 160;
   localparam int LOADER_BUSY = 27;
@@ -94,6 +95,12 @@ module tb_cap #(
   int ep_tail_reset;
   int ep_drops;
   int ep_site_keep;
+  int ep_rule_ports;
+  int ep_rule_loader;
+  int ep_rule_phase;
+  int ep_bound_history;
+  int ep_bound_stage;
+  int ep_bound_table;
 
   // ---------------------------------------------------------------------------
   // Check bookkeeping
@@ -125,13 +132,13 @@ module tb_cap #(
     S_OPEN
   } seg_status_e;
 
-  seg_status_e               seg_status       [ NUM_SEG];
-  int                        seg_rows         [ NUM_SEG] [WIN_ROWS+1];
-  logic        [      255:0] seg_data         [ NUM_SEG] [WIN_ROWS+1];
-  int                        seg_pool         [       $];
+  seg_status_e               seg_status        [ NUM_SEG];
+  int                        seg_rows          [ NUM_SEG] [WIN_ROWS+1];
+  logic        [      255:0] seg_data          [ NUM_SEG] [WIN_ROWS+1];
+  int                        seg_pool          [       $];
 
-  bit                        committed        [MAX_TRIG];
-  bit                        refused          [MAX_TRIG];
+  bit                        committed         [MAX_TRIG];
+  bit                        refused           [MAX_TRIG];
   int                        beat_ptr;
   int                        accepted;
   int                        requests;
@@ -146,6 +153,26 @@ module tb_cap #(
   int                        keep_beats;
   int                        granted_open;
   bit                        scoring;
+
+  // Drain-rule port model: the loader takes its cycles a set time after each
+  // window's request, and the port gets every P-th cycle left to the writes,
+  // the other ports first after the loader's run
+  int                        loader_wait;
+  int                        loader_left;
+  int                        free_cycles;
+  bit                        prev_alloc_req;
+
+  // Buffer fill counted from the port and the extractor strobes
+  int                        stored_beats;
+  int                        started;
+  int                        window_row;
+  int                        window_first_beat;
+  int                        rows_made;
+  int                        rows_written;
+  int                        finals_written;
+  int                        high_history;
+  int                        high_stage;
+  int                        high_table;
 
   // Allocation answer in flight
   bit                        ack_pending;
@@ -171,19 +198,37 @@ module tb_cap #(
       committed[t] = 1'b0;
       refused[t]   = 1'b0;
     end
-    accepted     = 0;
-    requests     = 0;
-    refusals     = 0;
-    cancels      = 0;
-    headers      = 0;
-    seq_expect   = 0;
-    last_trig    = -1;
-    granted_open = 0;
-    ack_pending  = 1'b0;
-    prev_wr_wait = 1'b0;
-    reset_beats  = 0;
-    keep_beats   = 0;
-    headers_lost = 0;
+    accepted       = 0;
+    requests       = 0;
+    refusals       = 0;
+    cancels        = 0;
+    headers        = 0;
+    seq_expect     = 0;
+    last_trig      = -1;
+    granted_open   = 0;
+    ack_pending    = 1'b0;
+    prev_wr_wait   = 1'b0;
+    reset_beats    = 0;
+    keep_beats     = 0;
+    headers_lost   = 0;
+    loader_wait    = -1;
+    loader_left    = 0;
+    free_cycles    = 0;
+    prev_alloc_req = 1'b0;
+    stored_beats   = 0;
+    started        = 0;
+    window_row     = 0;
+    rows_made      = 0;
+    rows_written   = 0;
+    finals_written = 0;
+    high_history   = 0;
+    high_stage     = 0;
+    high_table     = 0;
+  endfunction
+
+  // Beat index of a sample, rounded down for the zero samples before 0
+  function automatic int beat_of(input int sample);
+    return (sample >= 0) ? sample / LANES : -((LANES - 1 - sample) / LANES);
   endfunction
 
   function automatic int find_trigger(logic [63:0] ts);
@@ -208,7 +253,49 @@ module tb_cap #(
     prev_rst_n    = rst_n;
   end
 
+  // The history holds the beats from the oldest one a row reads to the
+  // newest one stored. The staging buffer holds the rows made and not yet
+  // taken by the write register, and the window table every window from its
+  // start until its header or cancel is taken.
+  task automatic measure_fill();
+    int in_stage;
+    int in_table;
+    in_stage   = rows_made - rows_written - int'(wr_valid && (wr.kind == WR_DATA));
+    in_table   = started - finals_written - int'(wr_valid && (wr.kind != WR_DATA));
+    high_stage = (in_stage > high_stage) ? in_stage : high_stage;
+    high_table = (in_table > high_table) ? in_table : high_table;
+
+    if (dut.start) begin
+      int trig;
+      check(started < ep_trig_n, "window started without a trigger");
+      trig = int'(trig_mem[ep_trig_base+started]);
+      window_first_beat = beat_of(trig - ((ep_pre > WIN_LEN - 1) ? WIN_LEN - 1 : ep_pre));
+      window_row = 0;
+      started++;
+    end
+    if (dut.ext_push) begin
+      int held = stored_beats - (window_first_beat + window_row);
+      high_history = (held > high_history) ? held : high_history;
+      window_row++;
+      rows_made++;
+    end
+    if (dut.det_valid) begin
+      stored_beats++;
+    end
+    if (wr_valid && wr_ready) begin
+      if (wr.kind == WR_DATA) begin
+        rows_written++;
+      end else begin
+        finals_written++;
+      end
+    end
+  endtask
+
   task automatic observe();
+    if (ep_ready == READY_RULE) begin
+      measure_fill();
+    end
+
     // Stream: never backpressure while enabled and out of reset
     if (prev_rst_n) begin
       check(tready == (prev_enable && !prev_site_rst && !site_rst),
@@ -246,7 +333,11 @@ module tb_cap #(
     end else if (alloc_req && !ack_pending) begin
       ack_pending = 1'b1;
       // The buffer answers after one cycle plus its round-robin wait
-      ack_delay   = $urandom_range((ep_ready == READY_SHARED) ? SHARED_PORTS : NUM_PORTS, 1);
+      if (ep_ready == READY_RULE) begin
+        ack_delay = ep_rule_ports;
+      end else begin
+        ack_delay = $urandom_range((ep_ready == READY_SHARED) ? SHARED_PORTS : NUM_PORTS, 1);
+      end
     end
 
     // Row writes
@@ -336,7 +427,8 @@ module tb_cap #(
       end
     end
 
-    // Allocation answer after a random delay
+    // Allocation answer after a random delay, or after the requests of the
+    // other ports of the drain rule
     alloc_ack = 1'b0;
     alloc_ok  = 1'b0;
     if (ack_pending) begin
@@ -356,6 +448,24 @@ module tb_cap #(
       READY_ALWAYS: wr_ready = 1'b1;
       READY_RANDOM: wr_ready = $urandom_range(1, 0) == 1;
       READY_SLOW: wr_ready = (cycle % 12) == 0;
+      READY_RULE: begin
+        if (alloc_req && !prev_alloc_req) begin
+          loader_wait = ep_rule_phase;
+        end
+        prev_alloc_req = alloc_req;
+        if (loader_wait == 0) begin
+          loader_left = ep_rule_loader;
+        end
+        loader_wait = (loader_wait >= 0) ? loader_wait - 1 : -1;
+        if (loader_left > 0) begin
+          wr_ready = 1'b0;
+          loader_left--;
+          free_cycles = 0;
+        end else begin
+          wr_ready = (free_cycles % ep_rule_ports) == ep_rule_ports - 1;
+          free_cycles++;
+        end
+      end
       default: wr_ready = ((cycle % SHARED_PORTS) == 3) && ((cycle % LOADER_PERIOD) >= LOADER_BUSY);
     endcase
   endtask
@@ -368,21 +478,27 @@ module tb_cap #(
 
   task automatic load_episode(input int e);
     int b = 1 + e * CFG_WORDS;
-    ep_beats      = int'(cfg_mem[b+0]);
-    ep_beat_base  = int'(cfg_mem[b+1]);
-    ep_trig_n     = int'(cfg_mem[b+2]);
-    ep_trig_base  = int'(cfg_mem[b+3]);
-    ep_pre        = int'(cfg_mem[b+4]);
-    ep_holdoff    = int'(cfg_mem[b+5]);
-    ep_threshold  = int'(cfg_mem[b+6]);
-    ep_ready      = int'(cfg_mem[b+7]);
-    ep_refuse     = int'(cfg_mem[b+8]);
-    ep_gap        = int'(cfg_mem[b+9]);
-    ep_site_reset = int'(cfg_mem[b+10]);
-    ep_disable    = int'(cfg_mem[b+11]);
-    ep_tail_reset = int'(cfg_mem[b+12]);
-    ep_drops      = int'(cfg_mem[b+13]);
-    ep_site_keep  = int'(cfg_mem[b+14]);
+    ep_beats         = int'(cfg_mem[b+0]);
+    ep_beat_base     = int'(cfg_mem[b+1]);
+    ep_trig_n        = int'(cfg_mem[b+2]);
+    ep_trig_base     = int'(cfg_mem[b+3]);
+    ep_pre           = int'(cfg_mem[b+4]);
+    ep_holdoff       = int'(cfg_mem[b+5]);
+    ep_threshold     = int'(cfg_mem[b+6]);
+    ep_ready         = int'(cfg_mem[b+7]);
+    ep_refuse        = int'(cfg_mem[b+8]);
+    ep_gap           = int'(cfg_mem[b+9]);
+    ep_site_reset    = int'(cfg_mem[b+10]);
+    ep_disable       = int'(cfg_mem[b+11]);
+    ep_tail_reset    = int'(cfg_mem[b+12]);
+    ep_drops         = int'(cfg_mem[b+13]);
+    ep_site_keep     = int'(cfg_mem[b+14]);
+    ep_rule_ports    = int'(cfg_mem[b+15]);
+    ep_rule_loader   = int'(cfg_mem[b+16]);
+    ep_bound_history = int'(cfg_mem[b+17]);
+    ep_bound_stage   = int'(cfg_mem[b+18]);
+    ep_bound_table   = int'(cfg_mem[b+19]);
+    ep_rule_phase    = int'(cfg_mem[b+20]);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -393,6 +509,10 @@ module tb_cap #(
     int expect_trig;
     int expect_commit;
     load_episode(e);
+    if ((ep_ready == READY_RULE) && (ep_rule_ports > NUM_PORTS)) begin
+      $display("%s: episode %0d needs %0d ports, skipped", NAME, e, ep_rule_ports);
+      return;
+    end
     $display("%s: episode %0d, %0d beats, %0d triggers, pre %0d, holdoff %0d", NAME, e, ep_beats,
              ep_trig_n, ep_pre, ep_holdoff);
 
@@ -517,6 +637,23 @@ module tb_cap #(
     end
     $display("%s:   %0d committed, %0d refused, %0d dropped (%0d after allocation)", NAME, headers,
              refusals, cnt.drop_drain, cancels);
+
+    // Each high-water mark must reach its derived bound and fit its depth
+    if (ep_ready == READY_RULE) begin
+      $display("%s:   %0d ports, history %0d of %0d, staging %0d of %0d, windows %0d of %0d", NAME,
+               ep_rule_ports, high_history, $bits(dut.hist_valid_r), high_stage, dut.STAGE_DEPTH,
+               high_table, $bits(dut.win_closed_r));
+      check(started == ep_trig_n, "a window did not start");
+      check(high_history == ep_bound_history, $sformatf(
+            "history held %0d beats, derived bound %0d", high_history, ep_bound_history));
+      check(high_stage == ep_bound_stage, $sformatf(
+            "staging held %0d rows, derived bound %0d", high_stage, ep_bound_stage));
+      check(high_table == ep_bound_table, $sformatf(
+            "window table held %0d windows, derived bound %0d", high_table, ep_bound_table));
+      check(high_history <= $bits(dut.hist_valid_r), "history bound above its depth");
+      check(high_stage <= dut.STAGE_DEPTH, "staging bound above its depth");
+      check(high_table <= $bits(dut.win_closed_r), "window table bound above its depth");
+    end
 
     // Global reset in the middle of traffic: replay the stream and cut it
     if (ep_tail_reset != 0) begin

@@ -364,8 +364,6 @@ weakness, with its reason.
   `i_maint_ready` inputs of saw_ctx are not timed across units at that
   period. The groups sched+ctx+fault+regs, q+ctx+fault, cap+fault and
   xcor+frac were run one by one (implementation document, section 5.2).
-- The margins of four entries in the capture history and staging depths of
-  saw_cap carry no stated derivation (design review record, row V9).
 - saw_frac's error-report registers are read only by the assertions of
   saw_top, because a fill error poisons its job through the cache.
 - Verilator 5.052 does not count an `if` arm that leaves a function through
