@@ -398,12 +398,14 @@ given in the following table.
 ==========  ========================  ======================  =========  ====================================
 Unit        Output                    Input                   Slack      Start and end
 ==========  ========================  ======================  =========  ====================================
-saw_sched   ``o_pick_valid``          ``i_pulse``             -355 ps    active job of a context in saw_ctx
-                                                                         to the abandon flag of saw_ctx
-saw_sched   ``o_pick_valid``          ``i_rt``                3 ps       as above
-saw_sched   ``o_pick_valid``          ``i_ready``             266 ps     as above
-saw_sched   ``o_pick_valid``          ``i_site_rst``          662 ps     saw_fault to the abandon flag
-saw_sched   ``o_pick_valid``          ``i_global_enable``     1,115 ps   saw_regs to the abandon flag
+saw_sched   ``o_pick_valid``          ``i_ready``             455 ps     record request of a context in
+                                                                         saw_ctx to the ready flag of a
+                                                                         context
+saw_sched   ``o_pick_valid``          ``i_pulse``             711 ps     offer copy of a context to the
+                                                                         ready flag of a context
+saw_sched   ``o_pick_valid``          ``i_rt``                899 ps     as above
+saw_sched   ``o_pick_valid``          ``i_site_rst``          704 ps     saw_fault to the ready flag
+saw_sched   ``o_pick_valid``          ``i_global_enable``     1,157 ps   saw_regs to the ready flag
 saw_ctx     ``o_desc_ready``          ``i_desc``              1,989 ps   descriptor buffer of saw_q to its
                                                                          offer register
 saw_ctx     ``o_site_inval_grant``    ``i_site_inval_req``    2,460 ps   saw_fault to saw_fault
@@ -417,18 +419,13 @@ saw_cap     ``o_tready``              ``i_rst_n``             1,405 ps   block r
 ==========  ========================  ======================  =========  ====================================
 
 The rows of ``o_pick_valid`` were taken on the current RTL, with new
-netlists of saw_sched and saw_ctx. The pick path fails. It first failed by
-214 ps at the room flags of ``saw_ctx_intake``, which now form both
-outcomes of the dispatch draw and take the pick as a late select (proven
-equivalent with Yosys). The same path then fails by 355 ps at the abandon
-flag of saw_ctx and by 280 ps or more at about 40 registers of saw_ctx,
-among them the abandon arbiter and the drain counts, ready and last flags
-of the contexts. Of its 3,058 ps, about 1,140 ps are spent in saw_ctx
-before ``i_pulse``, 920 ps in saw_sched and 1,000 ps in saw_ctx after
-``o_pick_valid``. About 650 ps of the first part are a chain of BUFx2
-cells on the fan-out of ``active_r``, which a resized netlist would not
-keep, but the path needs a register on one side of saw_sched all the
-same, and none was added. The
+netlists of saw_sched, saw_ctx, saw_fault and saw_regs. The offer of a
+context leaves saw_ctx from registers (microarchitecture document, section
+3.4.1), and the room flags of ``saw_ctx_intake`` take the pick as a late
+select. The worst pick path runs from the record request of a context
+through the side-record arbiter and the room of the record queue into
+``o_sched_ready``, through the pick check of saw_sched, and through the
+dispatch of a context into its ready flag. The
 other inputs of ``o_desc_ready`` keep 2,072 ps (``i_site_down``),
 2,127 ps (``i_site_rst``) and 2,222 ps (``i_desc_valid``). The group xcor+frac, which holds the paths of saw_xcor and saw_frac
 between the two units, was run with ``make chain-group-xcor+frac

@@ -193,7 +193,7 @@ relative to the ideal share WEIGHT_s / sum of WEIGHT (specification, section
 | preemption point to first MAC | 16 | 1 | `make test-unit-xcor` |
 | later real-time pulse behind a background pulse of the running context in the next slot, ready or window to first MAC, bench model with a 16-cycle load, 8-cycle lag groups and an 8-cycle switch | load, one lag group and the switch | 29 to 35, 33 and 41 in the withdraw cases (the second with no dispatch taken for 6 cycles after the withdraw), 37 worst over the sparse real-time windows | `make test-unit-sched` |
 | worst setup slack at the slow corner before placement, every unit | 0 ps | 587 ps (saw_ctx, 116,441 cells, current RTL), with saw_sched, saw_ctx, saw_xcor, saw_q, saw_regs, saw_fault, saw_frac, saw_stat and saw_cap taken at 2,777.78 ps and saw_seg, saw_norm and saw_tc at 2,780 ps (implementation document, section 4) | `make synth-unit-<name>`, then `make synth-summary` |
-| combinational paths through one unit into another, register to register across the joined netlists before placement | 0 ps | -355 ps, saw_ctx through `o_pick_valid` of saw_sched back into saw_ctx (group sched+ctx+fault+regs on the current RTL); 931 ps in the group xcor+frac (the switch and beat chains 1,185 and 1,307 ps from registers); the groups with saw_norm, saw_tc and saw_seg not run at 2,777.78 ps (implementation document, section 5.2) | `make chain-group-sched+ctx+fault+regs CHAIN_GROUPS=sched+ctx+fault+regs` |
+| combinational paths through one unit into another, register to register across the joined netlists before placement | 0 ps | 455 ps in the group sched+ctx+fault+regs, from the record request of a context of saw_ctx through `o_pick_valid` of saw_sched to a ready flag of saw_ctx; 931 ps in the group xcor+frac (the switch and beat chains 1,185 and 1,307 ps from registers); the groups with saw_norm, saw_tc and saw_seg not run at 2,777.78 ps (implementation document, section 5.2) | `make chain-group-sched+ctx+fault+regs CHAIN_GROUPS=sched+ctx+fault+regs` |
 | layout of saw_fault, saw_sched, saw_regs, saw_q, saw_frac, the miss registers of saw_tc, the sequencer and window rows of saw_xcor, and one of the 16 lag rows of its MAC array (43,051 cells, setup 1,211 ps at WC): worst setup and hold slack at WC and BC, DRC, unrouted nets | 0 ps, 0, 0 | setup 426 ps (saw_sched), hold 8 ps (saw_q), 0 DRC, 0 unrouted (implementation document, section 6); saw_sched (426 ps), saw_q (847 ps, hold 8 ps), the miss registers of saw_tc (771 ps) and the sequencer of saw_xcor (973 ps) laid out on the current RTL at the 360 MHz period, the others at 2,780 ps | `make pnr-<entry>`, then `make pnr-summary` |
 | gate-level netlist of saw_fault (414 cells, 72 flops) under its unit testbench, 1,884,896 checks over 63,747 cycles, replayed from unknown start values: cycles with an unknown output after reset, outputs that differ from the RTL | 0 | 0 and 0 | `make gate` |
 | the same for saw_sched (13,113 cells, 808 flops), 50,256 checks over 4,824,703 cycles, with the wait checker bound to the netlist and the 16 registers that the bench reads inside the unit equal to the RTL's in every cycle | 0 | 0 and 0 | `make gate-sched` |
@@ -346,21 +346,18 @@ weakness, with its reason.
   (`make gate`), at zero delay, and no top-level test runs on a netlist.
   The scheduler bench's check of the assertion counter `wait_work_r` runs
   on the RTL only, because a netlist does not keep it.
-- The paths from the job state of saw_ctx through `o_pick_valid` of
-  saw_sched back into saw_ctx fail at the slow corner before placement, by
-  355 ps at worst, at about 40 registers of saw_ctx (the abandon arbiter,
-  the contexts' drain counts and offer flags). The room flags of the intake,
-  the first endpoint found at 214 ps, now take the pick as a late select
-  and are no longer among them. The netlists are not resized, and about
-  650 ps of the path are chains of BUFx2 cells on the fan-out of a
-  context's `active_r`, but the path needs a register on one side of
-  saw_sched, which was not added (implementation document, section 5.2).
 - `make chain-timing` fails with its default groups, because saw_seg,
   saw_norm and saw_tc were not synthesized at 2,777.78 ps. The paths
   through them, the `i_disp_ready` input of saw_sched and the
   `i_maint_ready` inputs of saw_ctx are not timed across units at that
   period. The groups sched+ctx+fault+regs, q+ctx+fault, cap+fault and
   xcor+frac were run one by one (implementation document, section 5.2).
+- The capture buffer depths are derived (microarchitecture document,
+  section 3.1.1) for a loader that takes its share of each window spacing
+  in one run. saw_xcor can load three slots back to back, 3 x (W/8 + 1)
+  cycles, longer than that share with four ports, and no run shows that the
+  spare staging rows absorb it. The large build's depths were not run in
+  the capture bench.
 - saw_frac's error-report registers are read only by the assertions of
   saw_top, because a fill error poisons its job through the cache.
 - Verilator 5.052 does not count an `if` arm that leaves a function through
