@@ -423,9 +423,10 @@ Offset            Name            Access  Reset       Fields
 0x030             DQ_CONS         RO      0           [15:0] consumer index
 0x040             CQ_BASE_LO      RW      0           [31:5] completion ring base bits 31:5
 0x044             CQ_BASE_HI      RW      0           [7:0] base bits 39:32
-0x048             CQ_SIZE         RW      0           [15:0] entries
+0x048             CQ_SIZE         RW      0           [15:0] entries, fixed once ENABLE is set
 0x04C             CQ_PROD         RO      0           [15:0] producer index
 0x050             CQ_CONS         RW      0           [15:0] consumer index, written by software
+                                                      from CQ_CONS up to CQ_PROD
 0x080             CAP_CTRL        RW      0           [0] ENABLE capture on the site's port
 0x084             CAP_THRESHOLD   RW      0x7FF_FFFF  [26:0] trigger threshold on E8
 0x088             CAP_HOLDOFF     RW      W           [15:0] trigger holdoff in samples
@@ -459,7 +460,12 @@ the value written to it, but the base in use changes
 only with the next write of TMPL_BASE_LO, which installs both halves,
 increments GEN and raises SWAP_PENDING. A write of
 TMPL_BASE_LO while SWAP_PENDING is set is answered with SLVERR and changes
-nothing. Software must write the new template to memory before it writes
+nothing. CQ_BASE_LO, CQ_BASE_HI and CQ_SIZE can be written only from a global
+or site reset until ENABLE is first set. A later write of any of them is
+answered with SLVERR and changes nothing until the next reset of the site,
+even while ENABLE is clear or the site is halted. A write of CQ_CONS outside
+the range given in section 7 is answered with SLVERR and changes nothing.
+Software must write the new template to memory before it writes
 TMPL_BASE_LO. A register of the statistics block counts across jobs and is
 cleared by a site reset. It counts exactly the results that are added to the
 DONE count of one of the context's jobs, including a result of a job that is
@@ -494,7 +500,13 @@ next descriptor is full.
 
 The block writes each completion record at CQ_PROD as one 32-byte write, and
 advances CQ_PROD and sets IRQ_STATUS.CPL only after the write response of that
-record has returned OKAY. Records of one site are posted in the order they were
+record has returned OKAY. Software frees entries by writing CQ_CONS. The value
+written must lie within CQ_SIZE and at most as far ahead of CQ_CONS, in ring
+order, as CQ_PROD, so a write that moves CQ_CONS backwards or past CQ_PROD is
+refused. The ring's base and size are fixed from the first ENABLE on (section
+6.3), because clearing ENABLE leaves accepted jobs and their reserved entries
+behind.
+Records of one site are posted in the order they were
 produced. Records of one context keep pulse order, and a job record follows the
 last pulse record of its job. Records of one context keep job order, so a job
 record precedes every record of the context's next job. Room in the completion ring is reserved for every
@@ -1014,6 +1026,8 @@ cache install and read of one set and way  the read already matched returns the 
 two misses to one line, one context        merged into one fill
 two misses to one line, two contexts       two fills, one line for each context
 register write and job acceptance          the job latches the value held before the write
+CQ_CONS write and CQ_PROD advance          the write is checked against CQ_PROD before the
+                                           advance
 statistics update and register read        the read returns the value before the update
 completion write and CQ_PROD               CQ_PROD and the interrupt change only after the
                                            write response returns

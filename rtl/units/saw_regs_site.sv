@@ -251,6 +251,8 @@ module saw_regs_site
   logic       [      RING_W-1:0] cq_size_nxt;
   logic       [      RING_W-1:0] cq_cons_r;
   logic       [      RING_W-1:0] cq_cons_nxt;
+  logic                          cq_locked_r;
+  logic                          cq_locked_nxt;
 
   logic                          cap_enable_r;
   logic                          cap_enable_nxt;
@@ -287,6 +289,11 @@ module saw_regs_site
   logic                          ctrl_wr;
   logic                          reset_wr;
   logic                          site_clear;
+  logic                          cq_geometry_wr;
+  logic       [      RING_W-1:0] cons_new;
+  logic                          cons_from_old;
+  logic                          cons_to_prod;
+  logic                          cons_ok;
 
   // ---------------------------------------------------------------------------
   // Access checks
@@ -301,10 +308,26 @@ module saw_regs_site
   assign rd_dec = decode(i_rd_word);
   assign wdata = i_wr_data;
 
+  // The completion ring geometry is fixed from the first ENABLE until a
+  // reset. Clearing ENABLE alone leaves accepted jobs, a fetched descriptor
+  // and reserved entries behind, whose room a new geometry would not hold.
+  assign cq_geometry_wr = (wr_dec.sel == SR_CQ_BASE_LO) || (wr_dec.sel == SR_CQ_BASE_HI)
+      || (wr_dec.sel == SR_CQ_SIZE);
+
+  // CQ_CONS may only move forward over posted records, up to CQ_PROD
+  assign cons_new = wdata[RING_W-1:0];
+  assign cons_from_old = cons_new >= cq_cons_r;
+  assign cons_to_prod = cons_new <= i_cq_prod;
+  assign cons_ok = (cons_new < cq_size_r)
+      && ((i_cq_prod >= cq_cons_r) ? (cons_from_old && cons_to_prod) :
+                                     (cons_from_old || cons_to_prod));
+
   // Only SITE_CTRL stays reachable while the site is being reset or aborted
   assign o_wr_err = (wr_dec.sel == SR_NONE)
       || (i_site_abort && wr_dec.sel != SR_SITE_CTRL)
-      || (wr_dec.sel == SR_TMPL_BASE_LO && swap_busy[wr_dec.lctx]);
+      || (wr_dec.sel == SR_TMPL_BASE_LO && swap_busy[wr_dec.lctx])
+      || (cq_geometry_wr && cq_locked_r)
+      || (wr_dec.sel == SR_CQ_CONS && !cons_ok);
   assign o_rd_err = (rd_dec.sel == SR_NONE) || (i_site_abort && rd_dec.sel != SR_SITE_CTRL);
 
   // SITE_CTRL is never refused, so its write is decoded without the error
@@ -338,6 +361,8 @@ module saw_regs_site
     if (i_site_halt) begin
       enable_nxt = 1'b0;
     end
+
+    cq_locked_nxt = cq_locked_r || enable_nxt;
   end
 
   assign o_reset_req = reset_wr;
@@ -451,6 +476,7 @@ module saw_regs_site
       cq_base_hi_r    <= '0;
       cq_size_r       <= '0;
       cq_cons_r       <= '0;
+      cq_locked_r     <= 1'b0;
       cap_enable_r    <= 1'b0;
       cap_on_r        <= 1'b0;
       cap_threshold_r <= THRESHOLD_RESET;
@@ -471,6 +497,7 @@ module saw_regs_site
       cq_base_hi_r    <= cq_base_hi_nxt;
       cq_size_r       <= cq_size_nxt;
       cq_cons_r       <= cq_cons_nxt;
+      cq_locked_r     <= cq_locked_nxt;
       cap_enable_r    <= cap_enable_nxt;
       cap_on_r        <= cap_enable_nxt && enable_nxt && !i_site_abort && !reset_wr;
       cap_threshold_r <= cap_threshold_nxt;
@@ -612,6 +639,23 @@ module saw_regs_site
 
   a_halted_disabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_site_halted |-> !enable_r);
+
+  a_enable_locks_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) enable_r |-> cq_locked_r);
+
+  a_ring_geometry_fixed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cq_locked_r && !site_clear |=> $stable(
+      cq_base_lo_r
+  ) && $stable(
+      cq_base_hi_r
+  ) && $stable(
+      cq_size_r
+  ));
+
+  a_cq_cons_forward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   cq_cons_nxt != cq_cons_r |-> cq_cons_nxt < cq_size_r
+                   && RING_W'(cq_cons_nxt - cq_cons_r) <= RING_W'(i_cq_prod - cq_cons_r));
 
   a_restore_in_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -350,6 +350,7 @@ module tb_regs;
   logic       [33:0] installed      [NUM_CTX];
   logic       [ 7:0] gen            [NUM_CTX];
   bit                tb_clean       [  NSITE];
+  bit                cq_locked      [  NSITE];
   logic       [31:0] cycle_hi_latch;
 
   typedef struct {
@@ -373,6 +374,7 @@ module tb_regs;
       gen[gctx(s, c)]       = '0;
     end
     halted[s]    = 1'b0;
+    cq_locked[s] = 1'b0;
     site_mode[s] = SITE_IDLE;
   endfunction
 
@@ -392,6 +394,15 @@ module tb_regs;
 
   function automatic bit in_reset(input int s);
     return site_mode[s] != SITE_IDLE;
+  endfunction
+
+  // A new consumer index lies no further ahead of CQ_CONS than CQ_PROD
+  function automatic bit cons_allowed(input int s, input logic [15:0] value);
+    logic [15:0] size;
+    logic [15:0] cons;
+    size = site_reg(s, 'h048);
+    cons = site_reg(s, 'h050);
+    return value < size && 16'(value - cons) <= 16'(cq_prod[s] - cons);
   endfunction
 
   // Expected answer of a read, given the model and the testbench inputs
@@ -458,6 +469,12 @@ module tb_regs;
     if (n == "TMPL_BASE_LO" && swap_pending[gctx(s, c)]) begin
       return 1'b0;
     end
+    if ((n == "CQ_BASE_LO" || n == "CQ_BASE_HI" || n == "CQ_SIZE") && cq_locked[s]) begin
+      return 1'b0;
+    end
+    if (n == "CQ_CONS" && !cons_allowed(s, data[15:0])) begin
+      return 1'b0;
+    end
     case (reg_acc[addr])
       ACC_RO:  ;
       ACC_W1C: mdl[addr] = mdl[addr] & ~(data & reg_mask[addr]);
@@ -469,7 +486,8 @@ module tb_regs;
           end else if (!in_reset(s)) begin
             mdl[addr][0] = data[0];
             if (data[0]) begin
-              halted[s] = 1'b0;
+              halted[s]    = 1'b0;
+              cq_locked[s] = 1'b1;
             end
           end
         end else begin
@@ -891,7 +909,8 @@ module tb_regs;
     C_DELAY,
     C_RESET,
     C_SAME_CYCLE,
-    C_CYCLE_WRAP
+    C_CYCLE_WRAP,
+    C_CQ_PROD
   } cmd_e;
 
   typedef struct {
@@ -1108,6 +1127,83 @@ module tb_regs;
     readback_table();
   endfunction
 
+  // Completion ring writes against the producer index, then the geometry
+  // once the site has been enabled, disabled and halted, and after its reset
+  function automatic void cq_write_sequence(input int s);
+    int b;
+    b = site_base(s);
+    push(C_CQ_PROD, 0, 32'd0, 0, s);
+    wr(b + 'h050, 32'h0);
+    wr(b + 'h050, 32'h1);
+    wr(b + 'h048, 32'd16);
+    wr(b + 'h040, $urandom);
+    wr(b + 'h044, $urandom);
+    rd(b + 'h048);
+
+    push(C_CQ_PROD, 0, 32'd5, 0, s);
+    wr(b + 'h050, 32'd3);
+    wr(b + 'h050, 32'd2);
+    wr(b + 'h050, 32'd6);
+    wr(b + 'h050, 32'd5);
+    wr(b + 'h050, 32'd16);
+    wr(b + 'h050, 32'hFFFF);
+    rd(b + 'h050);
+
+    // Producer index wrapped past the end
+    push(C_CQ_PROD, 0, 32'd2, 0, s);
+    wr(b + 'h050, 32'd4);
+    wr(b + 'h050, 32'd15);
+    wr(b + 'h050, 32'd3);
+    wr(b + 'h050, 32'd1);
+    wr(b + 'h050, 32'd0);
+    wr(b + 'h050, 32'd2);
+    rd(b + 'h050);
+
+    // Geometry fixed while enabled
+    wr(b + 'h000, 32'h1);
+    wr(b + 'h048, 32'd64);
+    wr(b + 'h040, $urandom);
+    wr(b + 'h044, $urandom);
+    rd(b + 'h048);
+    rd(b + 'h040);
+    rd(b + 'h044);
+    push(C_CQ_PROD, 0, 32'd9, 0, s);
+    wr(b + 'h050, 32'd10);
+    wr(b + 'h050, 32'd9);
+    wr(b + 'h050, 32'd1);
+    rd(b + 'h050);
+
+    // and once disabled or halted
+    wr(b + 'h000, 32'h0);
+    wr(b + 'h048, 32'd64);
+    rd(b + 'h048);
+    push(C_CLEAN, 0, 0, 0, s * 2);
+    push(C_ERR, 0, 32'b00010, 0, s);
+    idle(int'($urandom_range(5, 30)));
+    push(C_EXPECT_RST, 0, 0, 0, s * 2 + 1);
+    push(C_CLEAN, 0, 0, 0, s * 2 + 1);
+    idle(16);
+    rd(b + 'h004);
+    wr(b + 'h048, 32'd64);
+    wr(b + 'h040, $urandom);
+    rd(b + 'h048);
+    rd(b + 'h040);
+
+    // A site reset frees it again
+    push(C_CLEAN, 0, 0, 0, s * 2);
+    wr(b + 'h000, 32'h2);
+    idle(int'($urandom_range(5, 30)));
+    push(C_EXPECT_RST, 0, 0, 0, s * 2 + 1);
+    push(C_CLEAN, 0, 0, 0, s * 2 + 1);
+    idle(16);
+    push(C_EXPECT_RST, 0, 0, 0, s * 2);
+    push(C_CQ_PROD, 0, 32'd0, 0, s);
+    wr(b + 'h048, 32'd64);
+    wr(b + 'h040, $urandom);
+    wr(b + 'h044, $urandom);
+    readback_table();
+  endfunction
+
   function automatic void random_traffic(input int n);
     int addrs[$];
     foreach (reg_name[a]) begin
@@ -1261,6 +1357,10 @@ module tb_regs;
           judge_read(c.addr, rd_data[ticket2], rd_resp[ticket2]);
           max_delay = 3;
         end
+        C_CQ_PROD: begin
+          @(negedge clk);
+          cq_prod[c.value] = RING_W'(c.data);
+        end
         C_CYCLE_WRAP: begin
           // Move the counter close to bit 32 instead of waiting 2^32 cycles
           logic [31:0] high;
@@ -1313,6 +1413,7 @@ module tb_regs;
     for (int s = 0; s < NSITE; s++) begin
       site_reset_sequence(s);
       site_abort_sequence(s);
+      cq_write_sequence(s);
     end
     random_traffic(3000);
     push(C_RESET);

@@ -328,10 +328,6 @@ weakness, with its reason.
   cycles, a margin of 37. Its windows come first and every other port
   starts after them, so the run no longer has other streams' installs
   during its fine pass, which the cache bench (`make test-unit-tc`) checks.
-- A host write of CQ_SIZE, or of CQ_CONS backwards or out of range, while
-  its site is enabled can take room already reserved, and the reservation
-  assertions of saw_ctx_intake would then fire. The specification does not
-  forbid such writes.
 - The repayment of a site that the turn passes over (specification, section
   8.2) also forgives the debt of a site whose background work comes and
   goes, one credit per round. The 10^6-cycle share runs were not run again
