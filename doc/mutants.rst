@@ -745,3 +745,12 @@ M41   saw_sched.sv               630   killed      113 s
 The room flags of saw_ctx_intake changed without moving a row, because no
 row points into that file. The rows of files that these changes left alone
 were not run on this tree.
+
+6.16 Runs on the Completion Ring Write Checks
+---------------------------------------------
+
+The write checks of CQ_BASE, CQ_SIZE and CQ_CONS moved M26 of saw_regs_site
+from line 365 to line 390, with its statement unchanged. The row was run with
+``make mutants JOBS=2 MUTANT_FLAGS='--ids M26'``, and the run printed
+``mutants: 1 killed, 0 survived, 0 not built, 0 proven equivalent, 0 waived``
+after 59 s. No other row points into that file.

@@ -343,6 +343,13 @@ site_halt_tready      a completion write error on   TREADY of every port in ever
                       restarted with CAP_CTRL       halted cycles of each, no window
                       clear and its port enabled    in flight at either abort, every
                       after the restart             record after the restarts
+site_ring_writes      CQ_SIZE, CQ_BASE and CQ_CONS  every such write answered with      containment
+                      behind CQ_CONS, past CQ_PROD  SLVERR and the registers kept,
+                      and past the ring end,        every record of both sites exact
+                      written while two jobs of     and inside its ring
+                      site 1 post pulse records on
+                      an 8-entry ring, then
+                      CQ_SIZE with ENABLE clear
 cache_preempt         a real-time context preempts  the fills of each step as the       template cache
                       a background context on the   model predicts them, extra misses
                       same template, after seven    per set within the real-time
@@ -1209,6 +1216,8 @@ site_halt_tready      pass     185 checks, TREADY as expected in each of
                                refused in 612 and 455 halted cycles, each
                                change after an enable write 3 cycles after its
                                accept and at most one after its response
+site_ring_writes      pass     157 checks, 9 pairs of CQ_CONS writes refused,
+                               one with two records unread
 site_abort_rt         pass     521 checks, no record of another site later
                                than without the fault
 dispatch_rt_wait      pass     185 checks, both stops, every job real-time,

@@ -310,6 +310,54 @@ class saw_tb_host;
     ring_on[site] = 1;
   endtask
 
+  // CQ_CONS written one entry behind itself and halfway into the free
+  // entries past CQ_PROD, both refused with the index kept. The reads and
+  // writes hold the bus, so the ring service cannot move the index between
+  // them, and they wait for a ring at most half full, so that records posted
+  // meanwhile cannot bring either value into range.
+  task cq_cons_refused(int site, longint unsigned limit);
+    word_t cons;
+    word_t prod;
+    word_t after;
+    int resp;
+    int prod_resp;
+    int unsigned size;
+    int unsigned used;
+    int unsigned behind;
+    int unsigned ahead;
+    longint unsigned first;
+    size  = cq_size[site];
+    first = sys.cycle;
+    forever begin
+      axil.lock();
+      axil.read(site_reg(site, REG_CQ_CONS), cons, resp);
+      axil.read(site_reg(site, REG_CQ_PROD), prod, prod_resp);
+      used = (32'(prod[15:0]) + size - 32'(cons[15:0])) % size;
+      if (resp == 0 && prod_resp == 0 && used <= size / 2) break;
+      axil.unlock();
+      if (sys.cycle - first > limit) begin
+        check_fail($sformatf("site %0d ring not at most half full within %0d cycles", site, limit));
+        return;
+      end
+      repeat (16) @(posedge sys.clk);
+    end
+
+    behind = (32'(cons[15:0]) + size - 1) % size;
+    ahead  = (32'(prod[15:0]) + (size - used) / 2) % size;
+    axil.write(site_reg(site, REG_CQ_CONS), behind, resp);
+    check(resp == 2, $sformatf(
+          "site %0d CQ_CONS %0d behind %0d answered %0d", site, behind, cons, resp));
+    axil.write(site_reg(site, REG_CQ_CONS), ahead, resp);
+    check(resp == 2, $sformatf(
+          "site %0d CQ_CONS %0d past CQ_PROD %0d answered %0d", site, ahead, prod, resp));
+    axil.read(site_reg(site, REG_CQ_CONS), after, resp);
+    axil.unlock();
+    check(resp == 0 && after == cons, $sformatf(
+          "site %0d CQ_CONS reads %0d after refused writes, expected %0d", site, after, cons));
+    $display("tb_top %s: site %0d CQ_CONS %0d kept against %0d and %0d, CQ_PROD %0d", test, site,
+             cons, behind, ahead, prod);
+  endtask
+
   task put_descriptor(int site, record_t words);
     axi_addr_t addr;
     addr = dq_base[site] + axi_addr_t'(32 * dq_prod[site]);
@@ -1338,6 +1386,10 @@ class saw_tb_host;
         "RING": begin
           rc = $fscanf(fd, "%d %h %d %h %d", a, b, c, d, e);
           ring_setup(int'(a), b[AXI_ADDR_W-1:0], int'(c), d[AXI_ADDR_W-1:0], int'(e));
+        end
+        "CQBAD": begin
+          rc = $fscanf(fd, "%d %d", a, b);
+          cq_cons_refused(int'(a), b);
         end
         "DESC": begin
           rc = $fscanf(fd, "%d", a);

@@ -891,6 +891,88 @@ def test_site_halt_tready(sc):
         sc.read(sm.reg_site(site, "DQ_CONS"), 2)
 
 
+# =============================================================================
+# Completion ring registers written while the site runs
+# =============================================================================
+
+def test_site_ring_writes(sc):
+    """Completion ring registers written while pulse records are in flight.
+
+    Site 1 runs two jobs with pulse records on an 8-entry completion ring,
+    which wraps twice. While they run, the host writes CQ_SIZE, both halves
+    of CQ_BASE, a CQ_CONS at or past CQ_SIZE, one behind CQ_CONS and one past
+    CQ_PROD, and then CQ_SIZE again with ENABLE cleared. One round runs with
+    the ring service held, so records wait unread. Every such write is
+    answered with SLVERR and changes nothing, and every record of both sites
+    is exact.
+    """
+    writer = 1
+    observed = [0]
+    entries = 8
+    pulses = 6
+    rounds = 8
+    spacing = 600
+    plans = {}
+    observed_sites(sc, plans, observed, 4)
+    plans[writer] = Plan(sc, writer, g.pulse_centres(2 * pulses, spacing))
+    windows = plans[writer].windows
+    sc.cycles = 60000
+
+    sc.note("setup")
+    sc.cmd("MEMCFG", MEM_LATENCY, MEM_LATENCY, 0, 0)
+    g.global_setup(sc)
+    for site in observed + [writer]:
+        plan = plans[site]
+        sc.setup_site(site, plan.threshold, plan.holdoff, plan.pre,
+                      dq_entries=8, cq_entries=entries if site == writer
+                      else 64)
+        sc.setup_context(site, 0, plan.template(sc, 0), span=3)
+    base = g.CQ_REGION + writer * g.RING_STRIDE
+    jobs = observed_jobs(sc, CLEAN, plans, observed)
+    writer_jobs = [add_job(sc, CLEAN, writer, 0, pulses, serial)
+                   for serial in (1, 2)]
+    sc.kick(writer)
+    for site in observed + [writer]:
+        active(sc, site, 0)
+    start(sc, CLEAN, plans, observed + [writer])
+
+    sc.note("ring writes refused while the jobs run")
+    for round_index in range(rounds):
+        # One round with the ring service held, so records wait unread
+        held = round_index == 3
+        if held:
+            sc.cmd("HOLD", writer, 1)
+        sc.cmd("WAIT", spacing + 97 * round_index)
+        sc.write(sm.reg_site(writer, "CQ_SIZE"), 3 + round_index,
+                 g.RESP_SLVERR)
+        sc.write(sm.reg_site(writer, "CQ_BASE_LO"), base + 0x100,
+                 g.RESP_SLVERR)
+        sc.write(sm.reg_site(writer, "CQ_BASE_HI"), 1, g.RESP_SLVERR)
+        sc.write(sm.reg_site(writer, "CQ_CONS"), entries + round_index,
+                 g.RESP_SLVERR)
+        sc.cmd("CQBAD", writer, 20000)
+        if held:
+            sc.cmd("HOLD", writer, 0)
+        sc.read(sm.reg_site(writer, "CQ_SIZE"), entries)
+        sc.read(sm.reg_site(writer, "CQ_BASE_LO"), base & MASK32)
+        sc.read(sm.reg_site(writer, "CQ_BASE_HI"), base >> 32)
+
+    sc.note("ENABLE cleared with work left keeps the geometry")
+    sc.write(sm.reg_site(writer, "SITE_CTRL"), 0)
+    sc.write(sm.reg_site(writer, "CQ_SIZE"), 4 * entries, g.RESP_SLVERR)
+    sc.read(sm.reg_site(writer, "CQ_SIZE"), entries)
+    sc.cmd("CQBAD", writer, 20000)
+    sc.write(sm.reg_site(writer, "SITE_CTRL"), 1)
+
+    expect(sc, writer_jobs[0], windows[:pulses])
+    expect(sc, writer_jobs[1], windows[pulses:])
+    for site, site_jobs in sorted(jobs.items()):
+        for job, window in zip(site_jobs, plans[site].windows):
+            expect(sc, job, [window])
+    sc.cmd("WAITTAG", "%x" % PHASE_MASK, "%x" % PHASE_TAGS[CLEAN], sc.cycles)
+    sc.check_idle(observed + [writer])
+
+
 TESTS = {
     "site_lines": test_site_lines,
     "site_pair": test_site_pair,
@@ -901,4 +983,6 @@ TESTS = {
     "site_cpl_error": test_site_cpl_error,
     "site_capture": test_site_capture,
     "site_halt_tready": test_site_halt_tready,
+    "site_ring_writes": test_site_ring_writes,
 }
+

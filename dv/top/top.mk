@@ -96,7 +96,8 @@ CORNER_RUNS    := default/swap_prefetch default/cold_neighbour_slow \
 SITE_RUNS      := default/site_lines default/site_pair default/site_enable \
                   default/site_abort default/site_abort_rt \
                   default/site_desc_error default/site_cpl_error \
-                  default/site_capture default/site_halt_tready
+                  default/site_capture default/site_halt_tready \
+                  default/site_ring_writes
 CACHE_RUNS     := default/isolation_shared default/throughput_shared \
                   default/cache_preempt default/cache_swap_sibling
 COVER_RUNS     := default/site_each
