@@ -1118,14 +1118,16 @@ default/errors        pass     137 checks, watchdog record 2,172 cycles after th
 default/reset         pass     83 checks
 default/throughput    pass     busy 99.9 % over the burst, target-rate jobs
                                94,171 cycles against a limit of 98,400, no drop
-default/accuracy*     pass     2,016 pulses, worst error 3.05e-5 (2^-15.0), lag
-                               and phase exact
+default/accuracy*     pass     2,016 pulses in the parts and 2,000 in the single
+                               run, worst error 3.05e-5 (2^-15.0), lag and phase
+                               exact
 small/one_port        pass     83 checks, the seven-pulse real-time job admitted
 small/accuracy        pass     2,000 pulses, worst error 3.05e-5 (2^-15.0)
 mid/one_port          pass     82 checks, the six-pulse real-time job refused
 mid/four_ports        pass     123 checks
-mid/accuracy*         pass     2,000 pulses, worst error 3.05e-5 (2^-15.0), lag
-                               and phase exact
+mid/accuracy*         pass     2,000 pulses in the parts and 2,000 in the single
+                               run, worst error 3.05e-5 (2^-15.0), lag and phase
+                               exact
 large/one_port        pass     78 checks, the two-pulse real-time job refused
 large/four_ports      pass     458 checks, the admitted real-time job of site
                                2 without RT_OVERRUN and its 128 template lines
@@ -1134,8 +1136,9 @@ large/four_ports      pass     458 checks, the admitted real-time job of site
                                most 2,011 and a margin of at least 37 cycles
                                against Q
 large/site_reset      pass     157 checks
-large/accuracy*       pass     2,048 pulses, worst error 3.05e-5 (2^-15.0), lag
-                               and phase exact
+large/accuracy*       pass     2,048 pulses in the parts and 2,000 in the single
+                               run, worst error 3.05e-5 (2^-15.0), lag and phase
+                               exact
 default/isolation     pass     1,482 checks, 120 real-time jobs, worst 454 cycles
                                over own work against 2,112, none abandoned
 default/rt_sites      pass     701 checks, worst 1,592, 2,616 and 3,128 cycles
@@ -1261,7 +1264,11 @@ The mid and large rows were measured run by run (``make -f dv/top/top.mk
 build/test``), and the accuracy figures of the parted builds come from
 build/accuracy_total. The throughput, throughput_shared, accuracy and
 fairness rows were measured again on the warm-before-run RTL, run by run with
-``make test-top-<build>-<test>``.
+``make test-top-<build>-<test>``. The accuracy parts of the mid and large
+builds with their totals (``make test-top-mid-accuracy_total``, ``make
+test-top-large-accuracy_total``) and the single accuracy runs of the mid,
+default and large builds (``make test-top-<build>-accuracy``) were then run
+on the current RTL, and the accuracy rows give those figures.
 
 8.1 CI Time
 -----------
@@ -1308,7 +1315,10 @@ time is the CPU time of the whole make command. The fairness runs were
 measured again on the warm-before-run RTL with the streams started warm
 (section 4.2), with ``make test-top-<build>-<test>``, two runs at once on
 four cores that other work shared, and their time is the wall time of the
-simulation. The results are given in the following table.
+simulation. The fairness runs of the mid and large builds and the _long
+runs of the extra set were then measured on the current RTL in the same
+way, two at once on the eight-core machine at a load of 12 to 23, and their
+rows give those figures. The results are given in the following table.
 
 ===========================  ======  ============================================  ========
 Run                          Result  Measured                                      Time
@@ -1319,11 +1329,11 @@ large/isolation              pass    1,493 checks, 120 real-time jobs, worst 91 
 large/rt_sites               pass    642 checks, worst 1,080, 2,097 and 3,093      84 s
                                      cycles over own work with k of 1, 2 and 3,
                                      streams started with every template warm
-large/fair_equal             pass    803 checks, worst share error 0.00 %          97 s
-large/fair_skewed            pass    756 checks, worst share error 0.24 %          131 s
-mid/fair_equal               pass    1,384 checks, worst share error 0.15 %        98 s
-mid/fair_skewed              pass    1,355 checks, worst share error 0.26 %        120 s
-mid/fair_skewed_long         pass    4,353 checks, worst share error 0.00 % over   1,525 s
+large/fair_equal             pass    803 checks, worst share error 0.00 %          161 s
+large/fair_skewed            pass    756 checks, worst share error 0.24 %          165 s
+mid/fair_equal               pass    1,384 checks, worst share error 0.15 %        139 s
+mid/fair_skewed              pass    1,355 checks, worst share error 0.26 %        106 s
+mid/fair_skewed_long         pass    4,353 checks, worst share error 0.00 % over   498 s
                                      1,007,618 cycles, with the visit rule of
                                      section 8.4
 default/fair4_skewed_long    pass    3,804 checks, worst share error 0.00 % over   547 s
@@ -1343,22 +1353,21 @@ default/fair3_equal          pass    1,320 checks, worst share error 0.00 %     
 default/fair3_skewed         pass    1,308 checks, worst share error 0.37 %        116 s
 default/fair4_equal          pass    1,366 checks, worst share error 0.00 %        125 s
 default/fair4_skewed         pass    1,354 checks, worst share error 0.17 %        101 s
-default/fair3_equal_long     pass    3,764 checks, worst share error 0.00 % over   430 s
+default/fair3_equal_long     pass    3,764 checks, worst share error 0.00 % over   331 s
                                      1,001,465 cycles
-default/fair3_skewed_long    pass    3,770 checks, worst share error 0.06 % over   417 s
+default/fair3_skewed_long    pass    3,770 checks, worst share error 0.06 % over   311 s
                                      1,007,606 cycles
-default/fair4_equal_long     pass    3,828 checks, worst share error 0.00 % over   536 s
+default/fair4_equal_long     pass    3,828 checks, worst share error 0.00 % over   448 s
                                      1,001,514 cycles
-large/fair_equal_long        pass    2,604 checks, worst share error 0.00 % over   480 s
+large/fair_equal_long        pass    2,604 checks, worst share error 0.00 % over   500 s
                                      1,003,545 cycles
-large/fair_skewed_long       pass    2,612 checks, worst share error 0.00 % over   474 s
+large/fair_skewed_long       pass    2,635 checks, worst share error 0.00 % over   477 s
                                      1,015,817 cycles
 ===========================  ======  ============================================  ========
 
 The isolation rows were measured again with ``make test-top-<build>-<test>``
 on the RTL with the restart of the scheduler's hold count at every lag-group
-end and the streams started warm (section 4.2), and the mid/fair_skewed_long
-row on the RTL with the visit rule of section 8.4. On that RTL mid/fair_skewed
+end and the streams started warm (section 4.2). On that RTL mid/fair_skewed
 (0.26 %), default/fair4_skewed (0.17 %), default/fair4_equal (0.00 %) and
 default/throughput (busy 99.9 %) gave the figures of the table again. The
 rt_sites rows were measured on the current RTL with the streams started once
@@ -1434,7 +1443,7 @@ Seen before  85 pulses of port 1 and 2,550 of site 0 over 1,011,810 cycles,
              every 30 pulses of site 0, that is one in 31
 Seen now     82 pulses of port 1 and 2,542 of site 0 over 1,007,618
              cycles, a share error of 0.00 % for both, 4,353 checks passed
-             (``make test-top-mid-fair_skewed_long``)
+             on the current RTL (``make test-top-mid-fair_skewed_long``)
 ===========  ====================================================================
 
 Site 0 chooses its next pulse while the one before it runs, so its projected

@@ -84,16 +84,17 @@ each and its last known result.
 | share error over 10^6 cycles beside a bad device | `make test-top-default-bad_device_long` | 0.21 % worst over 1,001,789 cycles, records of the other sites at most 1 cycle later than without the fault, 738 real-time jobs at most 75 cycles over own work, 10,288 checks passed, run again on the current RTL |
 | real-time latency and preemption loss, large build, warm start | `make test-top-large-isolation`, `make test-top-large-rt_sites` | isolation 91, 87 and 91 cycles over own work on sites 0, 1 and 2, 113 preemptions each resumed within its remaining work (at most 60 cycles of work done twice); rt_sites 1,080, 2,097 and 3,093 with k of 1, 2 and 3, no preemption; both run again on the current RTL |
 | real-time latency from a cold start, large build | `make test-top-large-isolation_cold` | 1,190, 1,395 and 2,024 cycles over own work on sites 0, 1 and 2 (limit 2,112), 1,232 checks passed, on the current RTL |
-| share error with a flooding port, mid and large builds, 250,000 cycles | `make test-top-mid-fair_skewed`, `make test-top-large-fair_skewed`, `make test-top-mid-fair_equal`, `make test-top-large-fair_equal` | 0.26 % (mid) and 0.24 % (large) in the skewed runs, 0.15 % and 0.00 % in the equal runs |
-| share error over 10^6 cycles, the other `fair*_long` runs | `make -f dv/top/top.mk extra` | 0.06 % worst (default/fair3_skewed_long), 0.00 % in the others, mid/fair_skewed_long included |
-| rho error over 2,000 pulses, mid and large builds | `make -f dv/top/top.mk long`, then `make test-top-mid-accuracy_total` and `make test-top-large-accuracy_total` | 3.05e-5, lag and phase exact, in both (2,000 and 2,048 pulses) |
-| single 2,000-pulse accuracy runs of the mid, default and large builds | `make -f dv/top/top.mk extra` | not recorded |
+| share error with a flooding port, mid and large builds, 250,000 cycles | `make test-top-mid-fair_skewed`, `make test-top-large-fair_skewed`, `make test-top-mid-fair_equal`, `make test-top-large-fair_equal` | 0.26 % (mid) and 0.24 % (large) in the skewed runs, 0.15 % and 0.00 % in the equal runs, every check passed, run again on the current RTL |
+| share error over 10^6 cycles, the other `fair*_long` runs | `make test-top-<build>-<run>` for each `_long` run of `make -f dv/top/top.mk extra` | 0.06 % worst (default/fair3_skewed_long), 0.00 % in the other five, mid/fair_skewed_long included, every check passed, run again on the current RTL |
+| rho error over 2,000 pulses, mid and large builds | `make test-top-mid-accuracy1` to `8` and `make test-top-large-accuracy1` to `16`, then `make test-top-mid-accuracy_total` and `make test-top-large-accuracy_total` | 3.05e-5, lag and phase exact, in both (2,000 and 2,048 pulses), run again on the current RTL |
+| single 2,000-pulse accuracy runs of the mid, default and large builds | `make test-top-mid-accuracy`, `make test-top-default-accuracy`, `make test-top-large-accuracy` | 3.05e-5 in each, lag and phase exact, 2,000 pulses each, on the current RTL (272, 319 and 1,093 s of simulation) |
 | proofs of the CI set that took two CPU minutes or more | `make formal` | listed in the formal verification document, section 2 |
 | slow proofs | `make formal-slow` | sites2_alone fails (known issue); sites2_drops passes (557 s CPU), and so do sites2_weights, sites2_light and sites3_light, the wait bound with light weights (2,209, 677 and 1,246 s CPU, formal verification document, section 4.7); sites2_full_bmc, the bound with the weights free from 0 to 255, passes bounded to 100 cycles (1,184 s CPU), and its unbounded proof failed twice (section 4.7); sites2 and steady2 pass on the current harness (386 and 258 s CPU); steady3 and steady4 passed before the harness took lone drops; borrow2 and borrow2_induct passed before the harness took lone drops and free group ends, and their later runs were stopped without a result (section 4.6); tc_exclusive.prove undecided and tc_exclusive.pdr stopped (known issues) |
 | every mutant row | `make mutants` | every row run on the RTL of its last move, by its id or in the CI sample, killed or proven equivalent (mutant table, sections 6.5 to 6.15); a full `make mutants` has not been run on the current RTL |
 | coverage of every unit over the whole set | `make coverage` or `make signoff` | 99.1 % line (saw_norm) and 99.2 % branch (saw_tc) worst, every cover item hit, on the RTL before the warm-before-run change |
 
-The last results above are of the RTL before the scheduler's repayment of
+Every top-level run in the table above was run on the current RTL. The
+other results are of the RTL before the scheduler's repayment of
 passed-over sites and its real-time occupancy without pulse switches, unless
 they say otherwise.
 
@@ -148,20 +149,18 @@ The builds are listed below. Each file list sets the build parameters.
 
 Each figure below names the make target that measured it, on the current
 RTL unless the row says otherwise. The runs outside CI (the long runs, the
-mid and large runs and the extra set) were last run before saw_sched began
-to repay passed-over sites and to leave pulse switches out of real-time
-occupancy, except those that the table of checks that CI does not run marks
-as run again. The single 2,000-pulse accuracy runs of the extra set were
-not run at all, and `make signoff` has not run whole. A share error is
+mid and large runs and the extra set) were all run again on the current
+RTL, one at a time with `make test-top-<build>-<run>`, but `make signoff`
+has not run whole. A share error is
 relative to the ideal share WEIGHT_s / sum of WEIGHT (specification, section
 8.2).
 
 | Figure | Target | Measured | Make target |
 |--------|--------|----------|-------------|
-| rho error against float64, default build, 2,016 pulses at SNR 10 to 40 dB | 2^-12 | 3.05e-5 (2^-15.0), lag and phase exact | `make test-top-default-accuracy1` to `8`, then `make test-top-default-accuracy_total` |
+| rho error against float64, default build, 2,016 pulses at SNR 10 to 40 dB, and 2,000 in one run | 2^-12 | 3.05e-5 (2^-15.0), lag and phase exact, in both | `make test-top-default-accuracy1` to `8`, then `make test-top-default-accuracy_total`, and `make test-top-default-accuracy` |
 | rho error, small build, 2,000 pulses | 2^-12 | 3.05e-5, lag and phase exact | `make test-top-small-accuracy` |
-| rho error, mid build, 2,000 pulses | 2^-12 | 3.05e-5, lag and phase exact | `make test-top-mid-accuracy1` to `8`, then `make test-top-mid-accuracy_total` |
-| rho error, large build, 2,048 pulses | 2^-12 | 3.05e-5, lag and phase exact | `make test-top-large-accuracy1` to `16`, then `make test-top-large-accuracy_total` |
+| rho error, mid build, 2,000 pulses in parts and 2,000 in one run | 2^-12 | 3.05e-5, lag and phase exact, in both, on the current RTL | `make test-top-mid-accuracy1` to `8`, then `make test-top-mid-accuracy_total`, and `make test-top-mid-accuracy` |
+| rho error, large build, 2,048 pulses in parts and 2,000 in one run | 2^-12 | 3.05e-5, lag and phase exact, in both, on the current RTL | `make test-top-large-accuracy1` to `16`, then `make test-top-large-accuracy_total`, and `make test-top-large-accuracy` |
 | real-time latency over own work, three backlogged sites and a flooding port, 120 jobs, warm start (traffic once every template line is filled) | 2,048 + 64 | 454 worst | `make test-top-default-isolation` |
 | the same, real-time and background contexts of each site on one template | 2,048 + 64 | 454 worst | `make test-top-default-isolation_shared` |
 | the same in the large build (W = 128, eight ports), warm start | 2,048 + 64 | 91 (site 0), 87 (site 1) and 91 (site 2) worst | `make test-top-large-isolation` |
@@ -177,11 +176,11 @@ relative to the ideal share WEIGHT_s / sum of WEIGHT (specification, section
 | real-time latency of an idle warm context after another site's swap with a full cache | L_RT | 2,105, 3,127 and 571 cycles against 3,648 and 2,624 | `make test-top-default-warm_rt_idle` |
 | cold context of another site during a site reset, job issue to ready | 19,456 (touch bound of the specification, section 9.5) | 5,533, with 62 lines of the reset site filled during that touch | `make test-top-default-warm_site_reset` |
 | share error at the top, 10^6 cycles, flooding port, skewed weights | 2 % | 0.00 % over 1,015,830 cycles | `make test-top-default-fair4_skewed_long` |
-| the same in the mid build, weights 248 and 8 | 2 % | 0.00 % for the flooding port (82 pulses over 1,007,618 cycles) | `make test-top-mid-fair_skewed_long` |
-| share error at the top, 10^6 cycles, the other default `fair*_long` runs | 2 % | 0.00 %, 0.06 % and 0.00 % in fair3_equal_long, fair3_skewed_long and fair4_equal_long | `make test-top-default-fair3_equal_long`, `make test-top-default-fair3_skewed_long`, `make test-top-default-fair4_equal_long` |
-| the same in the large build, seven backlogged ports | 2 % | 0.00 % in fair_equal_long and fair_skewed_long | `make test-top-large-fair_equal_long`, `make test-top-large-fair_skewed_long` |
+| the same in the mid build, weights 248 and 8 | 2 % | 0.00 % for the flooding port (82 pulses over 1,007,618 cycles), on the current RTL | `make test-top-mid-fair_skewed_long` |
+| share error at the top, 10^6 cycles, the other default `fair*_long` runs | 2 % | 0.00 %, 0.06 % and 0.00 % in fair3_equal_long, fair3_skewed_long and fair4_equal_long, on the current RTL | `make test-top-default-fair3_equal_long`, `make test-top-default-fair3_skewed_long`, `make test-top-default-fair4_equal_long` |
+| the same in the large build, seven backlogged ports | 2 % | 0.00 % in fair_equal_long and fair_skewed_long, on the current RTL | `make test-top-large-fair_equal_long`, `make test-top-large-fair_skewed_long` |
 | share error at the top, 250,000 cycles, default build, in CI | 2 % | 0.37 % worst (fair3_skewed), 0.17 % in fair4_skewed, 0.00 % in the equal runs | `make test-top-default-fair4_skewed`, `make test-top-default-fair3_skewed`, `make test-top-default-fair3_equal`, `make test-top-default-fair4_equal` |
-| share error at the top with a flooding port, mid and large builds | 2 % | 0.26 % and 0.24 % worst | `make test-top-mid-fair_skewed`, `make test-top-large-fair_skewed` and the two `fair_equal` runs |
+| share error at the top with a flooding port, mid and large builds | 2 % | 0.26 % and 0.24 % worst, on the current RTL | `make test-top-mid-fair_skewed`, `make test-top-large-fair_skewed` and the two `fair_equal` runs |
 | share error in the scheduler, 10^6 cycles, equal and skewed weights, and weights 232, 8, 8 and 8 | 2 % | 0.14 %, 0.10 % and 0.06 % | `make test-unit-sched` |
 | share error in the scheduler, 250,000 cycles, equal weights, registered picks made cold alone | 2 % | 0.17 % worst | `make test-unit-sched` |
 | correlator busy on back-to-back pulses, warm cache | 85 % | 99.9 % | `make test-top-default-throughput` |
@@ -337,8 +336,10 @@ weakness, with its reason.
   forbid such writes.
 - The repayment of a site that the turn passes over (specification, section
   8.2) also forgives the debt of a site whose background work comes and
-  goes, one credit per round. The 10^6-cycle share runs were not run again
-  after that change.
+  goes, one credit per round. Every 10^6-cycle share run passes on the
+  current RTL, within 0.06 % in the `fair*_long` runs and 0.21 % beside the
+  bad device, but the fair runs keep every site they measure backlogged, so
+  none of them shows that loss.
 - The record queue reservation of saw_ctx is checked by simulation and
   assertions only, and that the 12-entry queue never holds back a pulse
   while the write channel flows was seen with a probe, not a standing check.
