@@ -506,8 +506,10 @@ column names the test or proof that covers each fix.
      - medium
      - The presence flag is kept per slot entry and cleared by the begin
        token, and ``a_energy_latency`` checks the energy stage's latency.
-     - Assertions in ``make test-unit-norm``. No case sends the tokens out
-       of order.
+     - ``make test-unit-norm`` and its small, mid and large builds, whose
+       reference-order case sends the beats late, scattered, across a
+       suspension and ahead of the previous pulse's last token in the slot,
+       with the assertions on.
    * - V5
      - Job fields of saw_ctx_context that reach other units under a valid
        mask had no reset, and two intake flags were reset from an input.
@@ -536,15 +538,20 @@ column names the test or proof that covers each fix.
    * - V9
      - The normalizer's per-slot tables were sized for four slots, one more
        than the correlator has, and saw_seg sized its reserve sums for at
-       most eight sites without a check.
+       most eight sites without a check. The history and staging depths of
+       saw_cap had margins of four entries with no stated derivation.
      - low
      - The normalizer's tables are sized by XCOR_SLOTS, the correlator's
        slot count, with an elaboration check on the width of the slot number
        and the assertion ``a_slots_in_range`` (section 8). saw_seg stops
-       elaboration for a build with more sites than its sums hold.
+       elaboration for a build with more sites than its sums hold. The
+       capture depths are unchanged, and their bounds are derived in the
+       microarchitecture document, section 3.1.1.
      - ``make test-unit-norm``, ``make test-unit-xnorm`` and their small,
        mid and large builds, ``make lint`` (the saw_seg check fires on a
-       16-site build list), ``make test-unit-seg``.
+       16-site build list), ``make test-unit-seg``, ``make test-unit-cap``
+       and its small and mid builds (the drain_rule cases reach every
+       derived bound).
 
 7. Review of the Warm-Before-Run Change
 =======================================

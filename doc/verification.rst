@@ -132,6 +132,10 @@ scoreboard                matches records by site, context, tag and index,
                           compares every field and reserved bit, checks pulse
                           order within a job and a context, and logs job cycles
 reset monitor             every ready and valid output low during reset
+TREADY monitor            in the runs that start it, TREADY of every port in
+                          every cycle against CAP_CTRL.ENABLE and
+                          SITE_CTRL.ENABLE as written on the register bus and
+                          the site errors answered on the ring master
 watchdog                  ends the run when its cycle budget is spent
 ========================  ======================================================
 
@@ -139,17 +143,39 @@ Each run ends with the line ``tb_top <test>: N passed, M failed`` and exits
 nonzero on any failure. ``dv/top/check_top.py`` then reads the dumped records
 and fails when its input is missing or cannot be parsed, when a pulse record
 has no window, when RHO differs from the float64 rho by more than 2^-12, or
-when the lag or phase differs from the float64 argmax. In the runs whose
-generator asks for it, it then runs the preemption check of
-``dv/top/check_preempt.py`` (section 4.3) on the record timing that the
-testbench dumps beside the records: the first cycle in which each record
-write was offered on the write address channel of the ring master with the
-writes still open then (``record_cycles.txt``), the cycle of every template
-read (``template_reads.txt``), and the cycle of the first beat of every
-capture stream (``sources.txt``). In large/four_ports it also bounds the
-occupancy of the admitted real-time job from its job record (section 4),
-and in the isolation_cold runs it checks the real-time records and their
+when the lag or phase differs from the float64 argmax. In the runs whose jobs
+claim windows that only the run decides (rt_lone_site and isolation_cold),
+``dv/top/check_records.py`` matches each pulse record of those contexts to the
+window that its SEQ names. It runs the model on that window and compares every
+field of the record, and it compares rho, lag and phase with float64 under the
+limits above. It fails when the INDEX of a job's records does not count up
+from 0, when SEQ does not increase within a job, when a SEQ names no window of
+the port, when a record belongs to a job that is not listed, or when a job
+leaves fewer pulse records than the generator requires. In the runs whose
+generator asks for it, ``dv/top/check_top.py`` then runs the preemption check
+of ``dv/top/check_preempt.py`` (section 4.3) on the record timing that the
+testbench dumps beside the records: the first cycle in which each record write
+was offered on the write address channel of the ring master with the writes
+still open then (``record_cycles.txt``), the cycle of every template read
+(``template_reads.txt``), and the cycle of the first beat of every capture
+stream (``sources.txt``). In large/four_ports it also bounds the occupancy of
+the admitted real-time job from its job record (section 4), and in the
+isolation_cold runs it checks the real-time jobs matched by SEQ and their
 latency with ``dv/top/check_cold.py`` (section 4.2).
+
+The TREADY monitor follows each write of CAP_CTRL or SITE_CTRL from the
+cycle in which both of its channels are taken (the accept) to its response.
+The specification does not state in which of these cycles a register reads
+the written value, only that a read accepted with a write sees it and a
+read after the response does, so TREADY must change once, in a cycle from
+the accept + 1 to the response + 2. After the error response of site s
+(the write response of a record or the last beat of a descriptor read)
+TREADY must keep its value to the third cycle after it and be low from the
+fourth, or by 4 + 2s cycles when an error of another site was answered
+within 2 x NUM_PORTS cycles before. The monitor is started before the first
+enable write. It fails a run that writes an enable of a site whose halt has
+not yet been read back, or that resets a site, because it does not model
+these.
 
 A unit testbench in ``dv/unit`` must not change an input of its unit in the
 time step of the rising edge at which the unit samples it, because the order
@@ -307,6 +333,16 @@ site_cpl_error        completion write errors       ENABLE, registers kept, othe
                                                     exact
 site_capture          site reset with capture       TREADY low in reset, counters       containment
                       running                       cleared, first beat after it
+site_halt_tready      a completion write error on   TREADY of every port in every       containment
+                      site 1 and a descriptor read  cycle (section 3), each halted
+                      error on site 3 while every   port low from the fourth cycle
+                      port is offered a beat in     after its error response until
+                      every cycle, CAP_CTRL         the write that enables it again,
+                      cleared and set on the        the other ports high throughout,
+                      halted site 1, site 3         a beat refused in at least 300
+                      restarted with CAP_CTRL       halted cycles of each, no window
+                      clear and its port enabled    in flight at either abort, every
+                      after the restart             record after the restarts
 cache_preempt         a real-time context preempts  the fills of each step as the       template cache
                       a background context on the   model predicts them, extra misses
                       same template, after seven    per set within the real-time
@@ -752,23 +788,22 @@ build, and a run whose fills are not all issued within it fails. rt_sites
 waited a fixed 8,000 cycles before, while the touches of the large build
 took longer.
 
-isolation_cold runs the isolation stimulus with the streams started as soon
-as every job has been accepted, and it fails unless some line of each
-real-time template is still unfilled at that point. The real-time context of
-a site then holds its active and pending jobs while its template is touched,
-so a window committed while both hold their counts is claimed by no job of
-the context (specification, section 8.1), and every later job takes later
-windows. The real-time records of the run are therefore matched after it by
-``dv/top/check_cold.py``, each pulse record to the window that its SEQ
-names. The check compares every field with the model and rho with float64,
-and it fails when the windows of a job do not follow one another in commit
-order or come before those of the job ahead of it, when a job other than the
-one claiming at the end of the stream is unfinished, or when the counts of a
-job record differ from its windows. A job whose windows span two bursts
-waits for its later windows, which the specification, section 8.4, leaves
-outside its bound. Only the other jobs are therefore held to N x W_pulse +
-2,048 + 64, and at least a quarter of the jobs of each site must be. The
-other checks are those of isolation.
+isolation_cold runs the isolation stimulus with the streams started as soon as
+every job has been accepted, and it fails unless some line of each real-time
+template is still unfilled at that point. The real-time context of a site then
+holds its active and pending jobs while its template is touched, so a window
+committed while both hold their counts is claimed by no job of the context
+(specification, section 8.1), and every later job takes later windows. The
+real-time records of the run are therefore matched after it by SEQ (section
+3), and every field is compared with the model and rho with float64.
+``dv/top/check_cold.py`` then fails when the windows of a job do not follow
+one another in commit order or come before those of the job ahead of it, when
+a job other than the one claiming at the end of the stream is unfinished, or
+when the counts of a job record differ from its windows. A job whose windows
+span two bursts waits for its later windows, which the specification, section
+8.4, leaves outside its bound. Only the other jobs are therefore held to N x
+W_pulse + 2,048 + 64, and at least a quarter of the jobs of each site must be.
+The other checks are those of isolation.
 
 A span of 10^6 cycles with the flooding port takes about two minutes of
 simulation CPU time (123 s for default/fair4_skewed_long), so the other CI
@@ -1171,6 +1206,12 @@ site_desc_error       pass     486 checks
 site_cpl_error        pass     471 checks
 site_capture          pass     309 checks, streams started with every
                                template warm
+site_halt_tready      pass     185 checks, TREADY as expected in each of
+                               22,363 cycles on every port, each halted port
+                               low 4 cycles after its error response, a beat
+                               refused in 612 and 455 halted cycles, each
+                               change after an enable write 3 cycles after its
+                               accept and at most one after its response
 site_abort_rt         pass     521 checks, no record of another site later
                                than without the fault
 dispatch_rt_wait      pass     185 checks, both stops, every job real-time,

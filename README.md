@@ -327,9 +327,6 @@ weakness, with its reason.
   cycles, a margin of 37. Its windows come first and every other port
   starts after them, so the run no longer has other streams' installs
   during its fine pass, which the cache bench (`make test-unit-tc`) checks.
-- No run checks TREADY of a port while its site is halted after a site
-  error (SITE_CTRL.ENABLE clear), and a probe saw it low, as the
-  specification, section 4.2, states.
 - A host write of CQ_SIZE, or of CQ_CONS backwards or out of range, while
   its site is enabled can take room already reserved, and the reservation
   assertions of saw_ctx_intake would then fire. The specification does not
@@ -365,13 +362,8 @@ weakness, with its reason.
   `i_maint_ready` inputs of saw_ctx are not timed across units at that
   period. The groups sched+ctx+fault+regs, q+ctx+fault, cap+fault and
   xcor+frac were run one by one (implementation document, section 5.2).
-- The margins of four entries in the capture history and staging depths of
-  saw_cap carry no stated derivation (design review record, row V9).
 - saw_frac's error-report registers are read only by the assertions of
   saw_top, because a fill error poisons its job through the cache.
-- The reference-energy order of the normalizer is checked by the assertions
-  `a_energy_ready` and `a_energy_latency` only, and no bench case sends the
-  tokens out of order.
 - Verilator 5.052 does not count an `if` arm that leaves a function through
   `return`, so three such points of saw_norm_side and saw_tc_repl count as
   uncovered although they are reached.
