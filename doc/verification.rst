@@ -1309,7 +1309,9 @@ fairness rows were measured again on the warm-before-run RTL, run by run with
 builds with their totals (``make test-top-mid-accuracy_total``, ``make
 test-top-large-accuracy_total``) and the single accuracy runs of the mid,
 default and large builds (``make test-top-<build>-accuracy``) were then run
-on the current RTL, and the accuracy rows give those figures.
+on the current RTL, and the accuracy rows give those figures. The large
+accuracy runs are of the RTL before saw_ctx kept the offer of its active job
+in a register.
 
 8.1 CI Time
 -----------
@@ -1370,11 +1372,11 @@ large/isolation              pass    1,493 checks, 120 real-time jobs, worst 91 
 large/rt_sites               pass    642 checks, worst 1,080, 2,097 and 3,093      84 s
                                      cycles over own work with k of 1, 2 and 3,
                                      streams started with every template warm
-large/fair_equal             pass    803 checks, worst share error 0.00 %          161 s
-large/fair_skewed            pass    756 checks, worst share error 0.24 %          165 s
+large/fair_equal             pass    803 checks, worst share error 0.00 %          131 s
+large/fair_skewed            pass    756 checks, worst share error 0.24 %          119 s
 mid/fair_equal               pass    1,384 checks, worst share error 0.15 %        139 s
-mid/fair_skewed              pass    1,355 checks, worst share error 0.26 %        106 s
-mid/fair_skewed_long         pass    4,353 checks, worst share error 0.00 % over   498 s
+mid/fair_skewed              pass    1,355 checks, worst share error 0.26 %        146 s
+mid/fair_skewed_long         pass    4,353 checks, worst share error 0.00 % over   319 s
                                      1,007,618 cycles, with the visit rule of
                                      section 8.4
 default/fair4_skewed_long    pass    3,804 checks, worst share error 0.00 % over   547 s
@@ -1394,15 +1396,15 @@ default/fair3_equal          pass    1,320 checks, worst share error 0.00 %     
 default/fair3_skewed         pass    1,308 checks, worst share error 0.37 %        116 s
 default/fair4_equal          pass    1,366 checks, worst share error 0.00 %        125 s
 default/fair4_skewed         pass    1,354 checks, worst share error 0.17 %        101 s
-default/fair3_equal_long     pass    3,764 checks, worst share error 0.00 % over   331 s
+default/fair3_equal_long     pass    3,764 checks, worst share error 0.00 % over   417 s
                                      1,001,465 cycles
-default/fair3_skewed_long    pass    3,770 checks, worst share error 0.06 % over   311 s
+default/fair3_skewed_long    pass    3,770 checks, worst share error 0.06 % over   472 s
                                      1,007,606 cycles
-default/fair4_equal_long     pass    3,828 checks, worst share error 0.00 % over   448 s
+default/fair4_equal_long     pass    3,828 checks, worst share error 0.00 % over   322 s
                                      1,001,514 cycles
-large/fair_equal_long        pass    2,604 checks, worst share error 0.00 % over   500 s
+large/fair_equal_long        pass    2,604 checks, worst share error 0.00 % over   509 s
                                      1,003,545 cycles
-large/fair_skewed_long       pass    2,635 checks, worst share error 0.00 % over   477 s
+large/fair_skewed_long       pass    2,635 checks, worst share error 0.00 % over   442 s
                                      1,015,817 cycles
 ===========================  ======  ============================================  ========
 

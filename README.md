@@ -86,14 +86,15 @@ each and its last known result.
 | real-time latency from a cold start, large build | `make test-top-large-isolation_cold` | 1,190, 1,395 and 2,024 cycles over own work on sites 0, 1 and 2 (limit 2,112), 1,232 checks passed, on the current RTL |
 | share error with a flooding port, mid and large builds, 250,000 cycles | `make test-top-mid-fair_skewed`, `make test-top-large-fair_skewed`, `make test-top-mid-fair_equal`, `make test-top-large-fair_equal` | 0.26 % (mid) and 0.24 % (large) in the skewed runs, 0.15 % and 0.00 % in the equal runs, every check passed, run again on the current RTL |
 | share error over 10^6 cycles, the other `fair*_long` runs | `make test-top-<build>-<run>` for each `_long` run of `make -f dv/top/top.mk extra` | 0.06 % worst (default/fair3_skewed_long), 0.00 % in the other five, mid/fair_skewed_long included, every check passed, run again on the current RTL |
-| rho error over 2,000 pulses, mid and large builds | `make test-top-mid-accuracy1` to `8` and `make test-top-large-accuracy1` to `16`, then `make test-top-mid-accuracy_total` and `make test-top-large-accuracy_total` | 3.05e-5, lag and phase exact, in both (2,000 and 2,048 pulses), run again on the current RTL |
-| single 2,000-pulse accuracy runs of the mid, default and large builds | `make test-top-mid-accuracy`, `make test-top-default-accuracy`, `make test-top-large-accuracy` | 3.05e-5 in each, lag and phase exact, 2,000 pulses each, on the current RTL (272, 319 and 1,093 s of simulation) |
+| rho error over 2,000 pulses, mid and large builds | `make test-top-mid-accuracy1` to `8` and `make test-top-large-accuracy1` to `16`, then `make test-top-mid-accuracy_total` and `make test-top-large-accuracy_total` | 3.05e-5, lag and phase exact, in both (2,000 and 2,048 pulses), the mid runs on the current RTL and the large runs on the RTL before saw_ctx kept the offer of its active job in a register |
+| single 2,000-pulse accuracy runs of the mid, default and large builds | `make test-top-mid-accuracy`, `make test-top-default-accuracy`, `make test-top-large-accuracy` | 3.05e-5 in each, lag and phase exact, 2,000 pulses each, the mid and default runs on the current RTL and the large run on the RTL before saw_ctx kept the offer of its active job in a register (195, 280 and 1,093 s of simulation) |
 | proofs of the CI set that took two CPU minutes or more | `make formal` | listed in the formal verification document, section 2 |
 | slow proofs | `make formal-slow` | sites2_alone fails (known issue); sites2_drops passes (557 s CPU), and so do sites2_weights, sites2_light and sites3_light, the wait bound with light weights (2,209, 677 and 1,246 s CPU, formal verification document, section 4.7); sites2_full_bmc, the bound with the weights free from 0 to 255, passes bounded to 100 cycles (1,184 s CPU), and its unbounded proof failed twice (section 4.7); sites2 and steady2 pass on the current harness (386 and 258 s CPU); steady3 and steady4 passed before the harness took lone drops; borrow2 and borrow2_induct passed before the harness took lone drops and free group ends, and their later runs were stopped without a result (section 4.6); tc_exclusive.prove undecided and tc_exclusive.pdr stopped (known issues) |
 | every mutant row | `make mutants` | every row run on the RTL of its last move, by its id or in the CI sample, killed or proven equivalent (mutant table, sections 6.5 to 6.15); a full `make mutants` has not been run on the current RTL |
 | coverage of every unit over the whole set | `make coverage` or `make signoff` | 99.1 % line (saw_norm) and 99.2 % branch (saw_tc) worst, every cover item hit, on the RTL before the warm-before-run change |
 
-Every top-level run in the table above was run on the current RTL. The
+Every top-level run in the table above was run on the current RTL, except
+the large accuracy runs where the row says so. The
 other results are of the RTL before the scheduler's repayment of
 passed-over sites and its real-time occupancy without pulse switches, unless
 they say otherwise.
@@ -150,8 +151,9 @@ The builds are listed below. Each file list sets the build parameters.
 Each figure below names the make target that measured it, on the current
 RTL unless the row says otherwise. The runs outside CI (the long runs, the
 mid and large runs and the extra set) were all run again on the current
-RTL, one at a time with `make test-top-<build>-<run>`, but `make signoff`
-has not run whole. A share error is
+RTL, one at a time with `make test-top-<build>-<run>`, except the large
+accuracy runs, which are of the RTL before saw_ctx kept the offer of its
+active job in a register, and `make signoff` has not run whole. A share error is
 relative to the ideal share WEIGHT_s / sum of WEIGHT (specification, section
 8.2).
 
@@ -160,7 +162,7 @@ relative to the ideal share WEIGHT_s / sum of WEIGHT (specification, section
 | rho error against float64, default build, 2,016 pulses at SNR 10 to 40 dB, and 2,000 in one run | 2^-12 | 3.05e-5 (2^-15.0), lag and phase exact, in both | `make test-top-default-accuracy1` to `8`, then `make test-top-default-accuracy_total`, and `make test-top-default-accuracy` |
 | rho error, small build, 2,000 pulses | 2^-12 | 3.05e-5, lag and phase exact | `make test-top-small-accuracy` |
 | rho error, mid build, 2,000 pulses in parts and 2,000 in one run | 2^-12 | 3.05e-5, lag and phase exact, in both, on the current RTL | `make test-top-mid-accuracy1` to `8`, then `make test-top-mid-accuracy_total`, and `make test-top-mid-accuracy` |
-| rho error, large build, 2,048 pulses in parts and 2,000 in one run | 2^-12 | 3.05e-5, lag and phase exact, in both, on the current RTL | `make test-top-large-accuracy1` to `16`, then `make test-top-large-accuracy_total`, and `make test-top-large-accuracy` |
+| rho error, large build, 2,048 pulses in parts and 2,000 in one run | 2^-12 | 3.05e-5, lag and phase exact, in both, on the RTL before saw_ctx kept the offer of its active job in a register | `make test-top-large-accuracy1` to `16`, then `make test-top-large-accuracy_total`, and `make test-top-large-accuracy` |
 | real-time latency over own work, three backlogged sites and a flooding port, 120 jobs, warm start (traffic once every template line is filled) | 2,048 + 64 | 454 worst | `make test-top-default-isolation` |
 | the same, real-time and background contexts of each site on one template | 2,048 + 64 | 454 worst | `make test-top-default-isolation_shared` |
 | the same in the large build (W = 128, eight ports), warm start | 2,048 + 64 | 91 (site 0), 87 (site 1) and 91 (site 2) worst | `make test-top-large-isolation` |
