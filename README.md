@@ -94,7 +94,9 @@ each and its last known result.
 | coverage of every unit over the whole set | `make coverage` or `make signoff` | 99.1 % line (saw_norm) and 99.2 % branch (saw_tc) worst, every cover item hit, on the RTL before the warm-before-run change |
 
 Every top-level run in the table above was run on the current RTL, except
-the large accuracy runs where the row says so. The
+the large accuracy runs where the row says so. "Current RTL" in these rows
+leaves out the refusal of completion ring writes that would break reserved
+room, which came later and which no host write of these runs meets. The
 other results are of the RTL before the scheduler's repayment of
 passed-over sites and its real-time occupancy without pulse switches, unless
 they say otherwise.
@@ -153,7 +155,9 @@ RTL unless the row says otherwise. The runs outside CI (the long runs, the
 mid and large runs and the extra set) were all run again on the current
 RTL, one at a time with `make test-top-<build>-<run>`, except the large
 accuracy runs, which are of the RTL before saw_ctx kept the offer of its
-active job in a register, and `make signoff` has not run whole. A share error is
+active job in a register. None of them was run again after completion
+ring writes that would break reserved room began to be refused, which no
+host write of these runs meets. `make signoff` has not run whole. A share error is
 relative to the ideal share WEIGHT_s / sum of WEIGHT (specification, section
 8.2).
 
