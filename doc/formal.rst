@@ -33,11 +33,11 @@ seg_refs.prove8             saw_seg    as above                     8 segments, 
                                                                                            yices     k-induction
 sched_wait.sites2           saw_sched  backlogged-site wait bound,  2 sites, 32-cycle      smtbmc    unbounded     pass
                                        no flag dropped alone        pulses                 yices     k-induction
-sched_wait.sites2_alone     saw_sched  wait bound, flags dropped    as sites2              smtbmc    unbounded     fail
+sched_wait.sites2_alone     saw_sched  wait bound, flags dropped    as sites2              smtbmc    unbounded     not run
                                        alone                                               yices     k-induction
 sched_wait.sites2_drops     saw_sched  wait bound plus one cycle    as sites2              smtbmc    unbounded     pass
                                        per flag dropped alone                              yices     k-induction
-sched_wait.sites2_weights   saw_sched  as sites2_drops, every       2 sites, 16-cycle      smtbmc    unbounded     pass
+sched_wait.sites2_weights   saw_sched  as sites2_drops, every       2 sites, 16-cycle      smtbmc    unbounded     not run
                                        weight from 0 to 3           pulses                 yices     k-induction
 sched_wait.sites2_light     saw_sched  as sites2_drops, weights     as sites2              smtbmc    unbounded     pass
                                        0 and 1                                             yices     k-induction
@@ -53,7 +53,7 @@ sched_wait.steady4          saw_sched  as above                     4 sites, 16-
                                                                     pulses                 yices     k-induction
 sched_wait.borrow2          saw_sched  wait bound and debt limit    2 sites, 8-cycle       abc bmc3  bounded, 80   stopped
                                        with real-time borrowing     pulses, Q of 16
-sched_wait.                 saw_sched  as above                     as above               smtbmc    unbounded     stopped
+sched_wait.                 saw_sched  as above                     as above               smtbmc    unbounded     not run
 borrow2_induct                                                                             yices     k-induction
 sched_wait.borrow2_cover    saw_sched  hold count restarted by a    as borrow2             smtbmc    cover, 40     pass
                                        group end behind a waiting                          yices
@@ -131,42 +131,13 @@ passed alone in 590 s of CPU time with ``FORMAL_TIMEOUT=7200``. The CPU time
 of a run that is stopped or times out counts only the processes that had
 finished.
 
-The scheduler harness gained the ``LONE_DROP``, ``LOW_MIN`` and
-``DROP_SLACK`` parameters after the rows of ``sched_wait`` marked with an
-asterisk were run. With ``LONE_DROP`` clear, as in sites2, steady2 and
-steady3, or with one context per site, as in steady4, borrow2 and
-borrow2_induct, no flag can drop alone, the added logic only holds its reset
-value and the harness constrains the reachable states as before. Of those
-proofs only borrow2 and borrow2_induct were started again, and neither
-finished. ``sites2_alone`` ran before its task was named, on the harness
-with lone drops allowed and no other change. It failed its
-induction step on ``a_wait_bound`` (section 4.5) and then passed its 2,400 s
-wall-time limit in the base case at step 83. ``sites2_drops`` passed its
-first run's induction step and then passed the same limit in the base case
-at step 76. Its own target with ``FORMAL_TIMEOUT=7200`` then passed in 1,066
-s of CPU time and 3,545 s of wall time, so on a loaded machine it needs the
-longer limit, as ``sites2`` did. On the new harness ``borrow2`` was stopped
-at frame 67 of 80 without a failure, and ``borrow2_induct`` passed its
-induction step and had checked 40 of its 56 base-case steps without a
-failure when it was stopped after 1,541 s of wall time. Their rows give the
-last complete runs.
-
-The group-end input of the scheduler harness was made free afterwards
-(section 4.1). Without ``BORROW`` it changes no state of saw_sched, so the
-proofs without borrowing are not affected. The runs of the borrowing
-proofs on this harness are described in section 4.6. ``make
-formal-sched_wait.sites2_drops`` was run on it with ``FORMAL_JOBS=1`` and
-``FORMAL_TIMEOUT=7200`` on a machine at a load average of about 20, and
-passed in 1,050 s of CPU time and 4,852 s of wall time.
-
-The harness then gained the ``LIGHT`` parameter (section 4.7). With it
-clear, Yosys builds the netlist of every other task of the configuration
-with the same number of cells of every type as before. ``make
-formal-sched_wait.sites2_drops`` was run on it with ``FORMAL_JOBS=2`` and
-``FORMAL_TIMEOUT=7200`` on a machine at a load average of 12 to 20 on eight
-cores, and passed in 557 s of CPU time and 1,083 s of wall time. ``make
-formal-sched_wait.borrow2_cover`` passed in 2 s. The other scheduler proofs
-were not run on it.
+The slow proofs of the scheduler were run on the current RTL by their own
+targets with ``FORMAL_JOBS=2`` and ``FORMAL_TIMEOUT=4500``, at most two at a
+time, on an eight-core machine at a load average of 11 to 22. The wall times
+of the passing runs were 15 to 54 minutes, so on a loaded machine
+sites3_light and sites2_full_bmc need a longer limit than the default of
+2,400 s. The run that was stopped and the proofs that were not started are
+described with their harness in sections 4.5 to 4.7.
 
 ``tc_exclusive.bmc`` was run again with ``FORMAL_JOBS=1`` and
 ``FORMAL_TIMEOUT=7200`` on the cache that gives the reads of the running
@@ -195,16 +166,16 @@ tc_lru.prove                CI     smtbmc yices     k-induction  unbounded  pass
 tc_preempt.lemma            CI     smtbmc bitwuzla  k-induction  unbounded  pass     205 s
 tc_exclusive.bmc            CI     abc bmc3         bounded      16         pass     570 s
 tc_exclusive.cover          CI     smtbmc yices     cover        16         pass     237 s
-sched_wait.sites2_alone     slow   smtbmc yices     k-induction  -          fail     stopped
-sched_wait.sites2_drops     slow   smtbmc yices     k-induction  unbounded  pass     557 s
-sched_wait.sites2_weights   slow   smtbmc yices     k-induction  unbounded  pass     2,209 s
-sched_wait.sites2_light     slow   smtbmc yices     k-induction  unbounded  pass     677 s
-sched_wait.sites3_light     slow   smtbmc yices     k-induction  unbounded  pass     1,246 s
-sched_wait.sites2_full_bmc  slow   abc bmc3         bounded      100        pass     1,184 s
-sched_wait.steady3          slow   smtbmc yices     k-induction  unbounded  pass     525 s \*
-sched_wait.steady4          slow   smtbmc yices     k-induction  unbounded  pass     348 s \*
-sched_wait.borrow2          slow   abc bmc3         bounded      -          stopped  142 s
-sched_wait.borrow2_induct   slow   smtbmc yices     k-induction  -          stopped  -
+sched_wait.sites2_alone     slow   smtbmc yices     k-induction  -          not run  -
+sched_wait.sites2_drops     slow   smtbmc yices     k-induction  unbounded  pass     1,089 s
+sched_wait.sites2_weights   slow   smtbmc yices     k-induction  -          not run  -
+sched_wait.sites2_light     slow   smtbmc yices     k-induction  unbounded  pass     1,354 s
+sched_wait.sites3_light     slow   smtbmc yices     k-induction  unbounded  pass     2,389 s
+sched_wait.sites2_full_bmc  slow   abc bmc3         bounded      100        pass     2,502 s
+sched_wait.steady3          slow   smtbmc yices     k-induction  unbounded  pass     1,215 s
+sched_wait.steady4          slow   smtbmc yices     k-induction  unbounded  pass     840 s
+sched_wait.borrow2          slow   abc bmc3         bounded      -          stopped  1,798 s
+sched_wait.borrow2_induct   slow   smtbmc yices     k-induction  -          not run  -
 tc_exclusive.prove          slow   smtbmc yices     k-induction  -          unknown  725 s \*
 tc_exclusive.pdr            slow   abc pdr          PDR          -          stopped  - \*
 ==========================  =====  ===============  ===========  =========  =======  ===========
@@ -473,20 +444,20 @@ two or more contexts per site were not affected.
 The rewind and demote strobes of saw_sched are registered, so the job table
 sees an abandon or a demotion one cycle after the decision, and the projected
 deficit (the deficit less the pending work) is formed once and feeds both the
-credit flag and the borrowing flag. Every scheduler proof was run again on
-that design. The results are listed in the following table, with the CPU time
-of the runs of section 2.
+credit flag and the borrowing flag. The induction depths of the scheduler
+proofs and their results on the current RTL are listed in the following
+table, and their CPU times in section 2.
 
-==============  ============  ===========  ======  ======  ========
-Proof           Engine        Kind         Depth   Result  CPU time
-==============  ============  ===========  ======  ======  ========
-sites2          smtbmc yices  k-induction  90      pass    206 s
-steady2         smtbmc yices  k-induction  90      pass    152 s
-steady3         smtbmc yices  k-induction  90      pass    525 s
-steady4         smtbmc yices  k-induction  106     pass    348 s
-borrow2         abc bmc3      bounded      80      pass    565 s
-borrow2_induct  smtbmc yices  k-induction  56      pass    883 s
-==============  ============  ===========  ======  ======  ========
+==============  ============  ===========  ======  =======
+Proof           Engine        Kind         Depth   Result
+==============  ============  ===========  ======  =======
+sites2          smtbmc yices  k-induction  90      pass
+steady2         smtbmc yices  k-induction  90      pass
+steady3         smtbmc yices  k-induction  90      pass
+steady4         smtbmc yices  k-induction  106     pass
+borrow2         abc bmc3      bounded      80      stopped
+borrow2_induct  smtbmc yices  k-induction  56      not run
+==============  ============  ===========  ======  =======
 
 4.4 Real-Time Borrowing
 -----------------------
@@ -573,10 +544,11 @@ sections 8.1 and 8.3). The one effect on the other contexts comes from the
 registered pick. When the dropped context is the pick in its load cycle,
 nothing loads in that cycle and the fresh selection loads in the next.
 
-With ``LONE_DROP`` set, the induction step of ``sites2_alone`` fails on
-``a_wait_bound`` at its depth of 90. The run then passed its 2,400 s
-wall-time limit in the base case at step 83 without a failure. The same
-violation is reached from reset in 109 cycles. A directed simulation of the
+``sites2_alone`` was not run on the current RTL. On the RTL before the
+repayment of passed-over sites (specification, section 8.2), its induction
+step failed on ``a_wait_bound`` at its depth of 90, and its base case passed
+the 2,400 s wall-time limit at step 83 without a failure. The same violation
+is reached from reset in 109 cycles. A directed simulation of the
 harness in Verilator, which is not kept in the project, drove the inputs of
 the following trace with every assumption of the harness checked as an
 assertion. Site 0 is watched, with weight 4, and site 1 has weight 5,
@@ -653,40 +625,25 @@ pulse runs. A group end then decides only whether that pulse runs whole or is
 rewound. It changes nothing while the watched site waits, only the state in
 which its next wait begins.
 
-The runs on this harness were made on a machine at a load average of 15 to
-21 on six cores, where each solver process was given 10 to 17 % of a core.
-``borrow2_cover`` passed in 7 s of CPU time. ``borrow2`` was stopped at
-frame 52 of 80 without a failure, after 1,127 s of wall time. ``make
-formal-sched_wait.borrow2_induct`` with ``FORMAL_JOBS=1``, which runs the
-base case first, was stopped in its base case at step 35 of 56 without a
-failure, after 2,273 s of wall time. Its two halves were then run apart on
-scratch copies of its configuration. The induction step alone (option
-``--induction`` of the smtbmc engine) passed in 215 s of CPU time and 1,300 s
-of wall time, and the base case was run with ``abc bmc3`` to a depth of 56
-cycles and passed in 252 s of CPU time and 1,525 s of wall time. Together
-they prove ``a_wait_bound`` and ``a_debt_bound`` unbounded with free group
-ends on this build, and no bound failed, but the make target itself has not
-passed on this harness. The unit testbench checks the assumption on the group
-ends as ``a_env_boundary_occupied`` of ``saw_sched_wait_sva``, and ``make
-test-unit-sched`` passed with it (39,459 checks, none failed).
+On the current RTL ``borrow2_cover`` passes (section 2). ``borrow2`` was
+stopped in frame 76 of 80 after 33 minutes of wall time, when the runs were
+closed, with no failure in the frames before it, so it gives no result.
+``borrow2_induct`` was not run on the current RTL, and the unbounded wait
+bound and debt limit with borrowing are not proved on it. The unit testbench
+checks the assumption on the group ends as ``a_env_boundary_occupied`` of
+``saw_sched_wait_sva``.
 
-The withdraw of a next-slot pulse (specification, section 8.3) came after
-these runs. The harness leaves the withdraw request of ``saw_sched`` open and
+The harness leaves the withdraw request of ``saw_sched`` open and
 ties the correlator's withdraw report low, so its correlator never takes a
 pulse back from the next slot and a real-time job that would withdraw one
 waits for the hold count instead. No proof covers the withdraw, which the
 scheduler and correlator benches check (``make test-unit-sched``, ``make
 test-unit-xcor``).
 
-The charge of the unrun work of an aborted job (specification, section 8.2)
-came later still. The harness ties ``i_abandon_final`` of ``saw_sched`` low,
+The harness also ties ``i_abandon_final`` of ``saw_sched`` low,
 because its job table never aborts a job, so the owed state of each site
 stays clear and no proof covers the charge, which the scheduler bench checks
-against its ledger (``make test-unit-sched``). With the tie,
-``make formal-sched_wait.sites2`` and ``make formal-sched_wait.steady2``
-passed again in 386 s and 258 s of CPU time and
-``make formal-sched_wait.borrow2_cover`` in 2 s. The slow proofs of the
-harness were not run on this change.
+against its ledger (``make test-unit-sched``).
 
 4.7 Light Weights
 -----------------
@@ -756,15 +713,10 @@ a_carry_cap         the deficit of a site never exceeds one credit plus the
                     rest of its pulse that occupies the correlator
 ==================  ===========================================================
 
-``make formal-sched_wait.sites2_weights`` was run with ``FORMAL_JOBS=2`` and
-``FORMAL_TIMEOUT=7200`` beside the run of sites2_drops, on the machine of
-section 2. Its induction step passed after 11 minutes, and the base case to
-step 90 after 45 minutes, so the proof passed in its first attempt, in 2,209 s
-of CPU time and 2,718 s of wall time. ``make formal-sched_wait.sites2_light``
-and ``make formal-sched_wait.sites3_light`` were run afterwards in the same
-way at a load average of 2 to 8, and passed in their first attempts, in 677 s
-of CPU time and 466 s of wall time, and in 1,246 s of CPU time and 866 s of
-wall time.
+On the current RTL ``sites2_light`` and ``sites3_light`` passed in 1,354 s
+and 2,389 s of CPU time and 24 and 42 minutes of wall time.
+``sites2_weights`` was not run on it. On the RTL before the repayment of
+passed-over sites it passed in 2,209 s of CPU time.
 
 The same bound with the weights free over their whole range, 0 to 255, was
 attempted on the build of sites2, where T_wait reaches 8,224 cycles (a light
@@ -775,9 +727,10 @@ that outlasts the depth is not bounded by the invariants of the harness.
 A second attempt with abc pdr was stopped undecided after 31 minutes at
 frame 38, with its clause sets still growing. Neither is kept. ``sites2_full_bmc`` keeps the
 deepest bounded run that finished, abc bmc3 to a depth of 100 cycles, which
-passed in 1,184 s of CPU time and runs in ``make formal-slow``. It checks
-the wait bound for every weight pair only for waits that start and end
-within those 100 cycles, and the invariants of the harness over them.
+runs in ``make formal-slow``. On the current RTL it passed in 2,502 s of
+CPU time and 54 minutes of wall time. It checks the wait bound for every
+weight pair only for waits that start and end within those 100 cycles, and
+the invariants of the harness over them.
 
 The scheduler bench checks the same bound in the default build. The wait
 checker bound to saw_sched (``saw_sched_wait_sva``) counts the wait of every

@@ -89,7 +89,7 @@ each and its last known result.
 | rho error over 2,000 pulses, mid and large builds | `make -f dv/top/top.mk long`, then `make test-top-mid-accuracy_total` and `make test-top-large-accuracy_total` | 3.05e-5, lag and phase exact, in both (2,000 and 2,048 pulses) |
 | single 2,000-pulse accuracy runs of the mid, default and large builds | `make -f dv/top/top.mk extra` | not recorded |
 | proofs of the CI set that took two CPU minutes or more | `make formal` | listed in the formal verification document, section 2 |
-| slow proofs | `make formal-slow` | sites2_alone fails (known issue); sites2_drops passes (557 s CPU), and so do sites2_weights, sites2_light and sites3_light, the wait bound with light weights (2,209, 677 and 1,246 s CPU, formal verification document, section 4.7); sites2_full_bmc, the bound with the weights free from 0 to 255, passes bounded to 100 cycles (1,184 s CPU), and its unbounded proof failed twice (section 4.7); sites2 and steady2 pass on the current harness (386 and 258 s CPU); steady3 and steady4 passed before the harness took lone drops; borrow2 and borrow2_induct passed before the harness took lone drops and free group ends, and their later runs were stopped without a result (section 4.6); tc_exclusive.prove undecided and tc_exclusive.pdr stopped (known issues) |
+| slow proofs | `make formal-slow` | on the current RTL, by their own targets: steady3, steady4, sites2_drops, sites2_light and sites3_light pass (1,215, 840, 1,089, 1,354 and 2,389 s CPU); sites2_full_bmc, the bound with the weights free from 0 to 255, passes bounded to 100 cycles (2,502 s CPU), and its unbounded proof failed twice on older RTL (section 4.7); borrow2 was stopped without a result in frame 76 of 80 after 33 minutes (1,798 s CPU); borrow2_induct, sites2_weights and sites2_alone were not run on it (formal verification document, sections 2 and 4.5 to 4.7); tc_exclusive.prove undecided and tc_exclusive.pdr stopped (known issues) |
 | every mutant row | `make mutants` | every row run on the RTL of its last move, by its id or in the CI sample, killed or proven equivalent (mutant table, sections 6.5 to 6.15); a full `make mutants` has not been run on the current RTL |
 | coverage of every unit over the whole set | `make coverage` or `make signoff` | 99.1 % line (saw_norm) and 99.2 % branch (saw_tc) worst, every cover item hit, on the RTL before the warm-before-run change |
 
@@ -279,16 +279,15 @@ weakness, with its reason.
   Larger weights, four or more sites with a light weight and the default
   build are checked by the scheduler bench (`make test-unit-sched`) and the
   model's self-test only.
-  No run has needed the term X_t of the bound. The proofs of
-  `make formal-slow` were last run before saw_sched repaid passed-over
-  sites and left pulse switches out of real-time occupancy. On the current
-  RTL only the proofs of the CI set (`make formal-quick`, with sites2 and
-  steady2 unbounded) were run, and they pass.
+  No run has needed the term X_t of the bound. On the current RTL
+  sites2_weights was not run, and sites2_full_bmc passed to its depth of 100
+  cycles.
 - The steady proofs of three and four sites run without lone drops of ready
   flags, and `make formal-sched_wait.sites2_alone`, which checks the bound
   without its term R, fails as a listed failure of `make formal-slow`,
   because a pick registered for a context that turns not ready costs one
-  cycle (formal verification document, section 4.5).
+  cycle (formal verification document, section 4.5). It was last run on the
+  RTL before saw_sched repaid passed-over sites.
 - No proof covers the withdraw of a next-slot pulse or the charge of an
   aborted job's unrun work, because the scheduler harness ties the
   correlator's withdraw report and the final flag of an abandon low. The
@@ -298,8 +297,9 @@ weakness, with its reason.
   site has no pulse in flight.
 - The wait bound and debt limit with real-time borrowing are proved
   unbounded (`make formal-sched_wait.borrow2_induct`) only on two sites with
-  one context each and a Q of 16, at nominal pulse work, and that proof was
-  last finished before the harness took lone drops. The debt limit holds at
+  one context each and a Q of 16, at nominal pulse work, and that proof has
+  not been run on the current RTL, where borrow2 was stopped without a
+  result after 33 minutes. The debt limit holds at
   nominal pulse work, and stall, recompute and abort charges deepen it.
 - Exclusive ownership of cache lines is proved unbounded only on a reduced
   cache of the same RTL (4 and 8 sets, `make formal-tc_exclusive_small`) and
