@@ -3,6 +3,9 @@
 # =============================================================================
 
 GATE_UNITS  := fault sched q
+# Units with their own target that make gate leaves out, listed with the
+# reason in the known issues
+GATE_OTHER  := regs stat
 GATE        := $(BUILD)/gate
 GATE_CELLS   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_LIBS    = $(wildcard $(GATE_CELLS)/asap7sc7p5t_*_RVT_*.v)
@@ -13,10 +16,14 @@ GATE_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 # Both benches start from zero, because the start values would otherwise take
 # numbers from the generator of the bench and the two traces would differ
 GATE_RUN    := +verilator+rand+reset+0 +verilator+seed+1 +verilator+quiet
-# Testbench files of a unit, with the checkers that it binds to the unit
-GATE_BENCH   = $(filter-out rtl/%,$(shell grep -v '^+' dv/unit/$(1)/files.f))
+# Testbench files of a unit, with the checkers that it binds to the unit, and
+# the files of the netlist bench, which keeps the RTL of the other modules that
+# the testbench instantiates
+GATE_FILES   = $(shell grep -v '^+' dv/unit/$(1)/files.f)
+GATE_BENCH   = $(filter-out rtl/%,$(call GATE_FILES,$(1)))
+GATE_KEEP    = $(filter-out rtl/units/saw_$(1).sv rtl/units/saw_$(1)_%.sv,$(call GATE_FILES,$(1)))
 
-.PHONY: gate $(addprefix gate-,$(GATE_UNITS))
+.PHONY: gate $(addprefix gate-,$(GATE_UNITS) $(GATE_OTHER))
 
 # The netlists are results of the flow, kept like the files made from them
 .PRECIOUS: $(GATE_RESULTS)/saw_%/default/1_2_yosys.v $(GATE)/%/netlist.v $(GATE)/%/gate_ports.svh \
@@ -69,9 +76,10 @@ $(GATE)/%/shell.sv: rtl/units/saw_%.sv $(GATE)/%/netlist.v $$(call GATE_BENCH,$$
 # Benches on the RTL and on the netlist, replay in Icarus
 # -----------------------------------------------------------------------------
 # Both benches carry the same port trace, bound to the unit by name, and the
-# same state trace, bound to the bench. The netlist bench is built with
-# SAW_GATE, which leaves out the bench checks of assertion state that only the
-# RTL keeps.
+# same state trace, bound to the bench. Both are built with SAW_GATE, which
+# leaves out what a netlist cannot serve, the checks of assertion state and
+# the stimulus that forces a register inside the unit, so that both runs drive
+# the same inputs. These parts run on the RTL in the unit tests.
 GATE_TRACE = dv/gate/saw_gate_trace.sv $(GATE)/$*/trace.sv $(GATE)/$*/state.sv
 
 $(GATE)/%/rtl/Vtb: dv/unit/$$*/files.f $$(shell grep -v '^+' dv/unit/$$*/files.f) \
@@ -80,16 +88,16 @@ $(GATE)/%/rtl/Vtb: dv/unit/$$*/files.f $$(shell grep -v '^+' dv/unit/$$*/files.f
 	@diff <(grep '^+define' dv/unit/$*/files.f) <(grep '^+define' rtl/saw_default.f) > /dev/null \
 	  || { echo "gate: the bench of saw_$* does not run the default build"; exit 1; }
 	@echo "gate: building saw_$* RTL"
-	@$(VERILATOR) $(GATE_VFLAGS) -f dv/unit/$*/files.f $(GATE_TRACE) --top-module tb_$* \
+	@$(VERILATOR) $(GATE_VFLAGS) +define+SAW_GATE -f dv/unit/$*/files.f $(GATE_TRACE) --top-module tb_$* \
 	  --Mdir $(GATE)/$*/rtl -o Vtb $(UNIT_LINK) > $(GATE)/$*/rtl_build.log 2>&1 \
 	  || { tail -40 $(GATE)/$*/rtl_build.log; exit 1; }
 
 $(GATE)/%/obj/Vtb: $(GATE)/%/netlist.v $(GATE)/%/shell.sv dv/gate/saw_gate_trace.sv \
-    $(GATE)/%/trace.sv $(GATE)/%/state.sv $$(call GATE_BENCH,$$*) rtl/saw_pkg.sv | runtime
+    $(GATE)/%/trace.sv $(GATE)/%/state.sv $$(call GATE_KEEP,$$*) | runtime
 	@test -n "$(GATE_LIBS)" || { echo "gate: no ASAP7 cell models in $(GATE_CELLS)"; exit 1; }
 	@echo "gate: building saw_$* netlist"
-	@$(VERILATOR) $(GATE_VFLAGS) +define+SAW_GATE $(shell grep '^+define' dv/unit/$*/files.f) rtl/saw_pkg.sv \
-	  $< $(GATE)/$*/shell.sv $(GATE_TRACE) $(call GATE_BENCH,$*) $(GATE_LIBS) \
+	@$(VERILATOR) $(GATE_VFLAGS) +define+SAW_GATE $(shell grep '^+define' dv/unit/$*/files.f) \
+	  $(filter rtl/%,$(call GATE_KEEP,$*)) $< $(GATE)/$*/shell.sv $(GATE_TRACE) $(call GATE_BENCH,$*) $(GATE_LIBS) \
 	  --top-module tb_$* --Mdir $(GATE)/$*/obj -o Vtb $(UNIT_LINK) > $(GATE)/$*/build.log 2>&1 \
 	  || { tail -40 $(GATE)/$*/build.log; exit 1; }
 
@@ -103,7 +111,7 @@ $(GATE)/%/replay.vvp: $(GATE)/%/netlist.v $(GATE)/%/gate_ports.svh dv/gate/tb_ga
 # and the two state traces must be equal in every cycle. The replay then
 # drives the netlist, started from X, with the inputs of the RTL run and fails
 # on any unknown output after reset or any output that differs from the RTL.
-$(addprefix gate-,$(GATE_UNITS)): gate-%: $(GATE)/%/rtl/Vtb $(GATE)/%/obj/Vtb $(GATE)/%/replay.vvp
+$(addprefix gate-,$(GATE_UNITS) $(GATE_OTHER)): gate-%: $(GATE)/%/rtl/Vtb $(GATE)/%/obj/Vtb $(GATE)/%/replay.vvp
 	@cd $(GATE)/$* && rm -f rtl_trace.txt gate_trace.txt rtl_state.txt gate_state.txt && \
 	  ./rtl/Vtb $(GATE_RUN) +gate_trace=rtl_trace.txt +gate_state=rtl_state.txt > rtl_bench.log 2>&1; \
 	  rc=$$?; echo "gate: saw_$* RTL bench: $$(grep -E 'passed, [0-9]+ failed' rtl_bench.log | tail -1)"; \

@@ -1261,6 +1261,8 @@ module tb_regs;
           judge_read(c.addr, rd_data[ticket2], rd_resp[ticket2]);
           max_delay = 3;
         end
+        // A netlist keeps the counter in flops, which a force cannot load
+`ifndef SAW_GATE
         C_CYCLE_WRAP: begin
           // Move the counter close to bit 32 instead of waiting 2^32 cycles
           logic [31:0] high;
@@ -1275,6 +1277,7 @@ module tb_regs;
           wait_cycles(40);
           check(cycle[63:32] == high + 1, "o_cycle carries into bit 32");
         end
+`endif
         default: check(1'b0, "unknown command");
       endcase
     end
@@ -1321,10 +1324,14 @@ module tb_regs;
     push(C_RESET);
     readback_table();
     // CYCLE_HI keeps the half latched by the last CYCLE_LO read
+`ifndef SAW_GATE
     push(C_CYCLE_WRAP);
+`endif
     rd('h010);
     rd('h014);
+`ifndef SAW_GATE
     push(C_CYCLE_WRAP);
+`endif
     rd('h000);
     rd('h018);
     rd('h014);
