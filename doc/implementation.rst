@@ -615,7 +615,9 @@ The synthesized netlists of ``saw_fault``, ``saw_sched`` and ``saw_q`` are
 simulated under their own unit testbenches with the platform's RVT
 standard-cell models, at zero delay. ``make gate`` synthesizes a unit again
 when its netlist is missing or older than its sources, and then runs each
-unit in five steps (``make gate-<name>`` runs one).
+unit in five steps (``make gate-<name>`` runs one). ``saw_regs`` and
+``saw_stat`` are run the same way by their own targets only, for the reasons
+given after the results.
 
 #. The unit testbench runs in Verilator on the RTL and must pass. A trace
    module bound to the unit writes the value of every port at every rising
@@ -624,7 +626,9 @@ unit in five steps (``make gate-<name>`` runs one).
 #. The same testbench runs in Verilator on the netlist, which sits in a shell
    with the unit's own module name and port list, and must pass as well. The
    checkers that the testbench binds to the unit (the wait-bound checker of
-   ``saw_sched``) are bound to the shell and run on the netlist too.
+   ``saw_sched``) are bound to the shell and run on the netlist too, and
+   other modules that the testbench instantiates (``saw_fault`` beside
+   ``saw_regs``, ``saw_ctx_intake`` in the bench of ``saw_q``) run as RTL.
 #. The two port traces must be equal in every cycle and every port bit. Both
    runs start every flop from zero, because random start values are drawn
    from the generator of the testbench and would change its stimulus.
@@ -665,19 +669,32 @@ The benches use unpacked structures, which Icarus does not compile, so they
 run in Verilator, which has no unknown values. The unknown-value check is
 therefore made by the replay. The unit benches and the synthesized netlists
 must use the parameters of the default build, which the target checks
-against the file lists. The replay covers every cycle of the RTL run, the
-resets in mid-run included (``GATE_CYCLES`` can cut it short). The target
-fails on a missing netlist, cell model or tool, a failing bench, a
-difference between the traces, an unknown or differing output in the
-replay, or a replay with no cycle after reset. The results are given in the
+against the file lists.
+
+Both benches of a unit are built with ``SAW_GATE``, which leaves out what a
+netlist cannot serve, so that the two runs drive the same inputs. The bench
+of ``saw_sched`` then skips its check of the assertion count
+``wait_work_r``, which a netlist does not keep. The bench of ``saw_regs``
+skips the two steps that force the low half of the cycle counter
+(``cycle_lo_r``) to 16 below its carry, because a force on the rebuilt
+register cannot load the flops of a netlist. The carry of ``o_cycle`` into
+bit 32 is therefore not checked at gate level. Both parts run in the unit
+tests on the RTL.
+
+The replay covers every cycle of the RTL run, the resets in mid-run
+included (``GATE_CYCLES`` can cut it short). The target fails on a missing
+netlist, cell model or tool, a failing bench, a difference between the
+traces, an unknown or differing output in the replay, or a replay with no
+cycle after reset. The results are given in the
 following table.
 
 =========  ======  =====  =========  ==========  =========  ======  =======  ======
 Unit       Cells   Flops  Registers  Checks      Cycles     Traces  Unknown  Result
 =========  ======  =====  =========  ==========  =========  ======  =======  ======
 saw_fault  414     72     1          1,884,896   63,747     equal   0        pass
-saw_sched  13,113  808    16         50,256      4,824,703  equal   0        pass
-saw_q      18,631  3,178  0          1,796,699   86,348     equal   0        pass
+saw_sched  14,241  820    16         51,163      4,924,611  equal   not run  open
+saw_q      18,549  3,178  0          3,080,704   143,888    equal   0        pass
+saw_regs   17,838  2,618  0          798,969     207,987    equal   69,076   fail
 =========  ======  =====  =========  ==========  =========  ======  =======  ======
 
 Registers are the registers inside the unit that the testbench and its bound
@@ -686,19 +703,39 @@ are the passing checks of the unit testbench, the same on the RTL and on the
 netlist, and cycles the length of each trace. Traces are the port and state
 traces, and unknown is the number of cycles after reset in which the replay
 saw an unknown output. No replay found a known output that differs from the
-RTL. The rows of ``saw_fault`` and ``saw_q`` were measured with ``make gate``
-on the current RTL of those units, which gave the same figures as the runs
-of ``make gate-fault`` and ``make gate-q`` before it, and the cells and flops
-are those of the netlists that they simulated. The row of ``saw_sched`` was
-measured with ``make gate-sched`` on its current RTL, with the refunds of a
-withdrawn pulse by the reported mode and the charge of an aborted job's
-work, and its netlist has the figures of ``make synth-unit-sched`` in
-section 4. Its bench now runs with the wait-bound checker bound to the
-netlist as well, which earlier runs left out. The bench's check of the assertion count
-``wait_work_r``, which only the RTL keeps, is built out of the netlist bench
-(``SAW_GATE``), so that count is checked on the RTL only. The replay of
-``saw_sched`` took about 25 minutes, and the earlier run of the table had
-36,218 checks over 3,449,171 cycles.
+RTL. The rows of ``saw_fault``, ``saw_q`` and ``saw_regs`` were measured
+with ``make gate-<name>`` from an empty build folder on the current RTL and
+scripts, and the cells and flops are those of the netlists that they
+simulated. On an 8-core machine that ran about 20 other jobs at the same
+time, these runs took 26 minutes for ``saw_fault``, 65 minutes for
+``saw_q`` and 53 minutes for ``saw_regs``, synthesis included. Of the run of
+``saw_regs``, the Verilator build of the netlist bench took 22 minutes, the
+netlist bench 9 minutes and the replay 20 minutes. The row of ``saw_sched`` was
+measured with ``make gate-sched`` on the current RTL and scripts, with the
+wait-bound checker bound to the netlist. Its benches passed and its port and
+state traces were equal, but its replay was not run to the end, so its
+unknown outputs on the current RTL are not known. The replay of an earlier
+RTL (13,113 cells, 50,256 checks over 4,824,703 cycles) took about 25
+minutes and found no unknown output after reset. The four steps took 59
+minutes under the same load, synthesis included, of which the netlist bench
+took 29.
+
+``saw_regs`` fails the replay, so it is left out of ``make gate`` and runs
+with ``make gate-regs``. Its benches pass on the RTL and on the netlist, and
+the traces are equal, but the netlist leaves outputs unknown after reset
+because their registers have no reset. The swap strobe payload
+(``swap_ctx_r`` and ``swap_old_r``, at ``o_swap_ctx`` and
+``o_swap_old_base``) is written only with a swap and stays unknown from
+cycle 4 to cycle 69,079 of the replay, where the first template swap loads
+it. The response registers (``bresp_r``, ``rresp_r`` and ``rdata_r``) stay
+unknown up to cycle 7, and the read address ``ar_addr_r`` behind
+``o_stat_rd_ctx`` and ``o_stat_rd_word`` up to cycle 5. Each of these
+outputs is qualified by a valid that is reset, so no known output of the
+netlist differs from the RTL, but the check covers every output and these
+registers are not cleared in reset. ``saw_stat`` (68,363 cells, 8,624
+flops) has a target of its own as well (``make gate-stat``), whose run was
+not finished, so its result is not known. ``saw_frac`` and ``saw_cap`` have
+no gate-level target.
 
 ``saw_sched`` left ``o_offer_ctx`` and ``o_disp`` unknown in the first four
 cycles after reset on an earlier RTL, because the offer register had no
@@ -751,8 +788,9 @@ The following were not run for this document.
 * The small, mid and large builds were not synthesized.
 * The chains of section 5.2 were timed across the units before placement
   only, and the reset chain was not timed.
-* Only ``saw_fault``, ``saw_sched`` and ``saw_q`` were simulated at gate
-  level, with zero delays. No top-level test has run on a netlist. A netlist
+* Only ``saw_fault``, ``saw_sched``, ``saw_q`` and ``saw_regs`` were
+  simulated at gate level, with zero delays, and the run of ``saw_stat`` was
+  not finished. No top-level test has run on a netlist. A netlist
   with macros will need the platform's Verilog model of ``fakeram7_256x256``,
   whose read data turns unknown in a cycle without enable, while the model
   behind ``saw_ram_sp`` holds it until the next read.

@@ -105,7 +105,7 @@ that table again from the last run.
 The other flows run outside CI as well. `make synth` synthesizes and times
 the units on ASAP7, `make chain-timing` times every combinational path through a
 unit from register to register across the joined netlists of its neighbours, `make pnr` lays out the units one at a time, and `make gate`
-simulates the netlists of saw_fault, saw_sched and saw_q. The flow targets
+simulates the netlists of saw_fault, saw_sched and saw_q (`make gate-regs` and `make gate-stat` run two more units). The flow targets
 need `FLOW_HOME` set to the flow folder of the OpenROAD flow scripts.
 
 The builds are listed below. Each file list sets the build parameters.
@@ -196,8 +196,9 @@ relative to the ideal share WEIGHT_s / sum of WEIGHT (specification, section
 | combinational paths through one unit into another, register to register across the joined netlists before placement | 0 ps | -355 ps, saw_ctx through `o_pick_valid` of saw_sched back into saw_ctx (group sched+ctx+fault+regs on the current RTL); 931 ps in the group xcor+frac (the switch and beat chains 1,185 and 1,307 ps from registers); the groups with saw_norm, saw_tc and saw_seg not run at 2,777.78 ps (implementation document, section 5.2) | `make chain-group-sched+ctx+fault+regs CHAIN_GROUPS=sched+ctx+fault+regs` |
 | layout of saw_fault, saw_sched, saw_regs, saw_q, saw_frac, the miss registers of saw_tc, the sequencer and window rows of saw_xcor, and one of the 16 lag rows of its MAC array (43,051 cells, setup 1,211 ps at WC): worst setup and hold slack at WC and BC, DRC, unrouted nets | 0 ps, 0, 0 | setup 426 ps (saw_sched), hold 8 ps (saw_q), 0 DRC, 0 unrouted (implementation document, section 6); saw_sched (426 ps), saw_q (847 ps, hold 8 ps), the miss registers of saw_tc (771 ps) and the sequencer of saw_xcor (973 ps) laid out on the current RTL at the 360 MHz period, the others at 2,780 ps | `make pnr-<entry>`, then `make pnr-summary` |
 | gate-level netlist of saw_fault (414 cells, 72 flops) under its unit testbench, 1,884,896 checks over 63,747 cycles, replayed from unknown start values: cycles with an unknown output after reset, outputs that differ from the RTL | 0 | 0 and 0 | `make gate` |
-| the same for saw_sched (13,113 cells, 808 flops), 50,256 checks over 4,824,703 cycles, with the wait checker bound to the netlist and the 16 registers that the bench reads inside the unit equal to the RTL's in every cycle | 0 | 0 and 0 | `make gate-sched` |
-| the same for saw_q (18,631 cells, 3,178 flops), 1,796,699 checks over 86,348 cycles | 0 | 0 and 0 | `make gate` |
+| the same for saw_sched (14,241 cells, 820 flops), 51,163 checks over 4,924,611 cycles, with the wait checker bound to the netlist and the 16 registers that the bench reads inside the unit equal to the RTL's in every cycle | 0 | replay not run to the end on the current RTL (0 and 0 on an earlier RTL of 13,113 cells) | `make gate-sched` |
+| the same for saw_q (18,549 cells, 3,178 flops), 3,080,704 checks over 143,888 cycles | 0 | 0 and 0 | `make gate` |
+| the same for saw_regs (17,838 cells, 2,618 flops), 798,969 checks over 207,987 cycles | 0 | 69,076 and 0 | `make gate-regs` |
 | line and branch coverage of the unit benches alone, every unit | 90 % | 98.5 % line (saw_tc) and 96.8 % branch (saw_sched) worst; CI's report checks no threshold, which `make signoff` checks over the whole set | `make ci` (its `coverage-unit-report` step) |
 | line and branch coverage, every unit, on the RTL before the warm-before-run change | 90 % | 99.1 % line (saw_norm) and 99.2 % branch (saw_tc) worst, every cover item of the test plan hit | `make signoff` (or `make coverage`), which ends with `make coverage-report` |
 | mutants killed or proven equivalent | every row | every row on the RTL of its last move, killed or proven equivalent, the moved rows run again on the merged tree (mutant table, sections 6.10 to 6.15); the CI sample of 14 rows passes | `make mutants-ci` and `make mutants MUTANT_FLAGS='--ids ...'` |
@@ -342,10 +343,18 @@ weakness, with its reason.
 - In the large build, windows on four ports at once, 40 beats apart, exceed
   the one row write per cycle of the window buffer and are dropped with
   CAP_DROP_DRAIN, as the specification allows.
-- Only saw_fault, saw_sched and saw_q are simulated at gate level
-  (`make gate`), at zero delay, and no top-level test runs on a netlist.
-  The scheduler bench's check of the assertion counter `wait_work_r` runs
-  on the RTL only, because a netlist does not keep it.
+- Only saw_fault, saw_sched and saw_q are simulated by `make gate`, at zero
+  delay, and no top-level test runs on a netlist. On the current RTL the
+  replay of saw_sched has not been run to the end. The scheduler
+  bench's check of the assertion counter `wait_work_r` and the register
+  bench's forced carry of the cycle counter run on the RTL only, because a
+  netlist does not keep the counter or load a forced register.
+- `make gate-regs` fails its replay. The swap payload, the AXI4-Lite
+  response registers and the read address of saw_regs have no reset, so
+  `o_swap_ctx` and `o_swap_old_base` stay unknown after reset until the
+  first template swap (69,076 cycles) and the response and statistics read
+  outputs for up to 4 cycles. The benches and traces of RTL and netlist
+  agree. `make gate-stat` has not been run to the end.
 - The paths from the job state of saw_ctx through `o_pick_valid` of
   saw_sched back into saw_ctx fail at the slow corner before placement, by
   355 ps at worst, at about 40 registers of saw_ctx (the abandon arbiter,
