@@ -733,8 +733,10 @@ unknown up to cycle 7, and the read address ``ar_addr_r`` behind
 outputs is qualified by a valid that is reset, so no known output of the
 netlist differs from the RTL, but the check covers every output and these
 registers are not cleared in reset. ``saw_stat`` (68,363 cells, 8,624
-flops) has a target of its own as well (``make gate-stat``), whose run was
-not finished, so its result is not known. ``saw_frac`` and ``saw_cap`` have
+flops) has a target of its own as well (``make gate-stat``). Its benches
+passed on the RTL and on the netlist with 437,879 checks, and its port
+traces were equal over 207,769 cycles, but its replay was not run, so its
+unknown outputs are not known. ``saw_frac`` and ``saw_cap`` have
 no gate-level target.
 
 ``saw_sched`` left ``o_offer_ctx`` and ``o_disp`` unknown in the first four
@@ -789,8 +791,8 @@ The following were not run for this document.
 * The chains of section 5.2 were timed across the units before placement
   only, and the reset chain was not timed.
 * Only ``saw_fault``, ``saw_sched``, ``saw_q`` and ``saw_regs`` were
-  simulated at gate level, with zero delays, and the run of ``saw_stat`` was
-  not finished. No top-level test has run on a netlist. A netlist
+  simulated at gate level, with zero delays, and the replay of ``saw_stat`` was
+  not run. No top-level test has run on a netlist. A netlist
   with macros will need the platform's Verilog model of ``fakeram7_256x256``,
   whose read data turns unknown in a cycle without enable, while the model
   behind ``saw_ram_sp`` holds it until the next read.

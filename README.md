@@ -354,7 +354,7 @@ weakness, with its reason.
   `o_swap_ctx` and `o_swap_old_base` stay unknown after reset until the
   first template swap (69,076 cycles) and the response and statistics read
   outputs for up to 4 cycles. The benches and traces of RTL and netlist
-  agree. `make gate-stat` has not been run to the end.
+  agree. `make gate-stat` passes its benches (437,879 checks) and traces (207,769 cycles), and its replay has not been run.
 - The paths from the job state of saw_ctx through `o_pick_valid` of
   saw_sched back into saw_ctx fail at the slow corner before placement, by
   355 ps at worst, at about 40 registers of saw_ctx (the abandon arbiter,
