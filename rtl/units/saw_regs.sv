@@ -291,15 +291,26 @@ module saw_regs
       w_data_r <= i_axil_wdata;
       w_strb_r <= i_axil_wstrb;
     end
-    if (ar_fire) begin
-      ar_addr_r <= i_axil_araddr;
-    end
-    if (wr_apply) begin
-      bresp_r <= wr_err ? RESP_SLVERR : RESP_OKAY;
-    end
-    if (rd_go) begin
-      rresp_r <= rd_err ? RESP_SLVERR : RESP_OKAY;
-      rdata_r <= rd_err ? '0 : rd_data;
+  end
+
+  // The read address and the responses reach outputs, so they are reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_addr_r <= '0;
+      bresp_r   <= RESP_OKAY;
+      rresp_r   <= RESP_OKAY;
+      rdata_r   <= '0;
+    end else begin
+      if (ar_fire) begin
+        ar_addr_r <= i_axil_araddr;
+      end
+      if (wr_apply) begin
+        bresp_r <= wr_err ? RESP_SLVERR : RESP_OKAY;
+      end
+      if (rd_go) begin
+        rresp_r <= rd_err ? RESP_SLVERR : RESP_OKAY;
+        rdata_r <= rd_err ? '0 : rd_data;
+      end
     end
   end
 
@@ -531,15 +542,14 @@ module saw_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       swap_valid_r <= 1'b0;
+      swap_ctx_r   <= '0;
+      swap_old_r   <= '0;
     end else begin
       swap_valid_r <= swap_any;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (swap_any) begin
-      swap_ctx_r <= swap_ctx_nxt;
-      swap_old_r <= swap_old_nxt;
+      if (swap_any) begin
+        swap_ctx_r <= swap_ctx_nxt;
+        swap_old_r <= swap_old_nxt;
+      end
     end
   end
 

@@ -352,12 +352,14 @@ weakness, with its reason.
   bench's check of the assertion counter `wait_work_r` and the register
   bench's forced carry of the cycle counter run on the RTL only, because a
   netlist does not keep the counter or load a forced register.
-- `make gate-regs` fails its replay. The swap payload, the AXI4-Lite
-  response registers and the read address of saw_regs have no reset, so
-  `o_swap_ctx` and `o_swap_old_base` stay unknown after reset until the
-  first template swap (69,076 cycles) and the response and statistics read
+- `make gate-regs` failed its replay on the RTL before the swap payload,
+  the AXI4-Lite responses and the read address of saw_regs were given a
+  reset, because `o_swap_ctx` and `o_swap_old_base` stayed unknown after
+  reset until the first template swap and the response and statistics read
   outputs for up to 4 cycles. The benches and traces of RTL and netlist
-  agree. `make gate-stat` passes its benches (437,879 checks) and traces (207,769 cycles), and its replay has not been run.
+  agreed. It has not been run again on the RTL with those resets.
+  `make gate-stat` passes its benches (437,879 checks) and traces (207,769
+  cycles), and its replay has not been run.
 - `make chain-timing` fails with its default groups, because saw_seg,
   saw_norm and saw_tc were not synthesized at 2,777.78 ps. The paths
   through them, the `i_disp_ready` input of saw_sched and the
