@@ -113,54 +113,38 @@ on the shared build machine.
 Unit       Copies  Cells      Area (um2)   Macros  Slack    Reg-reg  Time      Memory
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 saw_sched  1       14,241     1,583        0       648      1,272    2.0 min   n/m
-saw_q      1       18,631     2,629        0       1,149    1,605    37 min    0.2 GB
-saw_regs   1       17,838     2,336        0       1,451    1,905    1.9 min   0.2 GB
-saw_fault  1       414        57           0       1,439    2,381    0.1 min   0.2 GB
-saw_stat   1       67,801     8,486        0       1,566    2,001    3.4 min   0.3 GB
-saw_frac   1       26,597     3,794        0       1,257    1,671    1.5 min   0.2 GB
-saw_cap    4       60,930     8,017        0       1,101    1,389    4.1 min   0.3 GB
-saw_seg    1       61,852     94,998       32      936      1,394    13 min    0.8 GB
-saw_norm   1       288,369    38,481       0       774      774      19 min    1.3 GB
+saw_q      1       18,549     2,619        0       1,006    1,465    3.1 min   0.2 GB
+saw_regs   1       18,502     2,419        0       1,467    1,850    5.6 min   0.2 GB
+saw_fault  1       414        57           0       1,439    2,381    0.3 min   0.2 GB
+saw_stat   1       68,363     8,543        0       1,560    1,990    8.1 min   0.3 GB
+saw_frac   1       26,597     3,794        0       1,257    1,671    3.5 min   0.2 GB
+saw_cap    4       60,930     8,017        0       1,101    1,389    9.2 min   0.3 GB
+saw_seg    1       60,764     94,979       32      887      1,328    41 min    0.8 GB
+saw_norm   1       288,369    38,481       0       772      772      69 min    1.3 GB
 saw_xcor   1       952,147    106,374      0       1,001    1,696    31 min    n/m
-saw_ctx    1       116,441    15,203       0       587      1,049    19 min    n/m
+saw_ctx    1       118,212    15,605       0       754      1,216    31 min    0.9 GB
 saw_tc     1       324,723    64,733       8       724      929      28 min    3.2 GB
 =========  ======  =========  ===========  ======  =======  =======  ========  =======
 
-The units hold 2,132,774 cells and 370,742 um2, with ``saw_cap`` counted four
+The units hold 2,134,601 cells and 371,255 um2, with ``saw_cap`` counted four
 times and the 40 macros included, and the worst setup slack of the block is
-587 ps in ``saw_ctx``. ``make synth-summary`` prints these totals when the reports of every
-unit are present. Here they were added up from the rows of the table, because
-the rows come from runs made at different times.
+648 ps in ``saw_sched``. ``make synth-summary`` prints these totals when the
+reports of every unit are present. Here they were added up from the rows of
+the table, because the rows come from runs made at different times.
 
-The rows of ``saw_sched``, ``saw_ctx``, ``saw_xcor``, ``saw_q``,
-``saw_regs``, ``saw_fault``, ``saw_frac``, ``saw_stat`` and ``saw_cap`` were
-taken at the clock period of section 2 with ``make synth-flow-<name>``, on a
-machine at a load of about 25, which set their times. The rows of
-``saw_sched`` and ``saw_ctx`` are of the current RTL, with the repayment of
-passed-over sites, the take report of the statistics and the room flags of
-the intake, and the memory of these three runs was not measured (n/m). The
-rows of ``saw_q`` and ``saw_stat`` predate the kept credit of a halted site
-and the take report. The rows of ``saw_seg``, ``saw_norm`` and ``saw_tc``
-were taken at a period of 2,780 ps, 2.2 ps longer, and have not been run
-again at 2,777.78 ps.
+Every row except that of ``saw_tc`` was taken at the clock period of section
+2 with ``make synth-flow-<name>`` on the current RTL, on a machine at a load
+between about 12 and 25 that ran layouts, simulations and proofs beside
+them, which set their times. The row of ``saw_regs`` predates the reset of
+its response, read address and swap registers. The memory of the ``saw_sched`` and ``saw_xcor``
+runs was not measured (n/m). The row of ``saw_tc`` was taken at a period of
+2,780 ps, 2.2 ps longer, and its synthesis at 2,777.78 ps was not finished.
+ABC took most of the Yosys time of the large units (83 % of ``saw_norm``
+and 82 % of ``saw_ctx``). ``saw_xcor`` grew by 133,820 cells over its row
+from before the warm-before-run change, and the growth was not traced to
+its logic.
 
-The rows of ``saw_norm`` and ``saw_tc`` were taken on the current RTL with ``make synth-unit-<name>``, on
-a machine at a load between about 7 and 22 that ran layouts, syntheses and
-simulations beside them, so their times are not comparable with the older
-rows. ABC took 89 % of the Yosys time of ``saw_tc`` and 83 % of that of
-``saw_norm``. The per-slot tables of ``saw_norm`` now hold the three
-correlator slots (microarchitecture document, section 3.6), which removed
-7,427 cells. ``saw_xcor`` grew by 133,820 cells over its row from before the
-warm-before-run change, and the growth was not traced to its logic. Before
-these runs the rows read 312,789 cells and 846 ps for ``saw_tc``, 818,327
-cells and 1,013 ps for ``saw_xcor``, 295,796 cells and 739 ps for
-``saw_norm``, 114,347 cells and 734 ps for ``saw_ctx``, 13,226 cells and
-786 ps for ``saw_sched``.
-
-The row of ``saw_seg`` was taken with
-``make synth-flow-seg`` after the changes of section 5.2. The other rows are older.
-
-No synthesized unit has a failing path, and every one keeps more than 400 ps.
+No synthesized unit has a failing path, and every one keeps more than 600 ps.
 The area of ``saw_seg`` includes its 32 macros (2,752 um2 each). The figures
 of ``saw_cap`` are for one port, and the totals count it four times.
 ``saw_xcor`` was mapped with the ABC area script, which ``syn/config.mk``
@@ -206,20 +190,20 @@ them start at an input port, because inputs arrive at a fifth of the cycle.
 =========  ==========================  ===================================  ========
 Unit       Start                       End                                  Slack
 =========  ==========================  ===================================  ========
-saw_ctx    ``i_res``                   ``u_context.o_last``                 719 ps
+saw_ctx    ``i_res``                   ``u_context.o_last``                 754 ps
 saw_tc     ``i_run_slot``              ``u_lookup.g_tag[1].u_tag.mem_r``    724 ps
-saw_norm   ``u_search.o_rec``          ``u_peak.u_peak_cmp.parts_b_r``      774 ps
+saw_norm   ``u_search.o_rec``          ``u_peak.u_peak_cmp.parts_b_r``      772 ps
 saw_norm   record slot (merged flop)   ``u_peak.u_peak_cmp.parts_a_r``      789 ps
 saw_sched  ``i_pulse``                 ``o_pick_valid``                     804 ps
 saw_norm   ``u_peak.o_final_id``       ``u_finish.m1_side_part_r``          811 ps
 saw_norm   ``i_win``                   ``u_win_energy.square_r``            818 ps
 saw_tc     ``u_lookup.o_match_line``   ``u_lookup.u_repl.valid_r``          929 ps
-saw_seg    ``i_site_flush``            ``last_pick_r``                      936 ps
+saw_seg    ``i_site_flush``            ``last_pick_r``                      887 ps
 saw_xcor   ``i_abandon_ctx``           ``o_frac_stop``                      1,002 ps
 saw_cap    ``i_site_rst``              ``cnt_drain_r``                      1,102 ps
-saw_q      ``i_cpl_reserve``           ``u_cpl.alloc_r``                    1,145 ps
+saw_q      ``i_cpl_reserve``           ``u_cpl.alloc_r``                    1,006 ps
 saw_frac   ``i_beat_index``            ``o_beat_full``                      1,257 ps
-saw_regs   ``i_site_abort``            ``o_restart_req``                    1,452 ps
+saw_regs   ``i_cq_prod``               ``u_site.side_max_r``                1,467 ps
 =========  ==========================  ===================================  ========
 
 The worst path of ``saw_ctx`` runs from the pulse result through the retire
