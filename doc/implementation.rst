@@ -371,58 +371,69 @@ tc+ctx+fault+frac                               the site invalidate handshake, `
 cap+seg+fault                                   ``o_wr_ready`` and ``o_tready``
 ==============================================  ==========================================
 
-The target was run on the current RTL at 2,777.78 ps for the group
-q+ctx+fault, for the group sched+ctx+fault+regs, which is the first group
-without saw_xcor, saw_frac, saw_norm, saw_seg and saw_stat, and for the
-group cap+fault, which is the last group without saw_seg, with
-``make chain-group-<group> CHAIN_GROUPS=<group>``. The worst path of every row of
-the microarchitecture document (section 3.12) that these groups hold is
-given in the following table.
+The groups xcor+frac+ctx+sched+fault+regs+norm+seg+stat, q+ctx+fault and
+cap+seg+fault were run on the current RTL at 2,777.78 ps, each with
+``make chain-group-<group> CHAIN_GROUPS=<group>``, on the netlists of
+section 4. The netlist of ``saw_regs`` predates the reset of its response
+registers, which adds no logic between registers. The group
+tc+ctx+fault+frac was not run, because the synthesis of ``saw_tc`` at that
+period was not finished, so ``make chain-timing`` with the default groups
+fails on the missing netlist, and ``o_rd_valid`` of saw_frac, the AXI4
+handshakes of saw_tc and the ``i_maint_ready`` inputs of saw_ctx are not
+timed across units. The three groups time 71 paths, and none fails. The
+worst path of each row of the microarchitecture document (section 3.12)
+that they hold is given in the following table.
 
-==========  ========================  ======================  =========  ====================================
-Unit        Output                    Input                   Slack      Start and end
-==========  ========================  ======================  =========  ====================================
-saw_sched   ``o_pick_valid``          ``i_ready``             455 ps     record request of a context in
-                                                                         saw_ctx to the ready flag of a
-                                                                         context
-saw_sched   ``o_pick_valid``          ``i_pulse``             711 ps     offer copy of a context to the
-                                                                         ready flag of a context
-saw_sched   ``o_pick_valid``          ``i_rt``                899 ps     as above
-saw_sched   ``o_pick_valid``          ``i_site_rst``          704 ps     saw_fault to the ready flag
-saw_sched   ``o_pick_valid``          ``i_global_enable``     1,157 ps   saw_regs to the ready flag
-saw_ctx     ``o_desc_ready``          ``i_desc``              1,989 ps   descriptor buffer of saw_q to its
-                                                                         offer register
-saw_ctx     ``o_site_inval_grant``    ``i_site_inval_req``    2,460 ps   saw_fault to saw_fault
-saw_fault   ``o_halt``,               ``i_reset_req``         1,736 ps   write address of saw_regs to a site
-            ``o_restore``                                                register of saw_regs
-saw_regs    ``o_restart_req``         ``i_site_abort``        2,201 ps   saw_fault to saw_fault
-saw_regs    AXI4-Lite handshakes      ``i_rst_n``             1,354 ps   block reset to ``o_axil_rvalid``
-saw_q       AXI4 handshakes           ``i_rst_n``             1,311 ps   block reset to ``o_mq_awvalid``
-saw_cap     ``o_tready``              ``i_site_rst``          1,767 ps   saw_fault to ``o_cap_tready``
-saw_cap     ``o_tready``              ``i_rst_n``             1,405 ps   block reset to ``o_cap_tready``
-==========  ========================  ======================  =========  ====================================
+==========  ==========================  ======================  =========  ====================================
+Unit        Output                      Input                   Slack      Start and end
+==========  ==========================  ======================  =========  ====================================
+saw_xcor    ``o_ld_valid``              ``i_rst_n``             102 ps     block reset to the address of a
+                                                                           window macro of saw_seg
+saw_sched   ``o_pick_valid``            ``i_ready``             455 ps     record request of a context in
+                                                                           saw_ctx to the ready flag of a
+                                                                           context
+saw_sched   ``o_pick_valid``            ``i_site_rst``          690 ps     saw_fault to the ready flag
+saw_sched   ``o_pick_valid``            ``i_pulse``             711 ps     offer copy of a context to the
+                                                                           ready flag
+saw_sched   ``o_pick_valid``            ``i_disp_ready``        867 ps     next slot of saw_xcor to the ready
+                                                                           flag
+saw_sched   ``o_pick_valid``            ``i_rt``                899 ps     offer copy to the ready flag
+saw_sched   ``o_pick_valid``            ``i_global_enable``     1,155 ps   saw_regs to the ready flag
+saw_frac    ``o_switch_ready``          ``i_target_valid``      879 ps     block reset through
+                                                                           ``o_frac_target_valid`` to the
+                                                                           phase buffers of saw_frac
+saw_frac    ``o_switch_ready``          ``i_target_slot``       1,185 ps   next slot of saw_xcor to the phase
+                                                                           buffers
+saw_frac    ``o_beat_full``             ``i_beat_index``        1,307 ps   beat index of saw_xcor to the phase
+                                                                           buffers
+saw_xcor    ``o_frac_*``                ``i_abandon_ctx``,      1,416 ps   abandon register of saw_ctx to the
+                                        ``i_abandon_valid``                read counts of saw_frac
+saw_xcor    valid strobes               ``i_rst_n``             949 ps     block reset to the flight count of
+                                                                           saw_sched
+saw_norm    ``o_res_valid``,            ``i_rst_n``             1,607 ps   block reset to saw_xcor and saw_stat
+            ``o_lc_valid``
+saw_seg     ``o_wr_ready``              ``i_wr_valid``          1,584 ps   write register of saw_cap to its
+                                                                           commit count
+saw_cap     ``o_tready``                ``i_rst_n``             1,383 ps   block reset to ``o_cap_tready``
+saw_cap     ``o_tready``                ``i_site_rst``          1,767 ps   saw_fault to ``o_cap_tready``
+saw_ctx     ``o_desc_ready``            ``i_desc``              1,906 ps   descriptor buffer of saw_q to its
+                                                                           offer register
+saw_ctx     ``o_site_inval_grant``      ``i_site_inval_req``    2,460 ps   saw_fault to saw_fault
+saw_fault   ``o_halt``, ``o_restore``   ``i_reset_req``         1,877 ps   write address of saw_regs to a site
+                                                                           register of saw_regs
+saw_regs    ``o_restart_req``           ``i_site_abort``        2,240 ps   saw_fault to saw_fault
+saw_regs    AXI4-Lite handshakes        ``i_rst_n``             1,344 ps   block reset to ``o_axil_bvalid``
+saw_q       AXI4 handshakes             ``i_rst_n``             1,365 ps   block reset to ``o_mq_awvalid``
+==========  ==========================  ======================  =========  ====================================
 
-The rows of ``o_pick_valid`` were taken on the current RTL, with new
-netlists of saw_sched, saw_ctx, saw_fault and saw_regs. The offer of a
-context leaves saw_ctx from registers (microarchitecture document, section
-3.4.1), and the room flags of ``saw_ctx_intake`` take the pick as a late
-select. The worst pick path runs from the record request of a context
-through the side-record arbiter and the room of the record queue into
-``o_sched_ready``, through the pick check of saw_sched, and through the
-dispatch of a context into its ready flag. The
-other inputs of ``o_desc_ready`` keep 2,072 ps (``i_site_down``),
-2,127 ps (``i_site_rst``) and 2,222 ps (``i_desc_valid``). The group xcor+frac, which holds the paths of saw_xcor and saw_frac
-between the two units, was run with ``make chain-group-xcor+frac
-CHAIN_GROUPS=xcor+frac`` on a netlist of saw_xcor at 2,777.78 ps. Its worst
-path keeps 931 ps, from the block reset through ``o_frac_target_valid`` and
-``o_switch_ready`` to the phase buffers of saw_frac. From registers, the
-switch chain keeps 1,185 ps and the beat chain 1,307 ps. The groups with
-saw_norm, saw_seg or saw_tc were not run at 2,777.78 ps, because their
-syntheses at that period were not made. The paths of saw_norm, saw_seg and
-saw_tc, the ``i_disp_ready`` input of saw_sched and the ``i_maint_ready``
-inputs of saw_ctx are therefore not timed across units, and
-``make chain-timing`` with the default groups fails on the missing
-netlists.
+The offer of a context leaves saw_ctx from registers (microarchitecture
+document, section 3.4.1), and the room flags of ``saw_ctx_intake`` take the
+pick as a late select. The worst pick path runs from the record request of
+a context through the side-record arbiter and the room of the record queue
+into ``o_sched_ready``, through the pick check of saw_sched, and through the
+dispatch of a context into its ready flag. The worst path of all starts at
+the block reset, whose net is ideal before placement, and ends at a macro
+pin of saw_seg, so its slack after placement depends on the reset tree.
 
 6. Layout
 =========

@@ -198,7 +198,7 @@ relative to the ideal share WEIGHT_s / sum of WEIGHT (specification, section
 | preemption point to first MAC | 16 | 1 | `make test-unit-xcor` |
 | later real-time pulse behind a background pulse of the running context in the next slot, ready or window to first MAC, bench model with a 16-cycle load, 8-cycle lag groups and an 8-cycle switch | load, one lag group and the switch | 29 to 35, 33 and 41 in the withdraw cases (the second with no dispatch taken for 6 cycles after the withdraw), 37 worst over the sparse real-time windows | `make test-unit-sched` |
 | worst setup slack at the slow corner before placement, every unit | 0 ps | 648 ps (saw_sched), every unit but saw_tc taken at 2,777.78 ps on the current RTL (saw_regs before the reset of its response registers), saw_tc at 2,780 ps (implementation document, section 4) | `make synth-unit-<name>`, then `make synth-summary` |
-| combinational paths through one unit into another, register to register across the joined netlists before placement | 0 ps | 455 ps in the group sched+ctx+fault+regs, from the record request of a context of saw_ctx through `o_pick_valid` of saw_sched to a ready flag of saw_ctx; 931 ps in the group xcor+frac (the switch and beat chains 1,185 and 1,307 ps from registers); the groups with saw_norm, saw_tc and saw_seg not run at 2,777.78 ps (implementation document, section 5.2) | `make chain-group-sched+ctx+fault+regs CHAIN_GROUPS=sched+ctx+fault+regs` |
+| combinational paths through one unit into another, register to register across the joined netlists before placement | 0 ps | 102 ps, block reset through `o_ld_valid` of saw_xcor to a window macro of saw_seg; the pick path 455 ps; 71 paths in the groups xcor+frac+ctx+sched+fault+regs+norm+seg+stat, q+ctx+fault and cap+seg+fault on the current RTL; the group with saw_tc not run (implementation document, section 5.2) | `make chain-group-<group> CHAIN_GROUPS=<group>` |
 | layout of saw_fault, saw_sched, saw_regs, saw_q, saw_frac, the miss registers of saw_tc, the sequencer and window rows of saw_xcor, and one of the 16 lag rows of its MAC array (43,051 cells, setup 1,211 ps at WC): worst setup and hold slack at WC and BC, DRC, unrouted nets | 0 ps, 0, 0 | setup 426 ps (saw_sched), hold 8 ps (saw_q), 0 DRC, 0 unrouted (implementation document, section 6); saw_sched (426 ps), saw_q (847 ps, hold 8 ps), the miss registers of saw_tc (771 ps) and the sequencer of saw_xcor (973 ps) laid out on the current RTL at the 360 MHz period, the others at 2,780 ps | `make pnr-<entry>`, then `make pnr-summary` |
 | gate-level netlist of saw_fault (414 cells, 72 flops) under its unit testbench, 1,884,896 checks over 63,747 cycles, replayed from unknown start values: cycles with an unknown output after reset, outputs that differ from the RTL | 0 | 0 and 0 | `make gate` |
 | the same for saw_sched (14,241 cells, 820 flops), 51,163 checks over 4,924,611 cycles, with the wait checker bound to the netlist and the 16 registers that the bench reads inside the unit equal to the RTL's in every cycle | 0 | replay not run to the end on the current RTL (0 and 0 on an earlier RTL of 13,113 cells) | `make gate-sched` |
@@ -360,12 +360,12 @@ weakness, with its reason.
   agreed. It has not been run again on the RTL with those resets.
   `make gate-stat` passes its benches (437,879 checks) and traces (207,769
   cycles), and its replay has not been run.
-- `make chain-timing` fails with its default groups, because saw_seg,
-  saw_norm and saw_tc were not synthesized at 2,777.78 ps. The paths
-  through them, the `i_disp_ready` input of saw_sched and the
-  `i_maint_ready` inputs of saw_ctx are not timed across units at that
-  period. The groups sched+ctx+fault+regs, q+ctx+fault, cap+fault and
-  xcor+frac were run one by one (implementation document, section 5.2).
+- `make chain-timing` fails with its default groups, because the
+  synthesis of saw_tc at 2,777.78 ps was not finished. The group
+  tc+ctx+fault+frac was therefore not run, so `o_rd_valid` of saw_frac, the
+  AXI4 handshakes of saw_tc and the `i_maint_ready` inputs of saw_ctx are
+  not timed across units at that period. The three other groups pass
+  (implementation document, section 5.2).
 - The capture buffer depths are derived (microarchitecture document,
   section 3.1.1) for a loader that takes its share of each window spacing
   in one run. saw_xcor can load three slots back to back, 3 x (W/8 + 1)
