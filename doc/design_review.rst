@@ -927,9 +927,13 @@ findings are listed in the following table.
        document, section 3.12, across groups of joined netlists. The intake
        forms its reservations and room flags for both outcomes of the pick,
        which only selects among them. Yosys proves the change equivalent.
-     - ``make chain-timing`` (implementation document, section 5.2). The
-       groups with saw_xcor, saw_tc, saw_norm and saw_seg have not run at
-       the corrected period (README, known issues).
+       Each context keeps the fields that its offer carries in a register
+       beside its job slots, so the offer no longer passes through the
+       select of the active slot. The pick path keeps 455 ps.
+     - ``make chain-group-<group>`` for three of the four groups of
+       ``make chain-timing`` (implementation document, section 5.2). The
+       group with saw_tc has not run at the corrected period (README, known
+       issues).
    * - T7
      - The isolation traffic started while the real-time templates were
        still being touched. The first jobs of a site became ready together

@@ -593,8 +593,13 @@ attempt was stopped in clock tree synthesis for lack of machine time.
 ``norm_peak@small`` (56,678 cells) was stopped in detailed routing once.
 ``ctx@small`` (42,768 cells after synthesis) was started with ``make
 pnr-ctx@small`` on two cores and was stopped in its detailed routing,
-with 491 violations left, after about 3 hours 40 minutes, so it has no
-figures. The first layout of ``seg`` is described above. The entries
+with 491 violations left, after about 3 hours 40 minutes. Its second
+attempt, on the current RTL at 30 % utilization (``syn/config.mk``) and
+2,777.78 ps with four threads, passed placement, clock tree synthesis and
+global routing in about 1 hour 40 minutes and was in the second iteration
+of detailed routing, with 1,090 violations, when this document was
+written, so the entry has no figures. The layout of ``stat`` at 2,777.78 ps
+was stopped in global placement to give the machine to ``ctx@small``. The first layout of ``seg`` is described above. The entries
 ``cap``, ``stat`` and ``norm_finish@small`` were not run, so the routing,
 hold and DRC of these units and of ``seg`` are not known. The
 routing time of ``saw_seg`` with its 32 macros, ``saw_cap`` and ``saw_stat``,

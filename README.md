@@ -264,8 +264,14 @@ weakness, with its reason.
   its 32 macros (`make pnr-seg@default`) placed them with their 2 um halos
   and inserted a power grid over each, and was still in global routing,
   removing overflow, when this tree landed, so its figures are not known.
-  saw_cap, saw_stat and saw_ctx (`ctx@small`, stopped once in detailed routing with 491
-  violations after 3 h 40 min on two cores) were not laid out.
+  saw_cap and saw_stat were not laid out, and the layout of saw_stat at
+  the 360 MHz period was stopped in global placement to free the machine
+  for saw_ctx. saw_ctx (`ctx@small`) has no finished layout. Its first
+  attempt at 40 % utilization stopped in detailed routing with 491
+  violations after 3 h 40 min on two cores. The second, on the current RTL
+  at 30 % and 2,777.78 ps with four cores, passed placement, clock tree
+  synthesis and global routing and was still in detailed routing, with
+  1,090 violations in its second iteration, when this tree landed.
   `tc_lookup` stopped twice in synthesis (ABC), so its cells and slack are
   not known. The replacement state of saw_tc (`tc_repl`, 77,172 cells) and
   the peak search of saw_norm (`norm_peak@small`) were each stopped once
