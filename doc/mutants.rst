@@ -754,3 +754,14 @@ from line 365 to line 390, with its statement unchanged. The row was run with
 ``make mutants JOBS=2 MUTANT_FLAGS='--ids M26'``, and the run printed
 ``mutants: 1 killed, 0 survived, 0 not built, 0 proven equivalent, 0 waived``
 after 59 s. No other row points into that file.
+
+6.17 Runs on the Offer Copy of saw_ctx
+--------------------------------------
+
+The offer copy of the contexts moved M18 and M19 of saw_ctx_context to
+lines 309 and 390 and M43 to line 593, M20 of saw_ctx to line 371 and M44 of
+saw_ctx_record to line 222, each with its statement unchanged. The rows were
+run with ``make mutants JOBS=2 MUTANT_FLAGS='--ids M18 M19 M20 M43 M44'``,
+which printed ``mutants: 4 killed, 0 survived, 0 not built, 1 proven
+equivalent, 0 waived``. M43 is proven equivalent with Yosys, as before,
+because every field of the offer is written after the mutated default.
