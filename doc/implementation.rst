@@ -548,6 +548,7 @@ fault@default     594     67          48 %   1,386     25       1,514     18    
 sched@default     15,926  1,705       43 %   426       54       1,107     27       0    0         42 min
 regs@default      21,549  2,643       34 %   1,034     41       1,475     20       0    0         39 min
 q@default         21,042  2,840       44 %   847       8        1,445     8        0    0         42 min
+ctx@small         44,393  6,022       31 %   244       14       1,217     12       0    0         3.1 h
 tc_mshr@default   14,995  2,008       42 %   771       64       1,184     34       0    0         118 min
 xcor_seq@default  2,212   291         48 %   973       31       1,326     20       0    0         6 min
 frac@default      32,267  4,442       42 %   456       65       1,187     31       0    0         82 min
@@ -557,7 +558,7 @@ xcor_array@lag1   43,051  5,127       41 %   1,211     44       1,707     19    
 
 Every layout of the table passes. The rows of ``tc_mshr`` and ``xcor_seq``
 were laid out at the corrected period of 2,777.8 ps and the rows of
-``sched`` and ``q`` at 2,777.78 ps, each on its current RTL, at a machine
+``sched``, ``q`` and ``ctx@small`` at 2,777.78 ps, each on its current RTL, at a machine
 load of about 20, which explains the time of ``tc_mshr``. Every other row
 was laid out at the former period of 2,780 ps. The layout of ``saw_q`` was made before its ring indices were
 rewritten and its payload registers, descriptor buffers and error report were
@@ -595,10 +596,7 @@ attempt was stopped in clock tree synthesis for lack of machine time.
 pnr-ctx@small`` on two cores and was stopped in its detailed routing,
 with 491 violations left, after about 3 hours 40 minutes. Its second
 attempt, on the current RTL at 30 % utilization (``syn/config.mk``) and
-2,777.78 ps with four threads, passed placement, clock tree synthesis and
-global routing in about 1 hour 40 minutes and was in the second iteration
-of detailed routing, with 1,090 violations, when this document was
-written, so the entry has no figures. The layout of ``stat`` at 2,777.78 ps
+2,777.78 ps with four threads, passes (table above). The layout of ``stat`` at 2,777.78 ps
 was stopped in global placement to give the machine to ``ctx@small``. The first layout of ``seg`` is described above. The entries
 ``cap``, ``stat`` and ``norm_finish@small`` were not run, so the routing,
 hold and DRC of these units and of ``seg`` are not known. The
