@@ -592,8 +592,8 @@ above, and the second attempt at ``saw_frac`` passed. ``tc_repl`` synthesizes
 to 77,172 cells, above the size that routes in an hour here, and its first
 attempt was stopped in clock tree synthesis for lack of machine time.
 ``norm_peak@small`` (56,678 cells) was stopped in detailed routing once.
-``ctx@small`` (42,768 cells after synthesis) was started with ``make
-pnr-ctx@small`` on two cores and was stopped in its detailed routing,
+The first attempt at ``ctx@small`` (42,768 cells after synthesis), at 40 %
+utilization on two cores, was stopped in its detailed routing,
 with 491 violations left, after about 3 hours 40 minutes. Its second
 attempt, on the current RTL at 30 % utilization (``syn/config.mk``) and
 2,777.78 ps with four threads, passes (table above). The layout of ``stat`` at 2,777.78 ps
