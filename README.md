@@ -67,13 +67,12 @@ every unit. Each step runs alone as well, for example `make test-unit-seg`,
 `make test-top-default-isolation`, `make mutants` or `make formal`.
 
 A clean-clone `.ci/run` with an empty HOME, restricted to two cores
-(`taskset -c 0,1`) of an eight-core machine that ran a layout, syntheses,
-timing runs and simulations beside it, took 62 minutes 12 seconds and 122
-CPU minutes (7,075 s user, 249 s system) at commit 6366a99, with the RTL and
-tests of this tree (later commits changed documents and the list of known
-failures outside CI), with 111 steps passed, none failed and the known
-failure `test-top-default-isolation_cold`. The mutant sample was its longest
-step (1,637 s).
+(`taskset -c 0,1`) of an eight-core machine that ran a layout and timing
+runs beside it, took 63 minutes 15 seconds and 126 CPU minutes (7,267 s
+user, 264 s system) at commit ce5067f, with the RTL and tests of this tree
+(later commits changed documents only), with 113 steps passed, none failed
+and the known failure `test-top-default-isolation_cold`. The mutant sample
+was its longest step (1,868 s).
 
 The checks that CI does not run are listed below with the target that runs
 each and its last known result.
