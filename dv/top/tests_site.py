@@ -128,6 +128,16 @@ def active(sc, site, ctx, value=2, mask=2, limit=20000):
     sc.poll(sm.reg_ctx(site, ctx, "CTX_STATUS"), value, mask, limit)
 
 
+def resume_halted(sc, phase, site):
+    """A new job on a halted site, which ENABLE then starts."""
+    job = add_job(sc, phase, site, 0, 2, 3)
+    sc.kick(site)
+    sc.write(sm.reg_site(site, "SITE_CTRL"), 1)
+    sc.read(sm.reg_site(site, "SITE_STATUS"), 4)
+    active(sc, site, 0)
+    return job
+
+
 # =============================================================================
 # Runs with and without the fault
 # =============================================================================
@@ -685,11 +695,7 @@ def site_halt(sc, cause):
 
         sc.note("restart on ENABLE with a new job")
         sc.cmd("ERRCLR")
-        new_job = add_job(sc, phase, victim, 0, 2, 3)
-        sc.kick(victim)
-        sc.write(sm.reg_site(victim, "SITE_CTRL"), 1)
-        sc.read(sm.reg_site(victim, "SITE_STATUS"), 4)
-        active(sc, victim, 0)
+        new_job = resume_halted(sc, phase, victim)
         sc.cmd("SRC", victim, plans[victim].files[1], 0)
         expect(sc, new_job, windows[4:6])
         finish(sc, observed + [victim], {victim: (6, 6)}, [victim])
@@ -867,11 +873,7 @@ def test_site_halt_tready(sc):
     sc.cmd("ERRCLR")
 
     sc.note("site 1 restarts on ENABLE with a new job")
-    resumed = add_job(sc, FAULTY, write_victim, 0, 2, 3)
-    sc.kick(write_victim)
-    sc.write(sm.reg_site(write_victim, "SITE_CTRL"), 1)
-    sc.read(sm.reg_site(write_victim, "SITE_STATUS"), 4)
-    active(sc, write_victim, 0)
+    resumed = resume_halted(sc, FAULTY, write_victim)
     expect(sc, resumed, plans[write_victim].windows[3:5])
 
     sc.note("site 3 restarts with its port off, reads the descriptor again")

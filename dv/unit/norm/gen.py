@@ -547,6 +547,19 @@ def schedule(build):
         slot_index += 1
         return slot
 
+    # Suspend a pulse, run another to its end, resume the first
+    def preempt(mode_a, mode_b, stop):
+        pulse_a = random_pulse(build, rng, headers, mode_a)
+        pulse_b = random_pulse(build, rng, headers, mode_b)
+        slot_a, slot_b = next_slot(), next_slot()
+        stream.t = max(stream.t, stream.load(pulse_a, slot_a, stream.t))
+        stream.load(pulse_b, slot_b, stream.t + 3)
+        phase = stream.run(pulse_a, slot_a, stop_groups=stop)
+        stream.t = max(stream.t, stream.load_free)
+        stream.run(pulse_b, slot_b)
+        stream.run(pulse_a, slot_a, start_phase=phase if mode_a == 0 else 0)
+        stream.t += 20
+
     def run_sequence(pulses, same_slot=False):
         """Back-to-back pulses, each loaded while the previous one runs."""
         if not pulses:
@@ -594,16 +607,7 @@ def schedule(build):
     # different slot runs to completion, and the first resumes at the start of
     # its phase (exhaustive) or of its coarse pass (coarse-fine).
     for mode_a, mode_b, stop in ((0, 0, 6), (0, 1, 9), (1, 0, 5), (1, 1, 2), (0, 0, 4)):
-        pulse_a = random_pulse(build, rng, headers, mode_a)
-        pulse_b = random_pulse(build, rng, headers, mode_b)
-        slot_a, slot_b = next_slot(), next_slot()
-        stream.t = max(stream.t, stream.load(pulse_a, slot_a, stream.t))
-        stream.load(pulse_b, slot_b, stream.t + 3)
-        phase = stream.run(pulse_a, slot_a, stop_groups=stop)
-        stream.t = max(stream.t, stream.load_free)
-        stream.run(pulse_b, slot_b)
-        stream.run(pulse_a, slot_a, start_phase=phase if mode_a == 0 else 0)
-        stream.t += 20
+        preempt(mode_a, mode_b, stop)
 
     # Abandon of the running pulse, with and without a trailing token
     for mode, stop, trailing in ((0, 5, True), (1, 2, False), (1, 6, True), (0, 17, False)):
@@ -690,11 +694,11 @@ def schedule(build):
     stream.t += 80
 
     # Reference beats in every order the interface allows
-    reference_orders(build, rng, headers, stream, next_slot, run_sequence)
+    reference_orders(build, rng, headers, stream, next_slot, run_sequence, preempt)
     return stream
 
 
-def reference_orders(build, rng, headers, stream, next_slot, run_sequence):
+def reference_orders(build, rng, headers, stream, next_slot, run_sequence, preempt):
     """Reference beats late, scattered, and ahead of another pulse's tokens."""
     # Last beat of every phase one cycle after the phase's last group token,
     # and beats scattered over the phase with stalls, both modes
@@ -708,16 +712,7 @@ def reference_orders(build, rng, headers, stream, next_slot, run_sequence):
     # Suspension and resume with held beats
     for order, mode, stop in (("late", 0, 6), ("spread", 0, 9), ("late", 1, 2)):
         stream.ref_order = order
-        pulse_a = random_pulse(build, rng, headers, mode)
-        pulse_b = random_pulse(build, rng, headers, 1)
-        slot_a, slot_b = next_slot(), next_slot()
-        stream.t = max(stream.t, stream.load(pulse_a, slot_a, stream.t))
-        stream.load(pulse_b, slot_b, stream.t + 3)
-        phase = stream.run(pulse_a, slot_a, stop_groups=stop)
-        stream.t = max(stream.t, stream.load_free)
-        stream.run(pulse_b, slot_b)
-        stream.run(pulse_a, slot_a, start_phase=phase if pulse_a["mode"] == 0 else 0)
-        stream.t += 20
+        preempt(mode, 1, stop)
 
     # A pulse staged in the slot of the running one starts its MAC cycles
     # right after the last MAC of that pulse, so its first beats come before
