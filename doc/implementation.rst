@@ -452,10 +452,11 @@ Every port delay of the SDC counts from the clock at a register of the unit
 (``-reference_pin``), because the neighbour that drives or takes a port sits
 on the same clock tree. Before clock tree synthesis this adds nothing, so the
 synthesis figures of section 4 are unchanged. Without it the insertion delay
-of the tree showed as a hold violation at every input, and the hold repair
-of ``saw_q`` and ``saw_frac`` stopped at the buffer limit of the flow.
-``saw_regs`` is placed at 30 % core utilization instead of 40 %, because its
-3,490 pins do not fit the edge of the smaller die.
+of the tree shows as a hold violation at every input, and the hold repair of
+the flow runs out of buffers. ``saw_regs`` and ``saw_ctx`` are placed at 30 %
+core utilization instead of 40 % (``SAW_SPARSE_UNITS``), because the 3,490
+pins of ``saw_regs`` do not fit the edge of the smaller die and the detailed
+routing of ``saw_ctx`` did not finish at 40 %.
 
 The list holds the units below about 70,000 cells at their full default size,
 the units above it from the small build, and the correlator, the normalizer
@@ -502,106 +503,75 @@ the full array is expected to be lower than in the entry.
 take the same ``syn/config.mk``. The macro halo is 2 um (``MACRO_PLACE_HALO``)
 and the power grid is the platform default, whose macro grid joins the M4
 power pins of ``fakeram7_256x256`` to the M5 straps with a 2 um halo.
-The first layout of ``seg`` (``make pnr-seg@default`` with ``SYN_CORES=4``)
-placed its 32 macros with the macro placer and their 2 um halos, and the
-power grid step inserted a macro grid over each of the 32 without an error.
-It reached global routing, where the router was still removing overflow in
-its extra iterations after about two hours, beside other runs on the
-machine, when this tree landed. No routed macro has been checked, so the
-pin connections of the grid, the halos and the routing around the macros
-are not known.
+``syn/config.mk`` maps ``saw_tc_lookup`` with the ABC area script, as it maps
+``saw_tc``, because ABC receives about 139,000 gates from it, with 43,268
+inputs and 40,911 outputs. Most of them are the 29,696 flops of the 8 tag
+arrays and the 8,192 of the replacement state.
 
-The synthesis of ``tc_lookup`` first ran for more than 1 hour 45 minutes
-without leaving ABC. The loop that set the flag of each site over the 1,024
-lines of ``saw_tc_repl`` elaborated to a chain of 1,024 multiplexers, and the
-netlist handed to ABC was 2,049 levels deep (3,071 AND levels). ABC spent
-more than 8 CPU minutes in the first choice computation (``&dch``) of the
-speed script alone on it. Each flag is now an OR reduction over the lines of
-its site, which leaves 60 levels, and the change was proven equivalent with
-Yosys on the module at 16 sets. The cache unit bench (``make test-unit-tc``,
-91,318 checks) and the proofs that read ``saw_tc_repl`` in the quick set,
-with ``tc_lru.prove``, pass on the changed RTL. ``tc_preempt.lemma`` and the
-full-size ``tc_exclusive`` proofs were not run again. ``syn/config.mk`` also maps ``saw_tc_lookup``
-with the area script, as it maps ``saw_tc``. ABC then receives about 139,000
-gates with 43,268 inputs and 40,911 outputs, most of them the 29,696 flops of
-the 8 tag arrays and the 8,192 of the replacement state.
+The layouts that pass are listed in the following table. Each was run with
+``make pnr-<entry>`` on an eight-core machine, with six threads given to the
+flow (``SYN_CORES=6``) unless the notes below say otherwise, and read with
+``make pnr-summary`` with ``PNR_LIST`` set to these entries. Slack is the
+worst slack after routing in picoseconds, at the slow (WC) and the fast (BC)
+corner, and cells count every placed cell except fill. Every row is of the
+current RTL and the period of 2,777.78 ps, except where the RTL column names
+the commit of an older RTL or the period column gives another period.
 
-On the changed RTL the steps of ``make synth-pnr-tc_lookup@default`` were run
-by hand on a machine at a load of about 20 on four cores, where Yosys got
-about a fifth of a core. Yosys took about 3 CPU minutes (14 minutes of wall
-time) before ABC, and ABC with the area script had taken 20 CPU minutes in 70
-minutes without finishing when this document was written. The cells, area, slack and macro
-count of the entry were therefore not measured, and the floorplan was not
-run.
+================  ======  ==========  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
+Entry             Cells   Area (um2)  Util   Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Period    RTL      Time
+================  ======  ==========  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
+fault@default     594     67          48 %   1,386     25       1,514     18       0    0         2,780     b7f73f8  4 min
+sched@default     15,926  1,705       43 %   426       54       1,107     27       0    0         2,777.78  current  42 min
+regs@default      22,296  2,760       34 %   1,015     32       1,476     17       0    0         2,777.78  current  26 min
+q@default         21,042  2,840       44 %   847       8        1,445     8        0    0         2,777.78  current  42 min
+ctx@small         44,393  6,022       31 %   244       14       1,217     12       0    0         2,777.78  current  3.1 h
+tc_mshr@default   14,995  2,008       42 %   771       64       1,184     34       0    0         2,777.8   current  118 min
+xcor_seq@default  2,212   291         48 %   973       31       1,326     20       0    0         2,777.8   current  6 min
+frac@default      26,611  3,897       41 %   674       29       1,180     17       0    0         2,777.78  current  34 min
+xcor_win@default  29,749  4,216       42 %   490       46       1,062     21       0    0         2,780     6d5fba2  51 min
+xcor_array@lag1   43,051  5,127       41 %   1,211     44       1,707     19       0    0         2,780     current  2 h
+================  ======  ==========  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
 
-The layouts made for this document are listed in the following table. Each
-was run with ``make pnr-<entry>`` on an eight-core machine shared with other
-work, four threads given to the flow, and read with ``make pnr-summary``
-with ``PNR_LIST`` set to these entries.
-Slack is the worst slack after routing in picoseconds, at the slow (WC) and
-the fast (BC) corner, and cells count every placed cell except fill.
+Every layout of the table passes. The rows of ``sched``, ``q``,
+``ctx@small``, ``tc_mshr``, ``xcor_seq`` and ``xcor_array@lag1`` were run
+with four threads beside other work, at a machine load of about 20. The
+layout of ``fault`` is of the RTL at b7f73f8, and the later changes of the
+unit are names of its package and an assertion register, which do not
+change its netlist. The layout of ``xcor_win`` is of the RTL at 6d5fba2,
+before the dispatched pulse carried the template base and generation of its
+slot, which changed the ports and the load of the window rows, so the window
+rows of the current RTL are not laid out. The period of ``tc_mshr`` and
+``xcor_seq`` is recorded as 2,777.8 ps, and the constraint file that the
+flow read for them was not kept.
 
-================  ======  ==========  =====  ========  =======  ========  =======  ===  ========  ======
-Entry             Cells   Area (um2)  Util   Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Time
-================  ======  ==========  =====  ========  =======  ========  =======  ===  ========  ======
-fault@default     594     67          48 %   1,386     25       1,514     18       0    0         4 min
-sched@default     15,926  1,705       43 %   426       54       1,107     27       0    0         42 min
-regs@default      21,549  2,643       34 %   1,034     41       1,475     20       0    0         39 min
-q@default         21,042  2,840       44 %   847       8        1,445     8        0    0         42 min
-ctx@small         44,393  6,022       31 %   244       14       1,217     12       0    0         3.1 h
-tc_mshr@default   14,995  2,008       42 %   771       64       1,184     34       0    0         118 min
-xcor_seq@default  2,212   291         48 %   973       31       1,326     20       0    0         6 min
-frac@default      32,267  4,442       42 %   456       65       1,187     31       0    0         82 min
-xcor_win@default  29,749  4,216       42 %   490       46       1,062     21       0    0         51 min
-xcor_array@lag1   43,051  5,127       41 %   1,211     44       1,707     19       0    0         2 h
-================  ======  ==========  =====  ========  =======  ========  =======  ===  ========  ======
+``xcor_array@lag1`` has a setup slack of 1,211 ps at the slow corner, which
+leaves room for the fan-out of the full array of 16 lags that the entry does
+not hold. ``tc_mshr`` holds the miss registers of the cache alone, so the
+lookup, the replacement state, the tag arrays and the data macros of
+``saw_tc`` are not in it.
 
-Every layout of the table passes. The rows of ``tc_mshr`` and ``xcor_seq``
-were laid out at the corrected period of 2,777.8 ps and the rows of
-``sched``, ``q`` and ``ctx@small`` at 2,777.78 ps, each on its current RTL, at a machine
-load of about 20, which explains the time of ``tc_mshr``. Every other row
-was laid out at the former period of 2,780 ps. The layout of ``saw_q`` was made before its ring indices were
-rewritten and its payload registers, descriptor buffers and error report were
-given a reset (section 7), which added about 1,600 cells, and it has not been
-laid out again. ``saw_frac`` and ``xcor_win`` were laid out from the RTL
-before the widths and slot counts of the package were named and
-``row_to_beat`` became a package function. That change was proven equivalent
-for ``saw_frac``, and for the window rows it rests on the unit tests of
-``saw_xcor``.
+The entries below have no finished layout, so their routing, hold slack and
+DRC are not known. No layout that holds RAM macros has finished, so the pin
+connections of the macro power grid, the halos and the routing around the
+macros have not been checked.
 
-``xcor_array@lag1`` was laid out from the RTL of the warm-before-run change,
-which left the MAC array as it was. Its detailed routing was killed once by
-the kernel when the machine ran out of memory, with the router at about 12 GB
-beside other work, and the same make target then resumed it from the global
-route. The time given is the sum of both parts. Its setup slack of 1,211 ps
-at the slow corner leaves room for the fan-out of the full array of 16 lags,
-which the entry does not hold.
+==================  =======================================================
+Entry               State
+==================  =======================================================
+seg@default         the 32 macros placed with their halos and the power
+                    grid inserted over each, global routing not finished
+                    after about two hours
+cap@default         not run
+stat@default        stopped in global placement
+norm_finish@small   not run
+norm_peak@small     56,678 cells, stopped in detailed routing
+tc_repl@default     77,172 cells, stopped in clock tree synthesis
+tc_lookup@default   synthesis not finished, ABC with the area script
+                    stopped after 70 minutes
+==================  =======================================================
 
-``tc_mshr`` holds the miss registers of the cache alone, so the lookup, the
-replacement state, the tag arrays and the data macros of ``saw_tc`` are not in
-it. ``xcor_seq`` holds the sequencer of ``saw_xcor`` and ``xcor_win`` its
-window rows, and neither holds the MAC array, which ``xcor_array@lag1``
-holds. The hold slack of ``saw_q`` is 3 ps at both corners after the hold
-repair of the flow.
-
-The first attempt at ``saw_q`` and ``saw_frac`` stopped in clock tree
-synthesis, where the hold repair reached the buffer limit of the flow on
-some 2,900 endpoints, all fed from inputs, and the first attempt at
-``saw_regs`` stopped at pin placement. Both led to the changes described
-above, and the second attempt at ``saw_frac`` passed. ``tc_repl`` synthesizes
-to 77,172 cells, above the size that routes in an hour here, and its first
-attempt was stopped in clock tree synthesis for lack of machine time.
-``norm_peak@small`` (56,678 cells) was stopped in detailed routing once.
-The first attempt at ``ctx@small`` (42,768 cells after synthesis), at 40 %
-utilization on two cores, was stopped in its detailed routing,
-with 491 violations left, after about 3 hours 40 minutes. Its second
-attempt, on the current RTL at 30 % utilization (``syn/config.mk``) and
-2,777.78 ps with four threads, passes (table above). The layout of ``stat`` at 2,777.78 ps
-was stopped in global placement to give the machine to ``ctx@small``. The first layout of ``seg`` is described above. The entries
-``cap``, ``stat`` and ``norm_finish@small`` were not run, so the routing,
-hold and DRC of these units and of ``seg`` are not known. The
-routing time of ``saw_seg`` with its 32 macros, ``saw_cap`` and ``saw_stat``,
-each near 60,000 cells, is expected to be two hours or more.
+The routing of ``saw_seg``, ``saw_cap`` and ``saw_stat``, each near 60,000
+cells, is expected to take two hours or more.
 
 7. Gate-Level Simulation
 ========================

@@ -67,12 +67,12 @@ every unit. Each step runs alone as well, for example `make test-unit-seg`,
 `make test-top-default-isolation`, `make mutants` or `make formal`.
 
 A clean-clone `.ci/run` with an empty HOME, restricted to two cores
-(`taskset -c 0,1`) of an eight-core machine that ran a layout and timing
-runs beside it, took 63 minutes 15 seconds and 126 CPU minutes (7,267 s
-user, 264 s system) at commit ce5067f, with the RTL and tests of this tree
-(later commits changed documents only), with 113 steps passed, none failed
-and the known failure `test-top-default-isolation_cold`. The mutant sample
-was its longest step (1,868 s).
+(`taskset -c 0,1`) of an eight-core machine that ran layouts on its other
+cores, took 38 minutes 29 seconds and 76 CPU minutes (4,325 s user, 246 s
+system) at commit c4da4a3, with the RTL and tests of this tree, with 113
+steps passed, none failed and the known failure
+`test-top-default-isolation_cold`. The mutant sample was its longest step
+(1,000 s).
 
 The checks that CI does not run are listed below with the target that runs
 each and its last known result.
@@ -96,7 +96,7 @@ Every top-level run in the table above was run on the current RTL, except
 the large accuracy runs where the row says so. "Current RTL" in these rows
 leaves out the refusal of completion ring writes that would break reserved
 room, which came later and which no host write of these runs meets. The
-other results are of the RTL before the scheduler's repayment of
+other rows of this table are of the RTL before the scheduler's repayment of
 passed-over sites and its real-time occupancy without pulse switches, unless
 they say otherwise.
 
@@ -198,7 +198,7 @@ relative to the ideal share WEIGHT_s / sum of WEIGHT (specification, section
 | later real-time pulse behind a background pulse of the running context in the next slot, ready or window to first MAC, bench model with a 16-cycle load, 8-cycle lag groups and an 8-cycle switch | load, one lag group and the switch | 29 to 35, 33 and 41 in the withdraw cases (the second with no dispatch taken for 6 cycles after the withdraw), 37 worst over the sparse real-time windows | `make test-unit-sched` |
 | worst setup slack at the slow corner before placement, every unit | 0 ps | 648 ps (saw_sched), every unit but saw_tc taken at 2,777.78 ps on the current RTL (saw_regs before the reset of its response registers), saw_tc at 2,780 ps (implementation document, section 4) | `make synth-unit-<name>`, then `make synth-summary` |
 | combinational paths through one unit into another, register to register across the joined netlists before placement | 0 ps | 102 ps, block reset through `o_ld_valid` of saw_xcor to a window macro of saw_seg; the pick path 455 ps; 71 paths in the groups xcor+frac+ctx+sched+fault+regs+norm+seg+stat, q+ctx+fault and cap+seg+fault on the current RTL; the group with saw_tc not run (implementation document, section 5.2) | `make chain-group-<group> CHAIN_GROUPS=<group>` |
-| layout of saw_fault, saw_sched, saw_regs, saw_q, saw_frac, saw_ctx (small build, 44,393 cells, setup 244 ps at WC), the miss registers of saw_tc, the sequencer and window rows of saw_xcor, and one of the 16 lag rows of its MAC array (43,051 cells, setup 1,211 ps at WC): worst setup and hold slack at WC and BC, DRC, unrouted nets | 0 ps, 0, 0 | setup 244 ps (saw_ctx at the small build), hold 8 ps (saw_q), 0 DRC, 0 unrouted (implementation document, section 6); saw_sched (426 ps), saw_q (847 ps, hold 8 ps), saw_ctx at the small build (244 ps, hold 14 ps), the miss registers of saw_tc (771 ps) and the sequencer of saw_xcor (973 ps) laid out on the current RTL at the 360 MHz period, the others at 2,780 ps | `make pnr-<entry>`, then `make pnr-summary` |
+| layout of saw_fault, saw_sched, saw_regs, saw_q, saw_frac, saw_ctx (small build, 44,393 cells, setup 244 ps at WC), the miss registers of saw_tc, the sequencer and window rows of saw_xcor, and one of the 16 lag rows of its MAC array (43,051 cells, setup 1,211 ps at WC): worst setup and hold slack at WC and BC, DRC, unrouted nets | 0 ps, 0, 0 | setup 244 ps (saw_ctx at the small build), hold 8 ps (saw_q), 0 DRC, 0 unrouted; saw_sched, saw_regs, saw_q, saw_frac and saw_ctx on the current RTL at 2,777.78 ps; the window rows of saw_xcor on the RTL of 6d5fba2, before the pulse carried its template base, and saw_fault on the RTL of b7f73f8, whose netlist has not changed since, both at 2,780 ps; the MAC array row on the current RTL at 2,780 ps; the miss registers of saw_tc and the sequencer of saw_xcor on the current RTL at a period recorded as 2,777.8 ps (implementation document, section 6) | `make pnr-<entry>`, then `make pnr-summary` |
 | gate-level netlist of saw_fault (414 cells, 72 flops) under its unit testbench, 1,884,896 checks over 63,747 cycles, replayed from unknown start values: cycles with an unknown output after reset, outputs that differ from the RTL | 0 | 0 and 0 | `make gate` |
 | the same for saw_sched (14,241 cells, 820 flops), 51,163 checks over 4,924,611 cycles, with the wait checker bound to the netlist and the 16 registers that the bench reads inside the unit equal to the RTL's in every cycle | 0 | replay not run to the end on the current RTL (0 and 0 on an earlier RTL of 13,113 cells) | `make gate-sched` |
 | the same for saw_q (18,549 cells, 3,178 flops), 3,080,704 checks over 143,888 cycles | 0 | 0 and 0 | `make gate` |
@@ -255,23 +255,14 @@ weakness, with its reason.
   the warm-before-run change, and a full `make mutants` has not run on the
   current RTL (the table of checks that CI does not run gives each last
   result).
-- Layouts: only saw_fault, saw_sched, saw_regs, saw_q, saw_frac, saw_ctx
-  (small build), the miss
-  registers of saw_tc (`tc_mshr`), the sequencer and window rows of
-  saw_xcor and one lag row of its MAC array pass. Only `sched`, `q`,
-  `ctx@small`, `tc_mshr` and `xcor_seq` were laid out at the 360 MHz period, the others
-  at 2,780 ps. The first layout of saw_seg with
-  its 32 macros (`make pnr-seg@default`) placed them with their 2 um halos
-  and inserted a power grid over each, and was still in global routing,
-  removing overflow, when this tree landed, so its figures are not known.
-  saw_cap and saw_stat were not laid out, and the layout of saw_stat at
-  the 360 MHz period was stopped in global placement to free the machine
-  for saw_ctx.
-  `tc_lookup` stopped twice in synthesis (ABC), so its cells and slack are
-  not known. The replacement state of saw_tc (`tc_repl`, 77,172 cells) and
-  the peak search of saw_norm (`norm_peak@small`) were each stopped once
-  before routing finished, and `norm_finish@small` was never started
-  (implementation document, section 6).
+- Layouts: saw_seg, saw_cap and saw_stat, the lookup and the replacement
+  state of saw_tc (`tc_lookup`, `tc_repl`), and the finishing stage and
+  peak search of saw_norm (`norm_finish@small`, `norm_peak@small`) have no
+  finished layout, so their routing, hold slack and DRC are not known, and
+  no layout that holds RAM macros has been checked. The window rows of
+  saw_xcor are laid out only from the RTL of 6d5fba2, whose ports and load
+  have changed since, and the MAC array row and saw_fault only at the
+  former period of 2,780 ps (implementation document, section 6).
 - saw_sched has 696 lines of logic besides its assertions, past the house
   limit of about 600 for one module, and saw_top 701, nearly all
   declarations and port connections of the units. Neither was split.
