@@ -520,7 +520,7 @@ the commit of an older RTL or the period column gives another period.
 ================  ======  ==========  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
 Entry             Cells   Area (um2)  Util   Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Period    RTL      Time
 ================  ======  ==========  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
-fault@default     594     67          48 %   1,386     25       1,514     18       0    0         2,780     b7f73f8  4 min
+fault@default     600     67          49 %   1,375     28       1,504     19       0    0         2,777.78  current  3 min
 sched@default     15,926  1,705       43 %   426       54       1,107     27       0    0         2,777.78  current  42 min
 regs@default      22,296  2,760       34 %   1,015     32       1,476     17       0    0         2,777.78  current  26 min
 q@default         21,042  2,840       44 %   847       8        1,445     8        0    0         2,777.78  current  42 min
@@ -528,21 +528,15 @@ ctx@small         44,393  6,022       31 %   244       14       1,217     12    
 tc_mshr@default   14,995  2,008       42 %   771       64       1,184     34       0    0         2,777.8   current  118 min
 xcor_seq@default  2,212   291         48 %   973       31       1,326     20       0    0         2,777.8   current  6 min
 frac@default      26,611  3,897       41 %   674       29       1,180     17       0    0         2,777.78  current  34 min
-xcor_win@default  29,749  4,216       42 %   490       46       1,062     21       0    0         2,780     6d5fba2  51 min
+xcor_win@default  30,065  4,303       41 %   518       37       1,063     18       0    0         2,777.78  current  35 min
 xcor_array@lag1   43,051  5,127       41 %   1,211     44       1,707     19       0    0         2,780     current  2 h
 ================  ======  ==========  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
 
 Every layout of the table passes. The rows of ``sched``, ``q``,
 ``ctx@small``, ``tc_mshr``, ``xcor_seq`` and ``xcor_array@lag1`` were run
 with four threads beside other work, at a machine load of about 20. The
-layout of ``fault`` is of the RTL at b7f73f8, and the later changes of the
-unit are names of its package and an assertion register, which do not
-change its netlist. The layout of ``xcor_win`` is of the RTL at 6d5fba2,
-before the dispatched pulse carried the template base and generation of its
-slot, which changed the ports and the load of the window rows, so the window
-rows of the current RTL are not laid out. The period of ``tc_mshr`` and
-``xcor_seq`` is recorded as 2,777.8 ps, and the constraint file that the
-flow read for them was not kept.
+period of ``tc_mshr`` and ``xcor_seq`` is recorded as 2,777.8 ps, and the
+constraint file that the flow read for them was not kept.
 
 ``xcor_array@lag1`` has a setup slack of 1,211 ps at the slow corner, which
 leaves room for the fan-out of the full array of 16 lags that the entry does
