@@ -525,18 +525,16 @@ sched@default     15,926  1,705       43 %   426       54       1,107     27    
 regs@default      22,296  2,760       34 %   1,015     32       1,476     17       0    0         2,777.78  current  26 min
 q@default         21,042  2,840       44 %   847       8        1,445     8        0    0         2,777.78  current  42 min
 ctx@small         44,393  6,022       31 %   244       14       1,217     12       0    0         2,777.78  current  3.1 h
-tc_mshr@default   14,995  2,008       42 %   771       64       1,184     34       0    0         2,777.8   current  118 min
-xcor_seq@default  2,212   291         48 %   973       31       1,326     20       0    0         2,777.8   current  6 min
+tc_mshr@default   15,002  2,008       42 %   611       63       1,115     32       0    0         2,777.78  current  17 min
+xcor_seq@default  2,214   291         48 %   974       32       1,325     20       0    0         2,777.78  current  5 min
 frac@default      26,611  3,897       41 %   674       29       1,180     17       0    0         2,777.78  current  34 min
 xcor_win@default  30,065  4,303       41 %   518       37       1,063     18       0    0         2,777.78  current  35 min
 xcor_array@lag1   43,051  5,127       41 %   1,211     44       1,707     19       0    0         2,780     current  2 h
 ================  ======  ==========  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
 
 Every layout of the table passes. The rows of ``sched``, ``q``,
-``ctx@small``, ``tc_mshr``, ``xcor_seq`` and ``xcor_array@lag1`` were run
-with four threads beside other work, at a machine load of about 20. The
-period of ``tc_mshr`` and ``xcor_seq`` is recorded as 2,777.8 ps, and the
-constraint file that the flow read for them was not kept.
+``ctx@small`` and ``xcor_array@lag1`` were run with four threads beside
+other work, at a machine load of about 20.
 
 ``xcor_array@lag1`` has a setup slack of 1,211 ps at the slow corner, which
 leaves room for the fan-out of the full array of 16 lags that the entry does
