@@ -456,7 +456,7 @@ of the tree shows as a hold violation at every input, and the hold repair of
 the flow runs out of buffers. ``saw_regs`` and ``saw_ctx`` are placed at 30 %
 core utilization instead of 40 % (``SAW_SPARSE_UNITS``), because the 3,490
 pins of ``saw_regs`` do not fit the edge of the smaller die and the detailed
-routing of ``saw_ctx`` did not finish at 40 %.
+router did not clear the violations of ``saw_ctx`` at 40 %.
 
 The list holds the units below about 70,000 cells at their full default size,
 the units above it from the small build, and the correlator, the normalizer
@@ -503,44 +503,31 @@ the full array is expected to be lower than in the entry.
 take the same ``syn/config.mk``. The macro halo is 2 um (``MACRO_PLACE_HALO``)
 and the power grid is the platform default, whose macro grid joins the M4
 power pins of ``fakeram7_256x256`` to the M5 straps with a 2 um halo.
-``syn/config.mk`` maps ``saw_tc_lookup`` with the ABC area script, as it maps
-``saw_tc``, because ABC receives about 139,000 gates from it, with 43,268
-inputs and 40,911 outputs. Most of them are the 29,696 flops of the 8 tag
-arrays and the 8,192 of the replacement state.
 
 The layouts that pass are listed in the following table. Each was run with
-``make pnr-<entry>`` on an eight-core machine, with six threads given to the
-flow (``SYN_CORES=6``) unless the notes below say otherwise, and read with
+``make pnr-<entry>`` on an eight-core machine and read with
 ``make pnr-summary`` with ``PNR_LIST`` set to these entries. Slack is the
 worst slack after routing in picoseconds, at the slow (WC) and the fast (BC)
 corner, and cells count every placed cell except fill. Every row is of the
-current RTL and the period of 2,777.78 ps, except where the RTL column names
-the commit of an older RTL or the period column gives another period.
+current RTL at the period of section 2, except ``xcor_array@lag1``, which was
+laid out at 2,780 ps. The rows of ``sched``, ``q``, ``ctx@small`` and
+``xcor_array@lag1`` were run with four threads at a machine load of about
+20, and the others with six (``SYN_CORES=6``).
 
-================  ======  ==========  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
-Entry             Cells   Area (um2)  Util   Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Period    RTL      Time
-================  ======  ==========  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
-fault@default     600     67          49 %   1,375     28       1,504     19       0    0         2,777.78  current  3 min
-sched@default     15,926  1,705       43 %   426       54       1,107     27       0    0         2,777.78  current  42 min
-regs@default      22,296  2,760       34 %   1,015     32       1,476     17       0    0         2,777.78  current  26 min
-q@default         21,042  2,840       44 %   847       8        1,445     8        0    0         2,777.78  current  42 min
-ctx@small         44,393  6,022       31 %   244       14       1,217     12       0    0         2,777.78  current  3.1 h
-tc_mshr@default   15,002  2,008       42 %   611       63       1,115     32       0    0         2,777.78  current  17 min
-xcor_seq@default  2,214   291         48 %   974       32       1,325     20       0    0         2,777.78  current  5 min
-frac@default      26,611  3,897       41 %   674       29       1,180     17       0    0         2,777.78  current  34 min
-xcor_win@default  30,065  4,303       41 %   518       37       1,063     18       0    0         2,777.78  current  35 min
-xcor_array@lag1   43,051  5,127       41 %   1,211     44       1,707     19       0    0         2,780     current  2 h
-================  ======  ==========  =====  ========  =======  ========  =======  ===  ========  ========  =======  ======
-
-Every layout of the table passes. The rows of ``sched``, ``q``,
-``ctx@small`` and ``xcor_array@lag1`` were run with four threads beside
-other work, at a machine load of about 20.
-
-``xcor_array@lag1`` has a setup slack of 1,211 ps at the slow corner, which
-leaves room for the fan-out of the full array of 16 lags that the entry does
-not hold. ``tc_mshr`` holds the miss registers of the cache alone, so the
-lookup, the replacement state, the tag arrays and the data macros of
-``saw_tc`` are not in it.
+================  ======  ==========  =====  ========  =======  ========  =======  ===  ========  ========
+Entry             Cells   Area (um2)  Util   Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Time
+================  ======  ==========  =====  ========  =======  ========  =======  ===  ========  ========
+fault@default     600     67          49 %   1,375     28       1,504     19       0    0         3 min
+sched@default     15,926  1,705       43 %   426       54       1,107     27       0    0         42 min
+regs@default      22,296  2,760       34 %   1,015     32       1,476     17       0    0         26 min
+q@default         21,042  2,840       44 %   847       8        1,445     8        0    0         42 min
+ctx@small         44,393  6,022       31 %   244       14       1,217     12       0    0         183 min
+tc_mshr@default   15,002  2,008       42 %   611       63       1,115     32       0    0         17 min
+xcor_seq@default  2,214   291         48 %   974       32       1,325     20       0    0         5 min
+frac@default      26,611  3,897       41 %   674       29       1,180     17       0    0         34 min
+xcor_win@default  30,065  4,303       41 %   518       37       1,063     18       0    0         35 min
+xcor_array@lag1   43,051  5,127       41 %   1,211     44       1,707     19       0    0         120 min
+================  ======  ==========  =====  ========  =======  ========  =======  ===  ========  ========
 
 The entries below have no finished layout, so their routing, hold slack and
 DRC are not known. No layout that holds RAM macros has finished, so the pin
@@ -558,8 +545,7 @@ stat@default        stopped in global placement
 norm_finish@small   not run
 norm_peak@small     56,678 cells, stopped in detailed routing
 tc_repl@default     77,172 cells, stopped in clock tree synthesis
-tc_lookup@default   synthesis not finished, ABC with the area script
-                    stopped after 70 minutes
+tc_lookup@default   synthesis not finished (ABC with the area script)
 ==================  =======================================================
 
 The routing of ``saw_seg``, ``saw_cap`` and ``saw_stat``, each near 60,000
@@ -742,8 +728,9 @@ The following were not run for this document.
   ``make synth-unit-<name>`` or ``make synth-flow-<name>``, one at a time,
   and the totals of section 4 were added up from rows of runs made at
   different times.
-* Only the layouts of section 6 were made. The other entries of
-  ``PNR_LIST`` were not run, so their routing, hold and DRC are not known.
+* Only the layouts of the first table of section 6 finished. The
+  entries of its second table did not, so their routing, hold and DRC are
+  not known.
 * The small, mid and large builds were not synthesized.
 * The chains of section 5.2 were timed across the units before placement
   only, and the reset chain was not timed.
