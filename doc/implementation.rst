@@ -509,10 +509,9 @@ The layouts that pass are listed in the following table. Each was run with
 ``make pnr-summary`` with ``PNR_LIST`` set to these entries. Slack is the
 worst slack after routing in picoseconds, at the slow (WC) and the fast (BC)
 corner, and cells count every placed cell except fill. Every row is of the
-current RTL at the period of section 2, except ``xcor_array@lag1``, which was
-laid out at 2,780 ps. The rows of ``sched``, ``q``, ``ctx@small`` and
-``xcor_array@lag1`` were run with four threads at a machine load of about
-20, and the others with six (``SYN_CORES=6``).
+current RTL at the period of section 2. The rows of ``sched``, ``q`` and
+``ctx@small`` were run with four threads at a machine load of about 20, and
+the others with six (``SYN_CORES=6``).
 
 ================  ======  ==========  =====  ========  =======  ========  =======  ===  ========  ========
 Entry             Cells   Area (um2)  Util   Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Time
@@ -526,7 +525,7 @@ tc_mshr@default   15,002  2,008       42 %   611       63       1,115     32    
 xcor_seq@default  2,214   291         48 %   974       32       1,325     20       0    0         5 min
 frac@default      26,611  3,897       41 %   674       29       1,180     17       0    0         34 min
 xcor_win@default  30,065  4,303       41 %   518       37       1,063     18       0    0         35 min
-xcor_array@lag1   43,051  5,127       41 %   1,211     44       1,707     19       0    0         120 min
+xcor_array@lag1   43,049  5,127       41 %   1,213     47       1,789     22       0    0         31 min
 ================  ======  ==========  =====  ========  =======  ========  =======  ===  ========  ========
 
 The entries below have no finished layout, so their routing, hold slack and

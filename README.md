@@ -197,7 +197,7 @@ relative to the ideal share WEIGHT_s / sum of WEIGHT (specification, section
 | later real-time pulse behind a background pulse of the running context in the next slot, ready or window to first MAC, bench model with a 16-cycle load, 8-cycle lag groups and an 8-cycle switch | load, one lag group and the switch | 29 to 35, 33 and 41 in the withdraw cases (the second with no dispatch taken for 6 cycles after the withdraw), 37 worst over the sparse real-time windows | `make test-unit-sched` |
 | worst setup slack at the slow corner before placement, every unit | 0 ps | 648 ps (saw_sched), every unit but saw_tc taken at 2,777.78 ps on the current RTL (saw_regs before the reset of its response registers), saw_tc at 2,780 ps (implementation document, section 4) | `make synth-unit-<name>`, then `make synth-summary` |
 | combinational paths through one unit into another, register to register across the joined netlists before placement | 0 ps | 102 ps, block reset through `o_ld_valid` of saw_xcor to a window macro of saw_seg; the pick path 455 ps; 71 paths in the groups xcor+frac+ctx+sched+fault+regs+norm+seg+stat, q+ctx+fault and cap+seg+fault on the current RTL; the group with saw_tc not run (implementation document, section 5.2) | `make chain-group-<group> CHAIN_GROUPS=<group>` |
-| layout of saw_fault, saw_sched, saw_regs, saw_q, saw_frac, saw_ctx (small build, 44,393 cells, setup 244 ps at WC), the miss registers of saw_tc, the sequencer and window rows of saw_xcor, and one of the 16 lag rows of its MAC array (43,051 cells, setup 1,211 ps at WC): worst setup and hold slack at WC and BC, DRC, unrouted nets | 0 ps, 0, 0 | setup 244 ps (saw_ctx at the small build), hold 8 ps (saw_q), 0 DRC and 0 unrouted, every entry on the current RTL and at 2,777.78 ps except the MAC array row (2,780 ps) (implementation document, section 6) | `make pnr-<entry>`, then `make pnr-summary` |
+| layout of saw_fault, saw_sched, saw_regs, saw_q, saw_frac, saw_ctx (small build, 44,393 cells, setup 244 ps at WC), the miss registers of saw_tc, the sequencer and window rows of saw_xcor, and one of the 16 lag rows of its MAC array (43,049 cells, setup 1,213 ps at WC): worst setup and hold slack at WC and BC, DRC, unrouted nets | 0 ps, 0, 0 | setup 244 ps (saw_ctx at the small build), hold 8 ps (saw_q), 0 DRC and 0 unrouted, every entry on the current RTL at 2,777.78 ps (implementation document, section 6) | `make pnr-<entry>`, then `make pnr-summary` |
 | gate-level netlist of saw_fault (414 cells, 72 flops) under its unit testbench, 1,884,896 checks over 63,747 cycles, replayed from unknown start values: cycles with an unknown output after reset, outputs that differ from the RTL | 0 | 0 and 0 | `make gate` |
 | the same for saw_sched (14,241 cells, 820 flops), 51,163 checks over 4,924,611 cycles, with the wait checker bound to the netlist and the 16 registers that the bench reads inside the unit equal to the RTL's in every cycle | 0 | replay not run to the end on the current RTL (0 and 0 on an earlier RTL of 13,113 cells) | `make gate-sched` |
 | the same for saw_q (18,549 cells, 3,178 flops), 3,080,704 checks over 143,888 cycles | 0 | 0 and 0 | `make gate` |
@@ -258,9 +258,8 @@ weakness, with its reason.
   state of saw_tc (`tc_lookup`, `tc_repl`), and the finishing stage and
   peak search of saw_norm (`norm_finish@small`, `norm_peak@small`) have no
   finished layout, so their routing, hold slack and DRC are not known, and
-  no layout that holds RAM macros has been checked. The MAC array row of
-  saw_xcor is laid out only at the former period of 2,780 ps
-  (implementation document, section 6).
+  no layout that holds RAM macros has been checked (implementation
+  document, section 6).
 - saw_sched has 696 lines of logic besides its assertions, past the house
   limit of about 600 for one module, and saw_top 701, nearly all
   declarations and port connections of the units. Neither was split.
