@@ -727,9 +727,8 @@ The following were not run for this document.
   ``make synth-unit-<name>`` or ``make synth-flow-<name>``, one at a time,
   and the totals of section 4 were added up from rows of runs made at
   different times.
-* Only the layouts of the first table of section 6 finished. The
-  entries of its second table did not, so their routing, hold and DRC are
-  not known.
+* Only the layouts of the first table of section 6 finished. Its second
+  table gives the state of the others.
 * The small, mid and large builds were not synthesized.
 * The chains of section 5.2 were timed across the units before placement
   only, and the reset chain was not timed.
